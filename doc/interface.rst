@@ -1,0 +1,355 @@
+=============================
+Griffin-LSU Interface Specification
+=============================
+
+1 Overview
+==========
+
+``grf_top`` is the load-store unit and private L1 data cache of one RV64
+core. It has one clock ``clk`` (400 MHz) and one active-low asynchronous reset
+``rst_n``. It connects to the core through the micro-op port, to the home node
+through six credit-flowed coherence channels, to devices through an AXI4
+64-bit master, and to software through an APB register port. Every output is
+driven from a flop unless the tables say otherwise.
+
+Sizes and encodings named in this document (``GRF_*``) are defined in
+``rtl/include/grf_params.vh`` and ``rtl/include/grf_defs.vh``.
+
+2 Reset
+=======
+
+While ``rst_n`` is low every valid, ready and credit-return output is low, and
+no input transfer is accepted. Release of ``rst_n`` is synchronized inside the
+block. ``lsu_core_ready`` rises in the first cycle in which the unit accepts
+core-port transfers, and the coherence, AXI and APB ports accept transfers
+from that cycle on. An access in that first cycle is accepted normally.
+
+After reset the cache is invalid, every queue is empty, the mode is TSO with
+in-order drain, the credit counters hold their reset values (section 5.2) and
+every register holds the reset value of section 7. A reset in mid-traffic
+discards everything in flight. The testbench must reset the home model's view
+of the unit at the same time.
+
+3 Core micro-op port
+====================
+
+3.1 Allocation
+--------------
+
+Up to two loads and one store-type micro-op (store, AMO, LR, SC, fence) are
+allocated per cycle, in program order. The unit shows its free counts and the
+indices the next allocations will take. Allocations that exceed the free
+counts are a protocol error of the core.
+
+========================  =========  ====  =================================================
+Signal                    Width      Dir   Meaning
+========================  =========  ====  =================================================
+lsu_core_ready            1          out   port accepts transfers (low in and just after reset)
+core_ld_alloc_valid       2          in    load allocated in slot n; slot 1 only with slot 0
+core_ld_alloc_rob         2 x 8      in    ROB tags
+core_st_alloc_valid       1          in    store-type op allocated
+core_st_alloc_rob         8          in    ROB tag
+core_st_alloc_type        3          in    GRF_SOP_*
+core_st_alloc_pos         2          in    number of this cycle's loads older than it
+core_st_alloc_amo_op      4          in    GRF_AMO_*
+core_st_alloc_aq          1          in    acquire bit (AMO, LR, SC)
+core_st_alloc_rl          1          in    release bit
+core_st_alloc_fence_pred  4          in    fence predecessor set {I, O, R, W}
+core_st_alloc_fence_succ  4          in    fence successor set
+core_st_alloc_fence_tso   1          in    FENCE.TSO
+lsu_lq_free               6          out   free LQ entries
+lsu_lq_tail               5          out   LQ index of the next load (slot 0)
+lsu_sq_free               6          out   free SQ entries (0 while the SSN window is full)
+lsu_sq_tail               5          out   SQ index of the next store-type op
+lsu_ssn_next              8          out   SSN of the next store-type op
+========================  =========  ====  =================================================
+
+Slot 0 takes index ``lsu_lq_tail`` and slot 1 the next index, modulo
+GRF_LQ_ENTRIES. The counts and indices are registered and already reflect a
+flush or retirement of the previous cycle. Every store-type op takes one SSN.
+
+3.2 Issue
+---------
+
+Loads and stores issue in any order once allocated, each exactly once. A
+store-type op issues its address and data together. A fence never issues; LR
+issues its address only.
+
+========================  =========  ====  =================================================
+Signal                    Width      Dir   Meaning
+========================  =========  ====  =================================================
+core_ld_issue_valid       2          in    load issue on slot n
+core_ld_issue_lq_idx      2 x 5      in    LQ index
+core_ld_issue_addr        2 x 44     in    physical address
+core_ld_issue_size        2 x 2      in    GRF_SIZE_*
+core_ld_issue_signed      2          in    sign-extend
+core_ld_issue_device      2          in    DTLB device attribute
+core_st_issue_valid       1          in    store-type issue
+core_st_issue_sq_idx      5          in    SQ index
+core_st_issue_addr        44         in    physical address
+core_st_issue_size        2          in    GRF_SIZE_*
+core_st_issue_data        64         in    data, or AMO and SC operand, in the low bits
+core_st_issue_device      1          in    device attribute
+========================  =========  ====  =================================================
+
+An access must stay within one aligned dword. One that crosses a dword
+boundary completes with GRF_EXC_MISALIGN and touches nothing. AMO, LR and SC
+must be naturally aligned (W or D) and device accesses may not be AMO, LR or
+SC; a violation completes with GRF_EXC_MISALIGN or GRF_EXC_ACCESS.
+
+3.3 Results and completion
+--------------------------
+
+Load data may return before the load may retire, so that dependants wake
+early. A load is complete, and may retire, only once ``lsu_ld_cpl_valid`` has
+been given for it. Data given for a load that is later squashed is replaced by
+a re-execution from the core.
+
+========================  =========  ====  =================================================
+Signal                    Width      Dir   Meaning
+========================  =========  ====  =================================================
+lsu_ld_data_valid         2          out   load data on result port n
+lsu_ld_data_rob           2 x 8      out   ROB tag
+lsu_ld_data_lq_idx        2 x 5      out   LQ index
+lsu_ld_data               2 x 64     out   aligned, extended data
+lsu_ld_cpl_valid          2          out   load completion
+lsu_ld_cpl_rob            2 x 8      out   ROB tag
+lsu_ld_cpl_exc            2 x 2      out   GRF_EXC_*
+lsu_st_cpl_valid          1          out   store-type completion
+lsu_st_cpl_rob            8          out   ROB tag
+lsu_st_cpl_exc            2          out   GRF_EXC_*
+lsu_st_cpl_data           64         out   rd value of AMO, LR and SC (SC: 0 success, 1 fail)
+========================  =========  ====  =================================================
+
+A plain store or device store completes once its address and data are in
+(its write happens after retirement). A fence completes at once. AMO, LR and
+SC complete when performed. A load completes when:
+
+* it has performed (returned data) and was not squashed since;
+* in TSO, every older load has performed; in RVWMO, every older load to the
+  same line has performed and every older FENCE R,R is satisfied;
+* no older fence with W in its predecessor set and R in its successor set, and
+  in TSO no older AMO, LR or SC, has older stores still incomplete; in TSO with
+  the RRB the load may instead complete past older incomplete plain stores
+  (memory model, section 3), which makes an RRB entry.
+
+3.4 Retire, flush and squash
+----------------------------
+
+========================  =========  ====  =================================================
+Signal                    Width      Dir   Meaning
+========================  =========  ====  =================================================
+core_retire_ld            2          in    retire the oldest one (01) or two (11) loads
+core_retire_st            1          in    retire the oldest store-type op
+core_rob_head             8          in    ROB tag of the oldest op in the ROB
+core_flush_valid          1          in    flush
+core_flush_rob            8          in    every unretired op at or younger than this tag goes
+lsu_squash_valid          1          out   re-execute from a load (one-cycle pulse)
+lsu_squash_rob            8          out   its ROB tag
+========================  =========  ====  =================================================
+
+Retirement of a store-type op commits it. A flush removes every allocated,
+unretired LQ and SQ entry whose ROB tag is at or younger than
+``core_flush_rob``; ages are compared against ``core_rob_head`` modulo 256.
+The core allocates nothing in a flush cycle. A squash request names the oldest
+load to re-execute. The core answers with a flush at or before that tag; until
+then the unit reports no completion for that load or any younger one.
+
+4 Memory ordering seen at the port
+==================================
+
+The memory model of each mode is given in the memory model specification.
+Where operations of one core meet on one address or resource, the outcome is
+listed below.
+
+=================================================  =================================================
+Case                                               Outcome
+=================================================  =================================================
+Two loads and a store to one line in one cycle     loads see older stores by program order (SQ
+                                                   forwarding); a partly covered load replays
+A snoop and a drain of the same line               the drain writes first and the snoop returns the
+                                                   new data, or the drain's line is lost first and
+                                                   the store re-requests ownership; never both
+A snoop and a WriteBack of the same line           QUEUED WriteBack: answered with data and the
+                                                   WriteBack cancelled. Sent: answered invalid with
+                                                   data in the WriteBack
+A snoop and a fill of the same line                cannot meet: the home does not snoop before
+                                                   CompAck
+An AMO and an older store to the same line         the AMO waits until the store is written
+A flush and a parked request                       the request stays parked; RRB pointers to removed
+                                                   stores move to the youngest surviving store
+A mode write while stores drain                    takes effect in the first cycle the SB and RRB
+                                                   are empty; the old mode rules apply until then
+Fill error on a load                               the load completes with GRF_EXC_ACCESS
+Fill error on a committed store                    the SB entry is dropped and ERR_STATUS.ST_DROP set
+Fill error on an AMO, LR or SC                     completes with GRF_EXC_ACCESS, memory unchanged
+Fill error on a prefetch                           ignored
+Two store-type ops issued to one dword             written in program order
+=================================================  =================================================
+
+5 Coherence channels
+====================
+
+5.1 Channels and fields
+-----------------------
+
+Each channel carries one flit per cycle with a valid and returns credits in
+the other direction, one credit per pulse. A flit may be sent only while the
+sender holds a credit.
+
+=====================  =========  ====  ======================================================
+Signal                 Width      Dir   Meaning
+=====================  =========  ====  ======================================================
+lsu_req_valid          1          out   REQ flit
+lsu_req_opcode         2          out   GRF_REQ_RD_SHARED, _RD_UNIQUE, _WRITEBACK
+lsu_req_txn            4          out   {0, MSHR index} for reads, {1, tracker index} for WriteBack
+lsu_req_addr           38         out   line address PA[43:6]
+home_req_credit        1          in    REQ credit return
+lsu_rsp_valid          1          out   RSP-out flit
+lsu_rsp_opcode         1          out   GRF_RSP_SNPRESP or GRF_RSP_COMPACK
+lsu_rsp_resp           3          out   GRF_SNPRESP_* for a snoop response
+lsu_rsp_id             6          out   snoop id, or read txn for CompAck
+home_rsp_credit        1          in    RSP-out credit return
+lsu_dat_valid          1          out   DAT-out beat
+lsu_dat_kind           1          out   GRF_DAT_WB or GRF_DAT_SNP
+lsu_dat_id             6          out   WriteBack txn or snoop id
+lsu_dat_beat           1          out   beat (bytes 0-31 or 32-63)
+lsu_dat_data           256        out   data
+home_dat_credit        1          in    DAT-out credit return
+home_snp_valid         1          in    SNP flit
+home_snp_opcode        1          in    GRF_SNP_SHARED or GRF_SNP_UNIQUE
+home_snp_id            6          in    snoop id, returned in the response
+home_snp_addr          38         in    line address
+lsu_snp_credit         1          out   SNP credit return
+home_rspin_valid       1          in    RSP-in flit (WbAck)
+home_rspin_opcode      1          in    GRF_RSPIN_WBACK
+home_rspin_txn         4          in    WriteBack txn
+lsu_rspin_credit       1          out   RSP-in credit return
+home_dat_valid         1          in    DAT-in beat (fill)
+home_dat_txn           4          in    read txn
+home_dat_beat          1          in    beat
+home_dat_grant         2          in    GRF_GRANT_S, _E or _M
+home_dat_error         1          in    error: the line is not installed
+home_dat_data          256        in    data
+lsu_datin_credit       1          out   DAT-in credit return
+=====================  =========  ====  ======================================================
+
+5.2 Credits
+-----------
+
+The credit counts at reset are listed below.
+
+=============  ==================  ===============================
+Channel        Credits             Held by
+=============  ==================  ===============================
+REQ            GRF_REQ_CREDITS     unit
+RSP out        GRF_RSP_CREDITS     unit
+DAT out        GRF_DAT_CREDITS     unit
+SNP            GRF_SNP_CREDITS     home
+RSP in         GRF_RSPIN_CREDITS   home
+DAT in         GRF_DATIN_CREDITS   home
+=============  ==================  ===============================
+
+5.3 Transactions
+----------------
+
+A read (ReadShared or ReadUnique) is answered by two DAT-in beats in any
+order, both with the same grant and error flag. ReadShared is granted S or E
+and ReadUnique E or M. The unit sends CompAck for a read once the operation
+that caused the miss has used the line, or 16 cycles after the second beat,
+whichever is first; after an error it sends CompAck at once.
+
+A WriteBack is a REQ flit followed by two DAT-out beats of kind GRF_DAT_WB
+with the WriteBack's txn. The home answers every WriteBack it receives with
+one WbAck. The unit sends no read for a line while a WriteBack of that line
+waits for its WbAck.
+
+A snoop is answered by one RSP-out flit, and for GRF_SNPRESP_I_D and _S_D by
+two DAT-out beats of kind GRF_DAT_SNP with the snoop id. SnpShared leaves the
+line in S or I; SnpUnique leaves it in I. A snoop that finds no line answers
+GRF_SNPRESP_I. A snoop that finds a WriteBack not yet sent answers with data
+and cancels that WriteBack. A snoop that finds a WriteBack already sent
+answers GRF_SNPRESP_I_WB, and the home takes the data from that WriteBack.
+Clean lines are evicted silently.
+
+5.4 The home's guarantees
+-------------------------
+
+The home model must keep these rules.
+
+1. It never sends a second snoop for a line to the unit until the first is
+   answered.
+2. It never snoops a line to the unit between sending a fill of that line and
+   receiving its CompAck.
+3. It answers every WriteBack with a WbAck.
+
+A snoop may stay unanswered while the unit has parked it. A parked snoop is
+answered within 8 cycles after the last older store of its entry is written
+(memory model, section 4).
+
+6 AXI4 device master
+====================
+
+Device loads are performed when they reach the ROB head and device stores
+after they are committed, one at a time in program order, with AXI ID 0.
+The master drives the standard AXI4 write-address, write-data, write-response,
+read-address and read-data channels (``m_axi_*``) with a 44-bit address,
+64-bit data, single-beat bursts (AxLEN 0), AxSIZE from the access size and
+WSTRB from its bytes. SLVERR or DECERR on a load completes it with
+GRF_EXC_ACCESS; on a store it sets ERR_STATUS.DEV_ST.
+
+7 Registers
+===========
+
+The APB port (``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_paddr``
+[11:0], ``apb_pwdata`` [31:0], ``apb_prdata``, ``apb_pready``,
+``apb_pslverr``) runs on ``clk``. Every access completes in its access phase
+with no wait states. An unmapped address returns PSLVERR and reads zero.
+``lsu_irq`` is high while any ERR_STATUS bit enabled in IRQ_EN is set.
+
+The register map is listed below.
+
+======  ===========  ====  ===========  ==================================================
+Offset  Name         Acc   Reset        Fields
+======  ===========  ====  ===========  ==================================================
+0x000   ID           RO    0x47524601   block identifier
+0x004   MODE         RW    0x1          [1:0] requested mode (GRF_MODE_*; 3 is ignored)
+0x008   MODE_STAT    RO    0x1          [1:0] active mode, [4] change pending
+0x00C   ENABLE       RW    0xF          [0] prefetcher, [1] way prediction, [2] RRB,
+                                        [3] idle clock gating
+0x010   POWER        RW    0x0          [0] force every gated clock on
+0x014   POWER_STAT   RO    -            [n] clock of domain n gated (LQ, SQ, SB, RRB, PF,
+                                        banks 0-7 as bits 0-12)
+0x018   ERR_STATUS   W1C   0x0          [0] ST_DROP, [1] DEV_ST
+0x01C   ERR_ADDR_L   RO    0x0          address of the first recorded error [31:0]
+0x020   ERR_ADDR_H   RO    0x0          [11:0] address [43:32]
+0x024   IRQ_EN       RW    0x0          interrupt enables for ERR_STATUS bits
+0x028   CNT_CTRL     RW    0x1          [0] counters run, [1] write 1 to clear all
+0x100+  CNT_n        RO    0x0          event counter n at 0x100 + 8n (low), + 4 (high)
+======  ===========  ====  ===========  ==================================================
+
+The event counters are 48 bits. Reading the low half latches the high half,
+which the next read of the high half returns. The counters are listed below.
+
+==  ================  =======================================================
+n   Name              Counts
+==  ================  =======================================================
+0   LOADS             loads completed
+1   STORES            stores committed
+2   WAY_READS         data-way reads by loads
+3   WAY_MISPRED       way mispredictions
+4   HITS              load hits
+5   MISSES            MSHR allocations
+6   MISS_CYCLES       sum over cycles of MSHRs in use
+7   STORES_DRAINED    SB drains written
+8   SNOOPS            snoops received
+9   PARKED            snoops parked
+10  PARK_WORST        largest parked-answer latency seen (cycles)
+11  SNP_SQUASH        loads squashed by a snoop
+12  RRB_FULL          cycles an RRB entry was wanted and not made
+13  MSHR_FULL         cycles a request found every MSHR busy
+14  PF_ISSUED         prefetches sent
+15  PF_USED           prefetched lines hit by a demand access
+16  CYCLES            cycles
+17  MISS_MAX          largest number of MSHRs in use
+==  ================  =======================================================

@@ -1,0 +1,167 @@
+===========================================
+Griffin-LSU Memory Model and Request Reordering
+===========================================
+
+1 Modes
+=======
+
+The mode is selected per hart in the MODE register. A write requests a change,
+which takes effect in the first cycle in which the SB and the RRB are both
+empty. While a change is pending no RRB entry is made, the SB drains in
+order, and committed stores move from the SQ into the SB only up to the
+youngest store named by an RRB pointer; younger committed stores wait in the
+SQ, where they are still forwarded. The change therefore completes once the
+entries left are released.
+
+The rules of the three modes are compared below.
+
+================  ===============================  =======================  =========================
+Rule              RVWMO                            TSO, in-order drain      TSO with RRB
+================  ===============================  =======================  =========================
+SB drain          any owned entry; same-line       head entry only          head entry, or an owned
+                  order and fences kept                                     entry whose may-bypass
+                                                                            bit is set
+Coalescing        into any undrained same-line     tail entry only          tail entry only
+                  entry with no fence between
+Load-load         a performed, incomplete load is  a performed, incomplete  as TSO
+                  squashed when its line is lost   load is squashed when
+                  and an older load to the same    its line is lost
+                  line is unperformed
+Store-load        FENCE W,R and atomics            FENCE W,R and atomics    a load held by a fence
+                                                                            may complete past older
+                                                                            incomplete plain stores
+FENCE.TSO         orders R-RW and W-W              no effect                no effect
+AMO, LR, SC       aq and rl as specified           full fence               full fence
+================  ===============================  =======================  =========================
+
+A line is lost when an invalidating snoop or an eviction is applied to the
+cache in the maintenance pipe, not when a snoop is parked. A downgrade does
+not lose the line for loads. Ownership (ReadUnique) may be requested for any
+SQ or SB entry in every mode; only the write into the cache is ordered. In
+every mode an AMO, LR or SC waits until no older store to its line is left in
+the SQ or the SB.
+
+2 Store sequence numbers
+========================
+
+Every store-type op takes a store sequence number (SSN) at allocation. An
+SSN is incomplete from allocation until its op is written into the cache
+(store), performed (AMO, LR, SC, device store accepted by the device queue) or
+reaches the oldest position (fence). The SB reports the oldest incomplete SSN
+every cycle. A pointer p is satisfied when every SSN up to and including p is
+complete.
+
+On a flush, numbers of removed ops are reused. In the flush cycle the SQ
+reports the youngest surviving SSN and the RRB moves every pointer that names
+a removed op back to it.
+
+3 Request reorder buffer
+========================
+
+3.1 Entries
+-----------
+
+An RRB entry holds the block address, the way that holds the line, the
+pointer (SSN of the youngest store-type op older than the operation), the
+type (load or store), the release group, a home slot for one parked snoop and
+a replacement slot for one parked eviction. Every entry pins its way.
+
+An entry is made only in TSO with the RRB, only while no mode change is
+pending, and only for a line present in the cache:
+
+1. when an SB entry drains into an owned line while an older store is
+   incomplete; or
+2. when a load that a fence would hold behind older stores completes while
+   they are incomplete. This needs every older store-type op to have its
+   address, no older AMO, LR or SC to be incomplete, every older load to have
+   performed, and the load's line not to have been lost since it performed.
+
+A second operation to a line that has an entry moves the pointer to the
+younger of the two and upgrades the type to store, unless the entry holds a
+parked request, in which case the operation waits. An operation also waits
+when no entry is free, when its set already has GRF_MAX_PINNED pinned ways,
+or when its release group is full. A load that waits stays incomplete; an SB
+entry that waits drains in order later.
+
+3.2 Address rule
+----------------
+
+An operation x may complete past an incomplete store y only if the block
+address of x is greater than that of y. The SB keeps a greater-than matrix
+that is written when an entry is allocated; each cycle every row is ANDed over
+the older incomplete entries to give that entry's may-bypass bit. A load uses
+the same compare against the incomplete store-type ops in the SQ and the SB.
+
+3.3 Parking
+-----------
+
+Snoops are matched in the maintenance pipe's m1 stage against every entry and
+against a drain in d1 to the same line. A SnpUnique that matches any entry,
+or a SnpShared that matches a store entry, moves into the entry's home slot,
+and the snoop queue goes on with the next snoop. A SnpShared that matches
+only a load entry is served at once.
+
+3.4 Release
+-----------
+
+An entry is released in the cycle after its pointer is satisfied. A released
+snoop enters the maintenance pipe ahead of every other source, one per cycle,
+and uses the kept way instead of a tag lookup. A released replacement restarts
+its MSHR's fill. An entry with nothing parked is freed on release.
+
+A parked request is answered within 8 cycles, counted from the cycle its last
+older store is written into the cache to the cycle its response flit leaves on
+RSP out.
+
+3.5 Release groups
+------------------
+
+One store's completion can satisfy many pointers at once, but RSP out carries
+one response per cycle and DAT out one line per two cycles. Entries are
+therefore made in release groups of at most GRF_RRB_GROUP entries (two by
+default). Each entry takes the group open when it is made. When the open group
+is full, the next SB entry that would drain past an older incomplete store is
+made a boundary: it drains only in order, and only after every request
+released before it has been answered, and a new group opens behind it. A load
+that would make an entry while the open group is full waits. Every pointer of
+a group lies between two boundaries, so the completion of one store releases
+at most one group.
+
+4 Deadlock and forward progress
+===============================
+
+The address rule prevents a cycle of parked requests between cores, because
+every wait-for edge goes to a strictly greater block address. The rules
+below close the remaining cycles.
+
+1. A load completes past older stores only after every older load has
+   performed. Otherwise a store that waits for an older load to retire could
+   close a cycle outside the address rule.
+2. One MSHR is kept for the oldest operation: the oldest incomplete store-type
+   op, or the oldest load when there is none. Prefetches never use the last
+   two free MSHRs.
+3. At most GRF_MAX_PINNED ways of a set are pinned; an operation that would
+   pin another waits.
+4. Victim choice takes the PLRU way among invalid ways first, then unpinned
+   ways. If the PLRU way is pinned, the eviction parks in that entry's
+   replacement slot only when every operation waiting on the MSHR is a load
+   or a store younger than the entry's pointer and the MSHR is not the kept
+   one; otherwise the next unpinned way in PLRU order is taken. If a store at
+   or older than the pointer later merges into that MSHR, the parking is
+   withdrawn and the next unpinned way is taken. A prefetch whose victim would
+   be pinned is dropped.
+5. A write-back buffer entry frees its data once its two beats are sent and
+   keeps its address in the tracker until WbAck. A line with an RRB entry is
+   never evicted unparked, so the write-back buffer never waits on a parked
+   request.
+6. Parked snoops leave the snoop queue, so the queue keeps draining and its
+   credits keep returning.
+7. A fill's CompAck is sent after the operation that caused the miss has used
+   the line, or after 16 cycles.
+8. After an LR, a snoop to the reserved line waits in the snoop queue for at
+   most 64 cycles while other snoops pass it.
+9. Snoop responses and CompAcks travel on RSP out, which never waits for REQ.
+10. A flush moves RRB pointers that name removed stores back to the youngest
+    surviving store.
+11. A pending mode change keeps moving committed stores into the SB up to the
+    youngest store named by an RRB pointer.
