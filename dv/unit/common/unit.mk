@@ -1,0 +1,54 @@
+# ============================================================================
+# unit.mk
+# Wrapper tests in the simulator and in Verilator
+# ============================================================================
+
+COMMON_BUILD := $(BUILD)/unit/common
+COMMON_SEED  ?= 1
+
+COMMON_RAM_SOURCES := -f rtl/common.f $(MACRO_MODELS) dv/sva/grf_ram_sp_sva.sv \
+                      dv/unit/common/tb_grf_ram_sp_case.sv dv/unit/common/tb_grf_ram_sp.sv
+COMMON_GATE_SOURCES := -f rtl/common.f $(MACRO_MODELS) dv/sva/grf_clkgate_sva.sv \
+                       dv/unit/common/tb_grf_clkgate.sv
+COMMON_SYNC_SOURCES := -f rtl/common.f dv/sva/grf_reset_sync_sva.sv \
+                       dv/unit/common/tb_grf_reset_sync.sv
+
+TESTS += common_ram_sp common_clkgate common_clkgate_cell common_reset_sync
+TESTS += common_ram_sp_vlt common_clkgate_vlt common_clkgate_cell_vlt common_reset_sync_vlt
+
+.PHONY: test-common_ram_sp test-common_clkgate test-common_clkgate_cell test-common_reset_sync
+.PHONY: test-common_ram_sp_vlt test-common_clkgate_vlt test-common_clkgate_cell_vlt
+.PHONY: test-common_reset_sync_vlt
+
+# ----------------------------------------------------------------------------
+# Simulator
+# ----------------------------------------------------------------------------
+
+test-common_ram_sp:
+	$(call sim_run,tb_grf_ram_sp,$(COMMON_RAM_SOURCES),$(COMMON_SEED))
+
+test-common_clkgate:
+	$(call sim_run,tb_grf_clkgate,$(COMMON_GATE_SOURCES),$(COMMON_SEED))
+
+# The synthesis view of the gate, on the model of the library cell
+test-common_clkgate_cell:
+	$(call sim_run,tb_grf_clkgate,+define+SYNTHESIS $(COMMON_GATE_SOURCES),$(COMMON_SEED))
+
+test-common_reset_sync:
+	$(call sim_run,tb_grf_reset_sync,$(COMMON_SYNC_SOURCES),$(COMMON_SEED))
+
+# ----------------------------------------------------------------------------
+# Verilator
+# ----------------------------------------------------------------------------
+
+test-common_ram_sp_vlt:
+	$(call vlt_run,tb_grf_ram_sp,$(COMMON_RAM_SOURCES),$(COMMON_BUILD)/ram_sp_vlt,$(COMMON_SEED))
+
+test-common_clkgate_vlt:
+	$(call vlt_run,tb_grf_clkgate,$(COMMON_GATE_SOURCES),$(COMMON_BUILD)/clkgate_vlt,$(COMMON_SEED))
+
+test-common_clkgate_cell_vlt:
+	$(call vlt_run,tb_grf_clkgate,+define+SYNTHESIS $(COMMON_GATE_SOURCES),$(COMMON_BUILD)/clkgate_cell_vlt,$(COMMON_SEED))
+
+test-common_reset_sync_vlt:
+	$(call vlt_run,tb_grf_reset_sync,$(COMMON_SYNC_SOURCES),$(COMMON_BUILD)/reset_sync_vlt,$(COMMON_SEED))

@@ -1,0 +1,3 @@
+rtl/common/grf_ram_sp.v
+rtl/common/grf_clkgate.v
+rtl/common/grf_reset_sync.v
