@@ -1,0 +1,18 @@
+# ============================================================================
+# unit.mk : grf_mshr unit test in the simulator and in Verilator
+# ============================================================================
+
+MSHR_BUILD   := $(BUILD)/mshr
+MSHR_SOURCES := -f dv/unit/mshr/tb.f
+
+TESTS += mshr mshr_vlt
+
+.PHONY: test-mshr test-mshr_vlt
+
+test-mshr:
+	$(call sim_run,tb_grf_mshr,$(MSHR_SOURCES),1)
+	$(call sim_run,tb_grf_mshr,$(MSHR_SOURCES),2)
+
+test-mshr_vlt:
+	$(call vlt_run,tb_grf_mshr,$(MSHR_SOURCES),$(MSHR_BUILD)/vlt,1)
+	$(MSHR_BUILD)/vlt/Vtb_grf_mshr +verilator+rand+reset+2 +verilator+seed+2 +seed=2

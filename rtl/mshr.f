@@ -1,0 +1,5 @@
++incdir+rtl/include
+rtl/mshr/grf_mshr_entry.v
+rtl/mshr/grf_mshr_alloc.v
+rtl/mshr/grf_mshr_wbb.v
+rtl/mshr/grf_mshr.v

@@ -1,0 +1,323 @@
+// ============================================================================
+// grf_mshr_wbb.v : write-back buffer and WriteBack tracker
+// ============================================================================
+
+module grf_mshr_wbb (
+    clk,
+    rst_n,
+    vic_valid,
+    vic_line,
+    vic_data,
+    wbb_free,
+    req_line,
+    port_hazard,
+    wbq_valid_m1,
+    wbq_line_m1,
+    wbq_hit,
+    wbq_queued,
+    wbq_data,
+    wbq_cancel_m2,
+    cand_valid,
+    cand_idx,
+    cand_line,
+    cand_take,
+    req_accept,
+    req_accept_idx,
+    wbdat_valid,
+    wbdat_txn,
+    wbdat_beat,
+    wbdat_data,
+    wbdat_ready,
+    wback_valid,
+    wback_txn
+);
+
+  `include "grf_params.vh"
+  `include "grf_defs.vh"
+
+  localparam integer PORTS = 4;
+  localparam integer STATE_W = 2;
+  localparam integer FIFO_CNT_W = GRF_WBB_IDX_W + 1;
+  localparam [GRF_WBB_IDX_W-1:0] LAST_SLOT = GRF_WBB_ENTRIES[GRF_WBB_IDX_W-1:0] - 1'b1;
+  localparam [GRF_WBT_IDX_W-1:0] LAST_TRACKER = GRF_WBT_ENTRIES[GRF_WBT_IDX_W-1:0] - 1'b1;
+
+  localparam [STATE_W-1:0] WB_FREE = 2'd0;
+  localparam [STATE_W-1:0] WB_QUEUED = 2'd1;  // WriteBack not yet sent
+  localparam [STATE_W-1:0] WB_SENT = 2'd2;  // REQ sent, beats going out
+  localparam [STATE_W-1:0] WB_TRACKED = 2'd3;  // data freed, waits for WbAck
+
+  input clk;
+  input rst_n;
+  input vic_valid;
+  input [GRF_LINE_ADDR_W-1:0] vic_line;
+  input [GRF_LINE_W-1:0] vic_data;
+  output wbb_free;
+  input [PORTS*GRF_LINE_ADDR_W-1:0] req_line;
+  output reg [PORTS-1:0] port_hazard;
+  input wbq_valid_m1;
+  input [GRF_LINE_ADDR_W-1:0] wbq_line_m1;
+  output wbq_hit;
+  output wbq_queued;
+  output [GRF_LINE_W-1:0] wbq_data;
+  input wbq_cancel_m2;
+  output reg cand_valid;
+  output reg [GRF_WBT_IDX_W-1:0] cand_idx;
+  output [GRF_LINE_ADDR_W-1:0] cand_line;
+  input cand_take;
+  input req_accept;
+  input [GRF_WBT_IDX_W-1:0] req_accept_idx;
+  output wbdat_valid;
+  output [GRF_TXN_W-1:0] wbdat_txn;
+  output wbdat_beat;
+  output [GRF_BEAT_W-1:0] wbdat_data;
+  input wbdat_ready;
+  input wback_valid;
+  input [GRF_TXN_W-1:0] wback_txn;
+
+  // --------------------------------------------------------------------------
+  // State
+  // --------------------------------------------------------------------------
+
+  reg [        STATE_W-1:0] state_q      [0:GRF_WBT_ENTRIES-1];
+  reg [GRF_LINE_ADDR_W-1:0] line_q       [0:GRF_WBT_ENTRIES-1];
+  reg [  GRF_WBB_IDX_W-1:0] slot_q       [0:GRF_WBT_ENTRIES-1];
+  reg                       acked_q      [0:GRF_WBT_ENTRIES-1];
+  reg [GRF_WBB_ENTRIES-1:0] data_busy_q;
+  reg [     GRF_LINE_W-1:0] data_q       [0:GRF_WBB_ENTRIES-1];
+  reg                       m2_valid_q;
+  reg [GRF_LINE_ADDR_W-1:0] m2_line_q;
+  reg [  GRF_WBT_IDX_W-1:0] rr_q;
+
+  // beats queue, in REQ order
+  reg [  GRF_WBT_IDX_W-1:0] fifo_q       [0:GRF_WBB_ENTRIES-1];
+  reg [  GRF_WBB_IDX_W-1:0] fifo_head_q;
+  reg [  GRF_WBB_IDX_W-1:0] fifo_tail_q;
+  reg [     FIFO_CNT_W-1:0] fifo_count_q;
+  reg                       beat_q;
+
+  integer i, p, k;
+
+  function [GRF_WBB_IDX_W-1:0] next_slot;
+    input [GRF_WBB_IDX_W-1:0] slot;
+    begin
+      next_slot = (slot == LAST_SLOT) ? {GRF_WBB_IDX_W{1'b0}} : slot + 1'b1;
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Free slots
+  // --------------------------------------------------------------------------
+
+  reg                     tracker_found;
+  reg [GRF_WBT_IDX_W-1:0] tracker_pick;
+  reg [  GRF_WBT_IDX_W:0] tracker_free;
+  reg                     slot_found;
+  reg [GRF_WBB_IDX_W-1:0] slot_pick;
+  reg [  GRF_WBB_IDX_W:0] slot_free;
+
+  always @(*) begin
+    tracker_found = 1'b0;
+    tracker_pick  = {GRF_WBT_IDX_W{1'b0}};
+    tracker_free  = {(GRF_WBT_IDX_W + 1) {1'b0}};
+    for (i = GRF_WBT_ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (state_q[i] == WB_FREE) begin
+        tracker_found = 1'b1;
+        tracker_pick  = i[GRF_WBT_IDX_W-1:0];
+        tracker_free  = tracker_free + 1'b1;
+      end
+    end
+    slot_found = 1'b0;
+    slot_pick  = {GRF_WBB_IDX_W{1'b0}};
+    slot_free  = {(GRF_WBB_IDX_W + 1) {1'b0}};
+    for (i = GRF_WBB_ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (!data_busy_q[i]) begin
+        slot_found = 1'b1;
+        slot_pick  = i[GRF_WBB_IDX_W-1:0];
+        slot_free  = slot_free + 1'b1;
+      end
+    end
+  end
+
+  // The pipe checks for room in m2 while the victim of the pass ahead of it
+  // may be arriving from m3, so that victim is counted as already placed.
+  assign wbb_free = (tracker_free > {{GRF_WBT_IDX_W{1'b0}}, vic_valid}) &&
+                    (slot_free > {{GRF_WBB_IDX_W{1'b0}}, vic_valid});
+
+  // --------------------------------------------------------------------------
+  // Line checks
+  // --------------------------------------------------------------------------
+
+  reg                       hit_any;
+  reg                       hit_queued;
+  reg [  GRF_WBB_IDX_W-1:0] hit_slot;
+  reg [GRF_WBT_ENTRIES-1:0] cancel_hit;
+
+  always @(*) begin
+    hit_any    = 1'b0;
+    hit_queued = 1'b0;
+    hit_slot   = {GRF_WBB_IDX_W{1'b0}};
+    for (i = 0; i < GRF_WBT_ENTRIES; i = i + 1) begin
+      if (state_q[i] != WB_FREE && line_q[i] == wbq_line_m1) begin
+        hit_any = 1'b1;
+        if (state_q[i] == WB_QUEUED) begin
+          hit_queued = 1'b1;
+          hit_slot   = slot_q[i];
+        end
+      end
+      cancel_hit[i] = wbq_cancel_m2 && m2_valid_q && (state_q[i] == WB_QUEUED) &&
+                      (line_q[i] == m2_line_q);
+    end
+    for (p = 0; p < PORTS; p = p + 1) begin
+      port_hazard[p] = vic_valid && (vic_line == req_line[p*GRF_LINE_ADDR_W+:GRF_LINE_ADDR_W]);
+      for (i = 0; i < GRF_WBT_ENTRIES; i = i + 1) begin
+        if (state_q[i] != WB_FREE &&
+            line_q[i] == req_line[p*GRF_LINE_ADDR_W+:GRF_LINE_ADDR_W]) begin
+          port_hazard[p] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign wbq_hit    = wbq_valid_m1 && hit_any;
+  assign wbq_queued = wbq_valid_m1 && hit_queued;
+  assign wbq_data   = data_q[hit_slot];
+
+  // --------------------------------------------------------------------------
+  // WriteBack request candidate
+  // --------------------------------------------------------------------------
+
+  // An entry under a snoop in m1 or m2 is held back, so that the snoop's
+  // answer with data and its cancel find it still QUEUED.
+  reg [GRF_WBT_ENTRIES-1:0] eligible;
+  reg                       upper_found;
+  reg [  GRF_WBT_IDX_W-1:0] upper;
+  reg [  GRF_WBT_IDX_W-1:0] lower;
+
+  always @(*) begin
+    for (i = 0; i < GRF_WBT_ENTRIES; i = i + 1) begin
+      eligible[i] = (state_q[i] == WB_QUEUED) &&
+                    !(wbq_valid_m1 && line_q[i] == wbq_line_m1) &&
+                    !(m2_valid_q && line_q[i] == m2_line_q);
+    end
+    upper_found = 1'b0;
+    upper       = {GRF_WBT_IDX_W{1'b0}};
+    lower       = {GRF_WBT_IDX_W{1'b0}};
+    for (k = GRF_WBT_ENTRIES - 1; k >= 0; k = k - 1) begin
+      if (eligible[k] && k[GRF_WBT_IDX_W-1:0] >= rr_q) begin
+        upper_found = 1'b1;
+        upper       = k[GRF_WBT_IDX_W-1:0];
+      end
+      if (eligible[k]) begin
+        lower = k[GRF_WBT_IDX_W-1:0];
+      end
+    end
+    cand_valid = |eligible;
+    cand_idx   = upper_found ? upper : lower;
+  end
+
+  assign cand_line = line_q[cand_idx];
+
+  // --------------------------------------------------------------------------
+  // Write-back beats
+  // --------------------------------------------------------------------------
+
+  wire [GRF_WBT_IDX_W-1:0] head_entry = fifo_q[fifo_head_q];
+  wire [GRF_WBB_IDX_W-1:0] head_slot = slot_q[head_entry];
+  wire beat_accept = wbdat_valid && wbdat_ready;
+  wire line_sent = beat_accept && beat_q;
+
+  assign wbdat_valid = (fifo_count_q != {FIFO_CNT_W{1'b0}});
+  assign wbdat_txn   = {1'b1, head_entry};
+  assign wbdat_beat  = beat_q;
+  assign wbdat_data  = data_q[head_slot][beat_q*GRF_BEAT_W+:GRF_BEAT_W];
+
+  wire wback_hit = wback_valid && wback_txn[GRF_TXN_W-1];
+  wire [GRF_WBT_IDX_W-1:0] wback_entry = wback_txn[GRF_WBT_IDX_W-1:0];
+
+  // --------------------------------------------------------------------------
+  // Control
+  // --------------------------------------------------------------------------
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < GRF_WBT_ENTRIES; i = i + 1) begin
+        state_q[i] <= WB_FREE;
+        line_q[i]  <= {GRF_LINE_ADDR_W{1'b0}};
+        slot_q[i]  <= {GRF_WBB_IDX_W{1'b0}};
+        acked_q[i] <= 1'b0;
+      end
+      for (i = 0; i < GRF_WBB_ENTRIES; i = i + 1) begin
+        fifo_q[i] <= {GRF_WBT_IDX_W{1'b0}};
+      end
+      data_busy_q  <= {GRF_WBB_ENTRIES{1'b0}};
+      m2_valid_q   <= 1'b0;
+      m2_line_q    <= {GRF_LINE_ADDR_W{1'b0}};
+      rr_q         <= {GRF_WBT_IDX_W{1'b0}};
+      fifo_head_q  <= {GRF_WBB_IDX_W{1'b0}};
+      fifo_tail_q  <= {GRF_WBB_IDX_W{1'b0}};
+      fifo_count_q <= {FIFO_CNT_W{1'b0}};
+      beat_q       <= 1'b0;
+    end else begin
+      m2_valid_q <= wbq_valid_m1;
+      if (wbq_valid_m1) begin
+        m2_line_q <= wbq_line_m1;
+      end
+
+      // new victim
+      if (vic_valid && tracker_found && slot_found) begin
+        state_q[tracker_pick]  <= WB_QUEUED;
+        line_q[tracker_pick]   <= vic_line;
+        slot_q[tracker_pick]   <= slot_pick;
+        acked_q[tracker_pick]  <= 1'b0;
+        data_busy_q[slot_pick] <= 1'b1;
+      end
+
+      // snoop cancel
+      for (i = 0; i < GRF_WBT_ENTRIES; i = i + 1) begin
+        if (cancel_hit[i]) begin
+          state_q[i] <= WB_FREE;
+          data_busy_q[slot_q[i]] <= 1'b0;
+        end
+      end
+
+      // REQ taken
+      if (cand_take) begin
+        state_q[cand_idx] <= WB_SENT;
+        rr_q <= (cand_idx == LAST_TRACKER) ? {GRF_WBT_IDX_W{1'b0}} : cand_idx + 1'b1;
+      end
+
+      // WbAck
+      if (wback_hit) begin
+        if (state_q[wback_entry] == WB_TRACKED) begin
+          state_q[wback_entry] <= WB_FREE;
+        end else begin
+          acked_q[wback_entry] <= 1'b1;
+        end
+      end
+
+      // beats out
+      if (req_accept) begin
+        fifo_q[fifo_tail_q] <= req_accept_idx;
+        fifo_tail_q <= next_slot(fifo_tail_q);
+      end
+      if (beat_accept) begin
+        beat_q <= !beat_q;
+      end
+      if (line_sent) begin
+        fifo_head_q <= next_slot(fifo_head_q);
+        data_busy_q[head_slot] <= 1'b0;
+        state_q[head_entry] <= (acked_q[head_entry] || (wback_hit && wback_entry == head_entry)) ?
+            WB_FREE : WB_TRACKED;
+      end
+      fifo_count_q <= fifo_count_q + {{(FIFO_CNT_W - 1) {1'b0}}, req_accept} -
+          {{(FIFO_CNT_W - 1) {1'b0}}, line_sent};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (vic_valid && tracker_found && slot_found) begin
+      data_q[slot_pick] <= vic_data;
+    end
+  end
+
+endmodule
