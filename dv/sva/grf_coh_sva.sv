@@ -1,0 +1,256 @@
+// ============================================================================
+// grf_coh_sva.sv : bound checker for grf_coh
+// ============================================================================
+
+module grf_coh_sva #(
+    parameter int REQ_CREDITS   = 4,
+    parameter int RSP_CREDITS   = 4,
+    parameter int DAT_CREDITS   = 4,
+    parameter int SNP_CREDITS   = 8,
+    parameter int RSPIN_CREDITS = 4,
+    parameter int DATIN_CREDITS = 4,
+    parameter int WAYS          = 8,
+    parameter int WAY_W         = 3
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             lsu_req_valid,
+    input logic             home_req_credit,
+    input logic             lsu_rsp_valid,
+    input logic             lsu_rsp_opcode,
+    input logic             home_rsp_credit,
+    input logic             lsu_dat_valid,
+    input logic             lsu_dat_kind,
+    input logic [      5:0] lsu_dat_id,
+    input logic             home_dat_credit,
+    input logic             home_snp_valid,
+    input logic             lsu_snp_credit,
+    input logic             home_rspin_valid,
+    input logic             lsu_rspin_credit,
+    input logic             home_dat_valid,
+    input logic             lsu_datin_credit,
+    input logic             mshr_req_valid,
+    input logic             coh_req_ready,
+    input logic             mshr_compack_valid,
+    input logic             coh_compack_ready,
+    input logic             mshr_wbdat_valid,
+    input logic             coh_wbdat_ready,
+    input logic             coh_fill_valid,
+    input logic             mshr_fill_ready,
+    input logic             coh_snp_valid,
+    input logic             dp_snp_ready,
+    input logic             dp_snp_res_valid_m3,
+    input logic             coh_snp_res_ready,
+    input logic             coh_park_lat_valid,
+    input logic             dp_vicq_valid_m1,
+    input logic [ WAYS-1:0] rrb_pin_mask,
+    input logic             coh_vic_valid_m2,
+    input logic [WAY_W-1:0] coh_vic_way_m2,
+    input logic             coh_vic_park_m2,
+    input logic             coh_vic_drop_m2,
+    input logic             coh_repl_park_valid,
+    input logic [      2:0] resp_count,
+    input logic [      1:0] sdat_count,
+    input logic [      1:0] sdat_sendable,
+    input logic [      2:0] fill_count,
+    input logic [      3:0] snpq_count
+);
+
+  // --------------------------------------------------------------------------
+  // Credit shadows: credits the unit holds, and flits the unit holds
+  // --------------------------------------------------------------------------
+
+  int req_held;
+  int rsp_held;
+  int dat_held;
+  int snp_used;
+  int rspin_used;
+  int datin_used;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_held   <= REQ_CREDITS;
+      rsp_held   <= RSP_CREDITS;
+      dat_held   <= DAT_CREDITS;
+      snp_used   <= 0;
+      rspin_used <= 0;
+      datin_used <= 0;
+    end else begin
+      req_held   <= req_held - int'(lsu_req_valid) + int'(home_req_credit);
+      rsp_held   <= rsp_held - int'(lsu_rsp_valid) + int'(home_rsp_credit);
+      dat_held   <= dat_held - int'(lsu_dat_valid) + int'(home_dat_credit);
+      snp_used   <= snp_used + int'(home_snp_valid) - int'(lsu_snp_credit);
+      rspin_used <= rspin_used + int'(home_rspin_valid) - int'(lsu_rspin_credit);
+      datin_used <= datin_used + int'(home_dat_valid) - int'(lsu_datin_credit);
+    end
+  end
+
+  a_req_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) lsu_req_valid |-> req_held > 0)
+  else $error("grf_coh: REQ flit sent without a credit");
+
+  a_rsp_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) lsu_rsp_valid |-> rsp_held > 0)
+  else $error("grf_coh: RSP flit sent without a credit");
+
+  a_dat_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) lsu_dat_valid |-> dat_held > 0)
+  else $error("grf_coh: DAT beat sent without a credit");
+
+  a_credit_returns_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_held <= REQ_CREDITS && rsp_held <= RSP_CREDITS && dat_held <= DAT_CREDITS)
+  else $error("grf_coh: home returned more credits than it was given");
+
+  a_home_snp_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) home_snp_valid |-> snp_used < SNP_CREDITS)
+  else $error("grf_coh: home sent a snoop without a credit");
+
+  a_home_rspin_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) home_rspin_valid |-> rspin_used < RSPIN_CREDITS)
+  else $error("grf_coh: home sent an RSP-in flit without a credit");
+
+  a_home_datin_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) home_dat_valid |-> datin_used < DATIN_CREDITS)
+  else $error("grf_coh: home sent a DAT-in beat without a credit");
+
+  a_no_extra_return :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_used >= 0 && rspin_used >= 0 && datin_used >= 0)
+  else $error("grf_coh: unit returned a credit for no flit");
+
+  // --------------------------------------------------------------------------
+  // Credit returns follow the freed slot
+  // --------------------------------------------------------------------------
+
+  a_snp_credit_on_take :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 lsu_snp_credit == $past(
+      coh_snp_valid && dp_snp_ready
+  ))
+  else $error("grf_coh: snoop credit not returned with its queue slot");
+
+  a_rspin_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 lsu_rspin_credit == $past(
+      home_rspin_valid
+  ))
+  else $error("grf_coh: RSP-in credit not returned");
+
+  a_datin_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 lsu_datin_credit == $past(
+      coh_fill_valid && mshr_fill_ready
+  ))
+  else $error("grf_coh: DAT-in credit not returned with its beat");
+
+  // --------------------------------------------------------------------------
+  // Reset and handshakes
+  // --------------------------------------------------------------------------
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk)
+      !rst_n |-> !lsu_req_valid && !lsu_rsp_valid && !lsu_dat_valid && !lsu_snp_credit &&
+                 !lsu_rspin_credit && !lsu_datin_credit)
+  else $error("grf_coh: valid or credit output during reset");
+
+  a_req_ready_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) coh_req_ready |-> req_held > 0)
+  else $error("grf_coh: REQ ready without a credit");
+
+  a_compack_one_flit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_compack_valid && coh_compack_ready |=> lsu_rsp_valid && lsu_rsp_opcode)
+  else $error("grf_coh: CompAck taken but not sent");
+
+  a_wbdat_one_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_wbdat_valid && coh_wbdat_ready |=> lsu_dat_valid && !lsu_dat_kind)
+  else $error("grf_coh: write-back beat taken but not sent");
+
+  a_wb_beat_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lsu_dat_valid && !lsu_dat_kind |-> lsu_dat_id[5:3] == 3'b001)
+  else $error("grf_coh: write-back beat id %0h is not a WriteBack txn", lsu_dat_id);
+
+  a_park_lat_with_rsp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      coh_park_lat_valid |-> lsu_rsp_valid && !lsu_rsp_opcode)
+  else
+    $error(
+        "grf_coh: parked latency without a snoop response"
+    );  // --------------------------------------------------------------------------
+  // Internal queues
+  // --------------------------------------------------------------------------
+
+  a_resp_queue_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n) resp_count <= 3'd4)
+  else $error("grf_coh: snoop response queue overflow");
+
+  a_sdat_queue_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n) sdat_count <= 2'd2 && sdat_sendable <= sdat_count)
+  else $error("grf_coh: snoop data queue overflow");
+
+  a_fill_queue_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_count <= DATIN_CREDITS)
+  else $error("grf_coh: DAT-in queue overflow");
+
+  a_snpq_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n) snpq_count <= SNP_CREDITS)
+  else $error("grf_coh: snoop queue overflow");
+
+  a_snpq_matches_credits :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(snpq_count) == snp_used - int'(lsu_snp_credit))
+  else
+    $error(
+        "grf_coh: snoop queue holds %0d entries, home has used %0d credits", snpq_count, snp_used
+    );
+
+  // --------------------------------------------------------------------------
+  // Victim choice
+  // --------------------------------------------------------------------------
+
+  a_vic_follows_query :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 coh_vic_valid_m2 == $past(
+      dp_vicq_valid_m1
+  ))
+  else $error("grf_coh: victim answer does not follow its query");
+
+  a_vic_park_or_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      coh_vic_valid_m2 |-> !(coh_vic_park_m2 && coh_vic_drop_m2))
+  else $error("grf_coh: victim both parked and dropped");
+
+  logic [WAYS-1:0] pin_mask_m2;
+
+  always_ff @(posedge clk) pin_mask_m2 <= rrb_pin_mask;
+
+  a_vic_unpinned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      coh_vic_valid_m2 && !coh_vic_park_m2 && !coh_vic_drop_m2 |-> !pin_mask_m2[coh_vic_way_m2])
+  else $error("grf_coh: pinned way %0d chosen as victim", coh_vic_way_m2);
+
+  a_vic_pin_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) dp_vicq_valid_m1 |-> rrb_pin_mask != '1)
+  else $error("grf_coh: every way of the set pinned");
+
+  a_park_with_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      coh_repl_park_valid == (coh_vic_valid_m2 && coh_vic_park_m2))
+  else $error("grf_coh: replacement park without its victim answer");
+
+endmodule
+
+bind grf_coh grf_coh_sva #(
+    .REQ_CREDITS  (GRF_REQ_CREDITS),
+    .RSP_CREDITS  (GRF_RSP_CREDITS),
+    .DAT_CREDITS  (GRF_DAT_CREDITS),
+    .SNP_CREDITS  (GRF_SNP_CREDITS),
+    .RSPIN_CREDITS(GRF_RSPIN_CREDITS),
+    .DATIN_CREDITS(GRF_DATIN_CREDITS),
+    .WAYS         (GRF_WAYS),
+    .WAY_W        (GRF_WAY_W)
+) u_grf_coh_sva (
+    .resp_count   (u_rsp.resp_count_q),
+    .sdat_count   (u_rsp.sdat_count_q),
+    .sdat_sendable(u_rsp.sdat_sendable_q),
+    .fill_count   (fill_count_q),
+    .snpq_count   (u_snpq.count_q),
+    .*
+);

@@ -1,0 +1,1038 @@
+// ============================================================================
+// tb_grf_coh.sv : unit testbench for grf_coh
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_grf_coh;
+
+  localparam int REQ_CREDITS = 4;
+  localparam int RSP_CREDITS = 4;
+  localparam int DAT_CREDITS = 4;
+  localparam int SNP_CREDITS = 8;
+  localparam int RSPIN_CREDITS = 4;
+  localparam int DATIN_CREDITS = 4;
+  localparam int LR_HOLD = 64;
+  localparam int WAYS = 8;
+  localparam int WATCHDOG_CYCLES = 2000;
+  localparam int RANDOM_CYCLES = 15000;
+
+  localparam logic [2:0] R_I = 3'd0;
+  localparam logic [2:0] R_S = 3'd1;
+  localparam logic [2:0] R_I_D = 3'd2;
+  localparam logic [2:0] R_S_D = 3'd3;
+  localparam logic [2:0] R_I_WB = 3'd4;
+
+  // --------------------------------------------------------------------------
+  // Signals
+  // --------------------------------------------------------------------------
+
+  logic         clk;
+  logic         rst_n;
+  int           seed;
+  int           cycle;
+  int           errors;
+  int           checks;
+
+  logic         lsu_req_valid;
+  logic [  1:0] lsu_req_opcode;
+  logic [  3:0] lsu_req_txn;
+  logic [ 37:0] lsu_req_addr;
+  logic         home_req_credit;
+  logic         lsu_rsp_valid;
+  logic         lsu_rsp_opcode;
+  logic [  2:0] lsu_rsp_resp;
+  logic [  5:0] lsu_rsp_id;
+  logic         home_rsp_credit;
+  logic         lsu_dat_valid;
+  logic         lsu_dat_kind;
+  logic [  5:0] lsu_dat_id;
+  logic         lsu_dat_beat;
+  logic [255:0] lsu_dat_data;
+  logic         home_dat_credit;
+  logic         home_snp_valid;
+  logic         home_snp_opcode;
+  logic [  5:0] home_snp_id;
+  logic [ 37:0] home_snp_addr;
+  logic         lsu_snp_credit;
+  logic         home_rspin_valid;
+  logic         home_rspin_opcode;
+  logic [  3:0] home_rspin_txn;
+  logic         lsu_rspin_credit;
+  logic         home_dat_valid;
+  logic [  3:0] home_dat_txn;
+  logic         home_dat_beat;
+  logic [  1:0] home_dat_grant;
+  logic         home_dat_error;
+  logic [255:0] home_dat_data;
+  logic         lsu_datin_credit;
+  logic         mshr_req_valid;
+  logic [  1:0] mshr_req_opcode;
+  logic [  3:0] mshr_req_txn;
+  logic [ 37:0] mshr_req_line;
+  logic         coh_req_ready;
+  logic         mshr_wbdat_valid;
+  logic [  3:0] mshr_wbdat_txn;
+  logic         mshr_wbdat_beat;
+  logic [255:0] mshr_wbdat_data;
+  logic         coh_wbdat_ready;
+  logic         mshr_compack_valid;
+  logic [  3:0] mshr_compack_txn;
+  logic         coh_compack_ready;
+  logic         coh_wback_valid;
+  logic [  3:0] coh_wback_txn;
+  logic         coh_fill_valid;
+  logic [  3:0] coh_fill_txn;
+  logic         coh_fill_beat;
+  logic [  1:0] coh_fill_grant;
+  logic         coh_fill_error;
+  logic [255:0] coh_fill_data;
+  logic         mshr_fill_ready;
+  logic         coh_snp_valid;
+  logic [  5:0] coh_snp_id;
+  logic [ 37:0] coh_snp_line;
+  logic         coh_snp_unique;
+  logic         dp_snp_ready;
+  logic         atom_resv_valid;
+  logic [ 37:0] atom_resv_line;
+  logic         atom_resv_hold;
+  logic         dp_snp_res_valid_m3;
+  logic [  5:0] dp_snp_res_id_m3;
+  logic [  2:0] dp_snp_res_resp_m3;
+  logic [511:0] dp_snp_res_data_m3;
+  logic         dp_snp_res_rel_m3;
+  logic [  4:0] dp_snp_res_age_m3;
+  logic         coh_snp_res_ready;
+  logic         dp_vicq_valid_m1;
+  logic [  5:0] dp_vicq_set_m1;
+  logic [  2:0] dp_vicq_mshr_m1;
+  logic [  7:0] dp_vicq_valid_ways_m1;
+  logic [  6:0] dp_vicq_plru_m1;
+  logic         dp_vicq_prefetch_m1;
+  logic [  5:0] coh_pin_q_set;
+  logic [  2:0] coh_mshr_q_idx;
+  logic [  7:0] rrb_pin_mask;
+  logic [ 63:0] rrb_pin_ptr;
+  logic [ 31:0] rrb_pin_idx;
+  logic [  7:0] rrb_pin_slot_busy;
+  logic         mshr_q_kept;
+  logic         mshr_q_has_store;
+  logic [  7:0] mshr_q_store_ssn;
+  logic         coh_vic_valid_m2;
+  logic [  2:0] coh_vic_way_m2;
+  logic         coh_vic_park_m2;
+  logic         coh_vic_drop_m2;
+  logic         coh_repl_park_valid;
+  logic [  3:0] coh_repl_park_idx;
+  logic [  2:0] coh_repl_park_mshr;
+  logic [  7:0] coh_repl_park_ptr;
+  logic         coh_park_lat_valid;
+  logic [  7:0] coh_park_lat;
+  logic         coh_ev_snoop;
+
+  initial clk = 1'b0;
+  always #1.25 clk = ~clk;
+
+  grf_coh u_dut (.*);
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("[%0d] %s", cycle, msg);
+  endfunction
+
+  function automatic bit chance(int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic logic [255:0] random_beat();
+    logic [255:0] v;
+    for (int w = 0; w < 8; w++) v[w*32+:32] = $urandom;
+    return v;
+  endfunction
+
+  function automatic logic [37:0] pool_line(int k);
+    return 38'h2_0000 + 38'(k) * 38'h83;
+  endfunction
+
+  function automatic bit ssn_le(logic [7:0] a, logic [7:0] b);
+    logic [7:0] d;
+    d = b - a;
+    return !d[7];
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Knobs
+  // --------------------------------------------------------------------------
+
+  int snoop_rate;
+  int pool_size;
+  int ready_rate;
+  int credit_rate;
+  int park_rate;
+  int req_rate;
+  int fill_rate;
+  int vic_rate;
+  bit traffic;
+  int hold_max;
+  int res_rate;
+  bit res_nodata;
+
+  // --------------------------------------------------------------------------
+  // Home model
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    logic [5:0]  id;
+    logic [37:0] line;
+    bit          unique_snp;
+  } snp_t;
+
+  typedef struct {
+    logic [5:0]   id;
+    logic [2:0]   resp;
+    logic [511:0] data;
+    bit           rel;
+    int           accept;
+    int           age;
+    logic [37:0]  line;
+  } res_t;
+
+  typedef struct {
+    bit           kind;
+    logic [5:0]   id;
+    bit           beat;
+    logic [255:0] data;
+  } dbeat_t;
+
+  typedef struct {
+    logic [3:0]   txn;
+    bit           beat;
+    logic [1:0]   grant;
+    bit           error;
+    logic [255:0] data;
+  } fill_t;
+
+  // credits of channels the unit holds: flits received and not yet returned
+  int req_unreturned, rsp_unreturned, dat_unreturned;
+  // credits of channels the home holds
+  int snp_credits, rspin_credits, datin_credits;
+  int snp_expect_credit, rspin_expect_credit, datin_expect_credit;
+  int snp_sent, rspin_sent, datin_sent, snp_returned, rspin_returned, datin_returned;
+
+  logic   [37:0] snp_line_busy[$];  // lines with a snoop not yet answered
+  logic   [ 5:0] snp_id_next;
+
+  // snoop queue model
+  snp_t          q            [$];
+  int            held_cycles  [$];
+
+  // responses
+  res_t          res_expect   [$];  // accepted snoop responses, in order
+  logic   [ 3:0] ck_expect    [$];  // accepted CompAcks
+  res_t          rsp_seen     [$];  // responses sent with data still owed
+  dbeat_t        snp_beats    [$];  // snoop data beats owed, in order
+  dbeat_t        wb_beats     [$];  // write-back beats owed, in order
+  int n_rsp, n_ck, n_snp_beats, n_wb_beats, n_park_lat, n_held, n_cap;
+
+  // REQ, RSP in and DAT in
+  logic  [43:0] req_expect   [$];
+  logic  [ 3:0] wback_expect;
+  bit           wback_due;
+  fill_t        fill_expect  [$];
+  int n_req, n_wback, n_fill;
+
+  // stand-in handshakes and progress
+  int         progress;
+  bit         snp_sent_last;
+  bit         req_taken;
+  bit         ck_taken;
+  bit         wbd_taken;
+
+  // victims
+  bit         vic_due;
+  logic [2:0] vic_way;
+  bit vic_park, vic_drop;
+  logic [2:0] vic_mshr;
+  logic [3:0] vic_idx;
+  logic [7:0] vic_ptr;
+  int n_vic, n_vic_park, n_vic_drop, n_vic_invalid, n_vic_next;
+
+  // --------------------------------------------------------------------------
+  // Victim reference: rank ways by PLRU order
+  // --------------------------------------------------------------------------
+
+  // A way's key holds, from the root down, whether its path leaves each node
+  // against the node's bit; the PLRU way has key 0, and the next way in PLRU
+  // order is the smallest key among those allowed.
+  function automatic int plru_key(logic [6:0] plru, int way);
+    int key;
+    int node;
+    key  = 0;
+    node = 0;
+    for (int level = 2; level >= 0; level--) begin
+      int upper;
+      upper = (way >> level) & 1;
+      key   = (key << 1) | ((upper != plru[node]) ? 1 : 0);
+      node  = upper ? 2 * node + 2 : 2 * node + 1;
+    end
+    return key;
+  endfunction
+
+  function automatic int first_in_order(logic [6:0] plru, logic [7:0] allowed);
+    int best;
+    int best_key;
+    best     = -1;
+    best_key = 99;
+    for (int w = 0; w < WAYS; w++) begin
+      if (allowed[w] && plru_key(plru, w) < best_key) begin
+        best     = w;
+        best_key = plru_key(plru, w);
+      end
+    end
+    return best;
+  endfunction
+
+  task automatic victim_reference();
+    logic [7:0] invalid;
+    int         plru_way;
+    invalid  = ~dp_vicq_valid_ways_m1 & ~rrb_pin_mask;
+    plru_way = first_in_order(dp_vicq_plru_m1, 8'hFF);
+    vic_park = 0;
+    vic_drop = 0;
+    vic_mshr = dp_vicq_mshr_m1;
+    vic_idx  = rrb_pin_idx[plru_way*4+:4];
+    vic_ptr  = rrb_pin_ptr[plru_way*8+:8];
+    if (invalid != 0) begin
+      vic_way = 3'(first_in_order(dp_vicq_plru_m1, invalid));
+      n_vic_invalid++;
+    end else if (!rrb_pin_mask[plru_way]) begin
+      vic_way = 3'(plru_way);
+    end else if (dp_vicq_prefetch_m1) begin
+      vic_way  = 3'(plru_way);
+      vic_drop = 1;
+      n_vic_drop++;
+    end else if (!mshr_q_kept && !(mshr_q_has_store && ssn_le(
+            mshr_q_store_ssn, vic_ptr
+        )) && !rrb_pin_slot_busy[plru_way]) begin
+      vic_way  = 3'(plru_way);
+      vic_park = 1;
+      n_vic_park++;
+    end else begin
+      vic_way = 3'(first_in_order(dp_vicq_plru_m1, ~rrb_pin_mask));
+      n_vic_next++;
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Snoop queue reference
+  // --------------------------------------------------------------------------
+
+  function automatic bit resv_matches(logic [37:0] line);
+    return atom_resv_valid && atom_resv_hold && line == atom_resv_line;
+  endfunction
+
+  function automatic int expected_snoop();
+    for (int k = 0; k < q.size(); k++) begin
+      if (!(resv_matches(q[k].line) && held_cycles[k] < LR_HOLD)) return k;
+    end
+    return -1;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // dpipe, grf_mshr and grf_atom stand-ins
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    snp_t snp;
+    int   due;
+    bit   parked;
+  } pipe_t;
+
+  pipe_t         pipe        [$];
+  bit            res_hold;
+  res_t          res_cur;
+  int            wb_txn_beat;
+  logic  [  3:0] wb_txn;
+  logic  [511:0] wb_line;
+  int            resv_left;
+
+  task automatic reset_home();
+    req_unreturned      = 0;
+    rsp_unreturned      = 0;
+    dat_unreturned      = 0;
+    snp_credits         = SNP_CREDITS;
+    rspin_credits       = RSPIN_CREDITS;
+    datin_credits       = DATIN_CREDITS;
+    snp_expect_credit   = 0;
+    rspin_expect_credit = 0;
+    datin_expect_credit = 0;
+    snp_line_busy.delete();
+    q.delete();
+    held_cycles.delete();
+    res_expect.delete();
+    ck_expect.delete();
+    rsp_seen.delete();
+    snp_beats.delete();
+    wb_beats.delete();
+    req_expect.delete();
+    wback_due = 0;
+    fill_expect.delete();
+    vic_due = 0;
+    pipe.delete();
+    res_hold = 0;
+    wb_txn_beat = 0;
+    resv_left = 0;
+    snp_sent_last = 0;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Check and update at the clock edge
+  // --------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      if (lsu_req_valid || lsu_rsp_valid || lsu_dat_valid || lsu_snp_credit || lsu_rspin_credit ||
+          lsu_datin_credit) begin
+        fail("valid or credit output during reset");
+      end
+    end else begin
+      step();
+    end
+  end
+
+  task automatic step();
+    int k;
+
+    // credits the unit holds: a flit needs one
+    if (lsu_req_valid) begin
+      if (req_unreturned >= REQ_CREDITS) fail("REQ flit without a credit");
+      req_unreturned++;
+      progress++;
+      if (req_expect.size() == 0 || req_expect[0] != {lsu_req_opcode, lsu_req_txn, lsu_req_addr})
+        fail("REQ flit not the one offered");
+      else void'(req_expect.pop_front());
+      n_req++;
+    end
+    if (lsu_rsp_valid) begin
+      if (rsp_unreturned >= RSP_CREDITS) fail("RSP flit without a credit");
+      rsp_unreturned++;
+      progress++;
+      checks++;
+      if (lsu_rsp_opcode) begin
+        if (ck_expect.size() == 0 || ck_expect[0] != lsu_rsp_id[3:0] || lsu_rsp_id[5:4] != 0)
+          fail($sformatf("CompAck %h out of order", lsu_rsp_id));
+        else void'(ck_expect.pop_front());
+        if (coh_park_lat_valid) fail("parked latency on a CompAck");
+        n_ck++;
+      end else begin
+        res_t r;
+        if (res_expect.size() == 0) begin
+          fail("snoop response with none accepted");
+        end else begin
+          r = res_expect.pop_front();
+          if (lsu_rsp_id != r.id || lsu_rsp_resp != r.resp) begin
+            fail($sformatf(
+                 "snoop response id %h resp %0d, expected id %h resp %0d",
+                 lsu_rsp_id,
+                 lsu_rsp_resp,
+                 r.id,
+                 r.resp
+                 ));
+          end
+          if (coh_park_lat_valid != r.rel) fail("parked latency flag wrong");
+          else if (r.rel && coh_park_lat != 8'(r.age + cycle - r.accept)) begin
+            fail($sformatf(
+                 "parked latency %0d, expected %0d", coh_park_lat, r.age + cycle - r.accept));
+          end
+          if (r.rel) n_park_lat++;
+          if (r.resp == R_I_D || r.resp == R_S_D) begin
+            dbeat_t b;
+            for (int beat = 0; beat < 2; beat++) begin
+              b.kind = 1'b1;
+              b.id   = r.id;
+              b.beat = beat[0];
+              b.data = r.data[beat*256+:256];
+              snp_beats.push_back(b);
+            end
+          end
+          foreach (snp_line_busy[e]) begin
+            if (snp_line_busy[e] == r.line) begin
+              snp_line_busy.delete(e);
+              break;
+            end
+          end
+        end
+        n_rsp++;
+      end
+    end else if (coh_park_lat_valid) begin
+      fail("parked latency without a response");
+    end
+    if (lsu_dat_valid) begin
+      dbeat_t b;
+      if (dat_unreturned >= DAT_CREDITS) fail("DAT beat without a credit");
+      dat_unreturned++;
+      progress++;
+      checks++;
+      if (lsu_dat_kind) begin
+        if (snp_beats.size() == 0) fail("snoop data beat before its response");
+        else begin
+          b = snp_beats.pop_front();
+          if (lsu_dat_id != b.id || lsu_dat_beat != b.beat || lsu_dat_data != b.data)
+            fail($sformatf("snoop data beat id %h beat %0d wrong", lsu_dat_id, lsu_dat_beat));
+        end
+        n_snp_beats++;
+      end else begin
+        if (wb_beats.size() == 0) fail("write-back beat not offered");
+        else begin
+          b = wb_beats.pop_front();
+          if (lsu_dat_id != {2'b00, b.id[3:0]} || lsu_dat_beat != b.beat || lsu_dat_data != b.data)
+            fail("write-back beat wrong");
+        end
+        n_wb_beats++;
+      end
+    end
+
+    // credits the home holds come back one a freed slot
+    if (lsu_snp_credit) snp_returned++;
+    if (lsu_rspin_credit) rspin_returned++;
+    if (lsu_datin_credit) datin_returned++;
+    if (lsu_snp_credit != (snp_expect_credit > 0)) fail("snoop credit return wrong");
+    if (lsu_rspin_credit != (rspin_expect_credit > 0)) fail("RSP-in credit return wrong");
+    if (lsu_datin_credit != (datin_expect_credit > 0)) fail("DAT-in credit return wrong");
+    snp_credits += lsu_snp_credit;
+    rspin_credits += lsu_rspin_credit;
+    datin_credits += lsu_datin_credit;
+    if (snp_credits > SNP_CREDITS || rspin_credits > RSPIN_CREDITS || datin_credits > DATIN_CREDITS)
+      fail("unit returned an extra credit");
+    snp_expect_credit   = 0;
+    rspin_expect_credit = 0;
+    datin_expect_credit = 0;
+
+    // WbAck
+    if (coh_wback_valid != wback_due || (wback_due && coh_wback_txn != wback_expect))
+      fail("WbAck not passed on");
+    wback_due = 0;
+    if (home_rspin_valid) begin
+      wback_due    = 1;
+      wback_expect = home_rspin_txn;
+      rspin_expect_credit = 1;
+      rspin_credits--;
+      n_wback++;
+    end
+
+    // fill beats, in arrival order
+    if (coh_fill_valid) begin
+      checks++;
+      if (fill_expect.size() == 0) fail("fill beat from an empty queue");
+      else if ({coh_fill_txn, coh_fill_beat, coh_fill_grant, coh_fill_error, coh_fill_data} !=
+               {fill_expect[0].txn, fill_expect[0].beat, fill_expect[0].grant, fill_expect[0].error,
+                fill_expect[0].data})
+        fail("fill beat out of order");
+      if (mshr_fill_ready) begin
+        void'(fill_expect.pop_front());
+        datin_expect_credit = 1;
+        n_fill++;
+        progress++;
+      end
+    end
+    if (home_dat_valid) begin
+      fill_t f;
+      f.txn   = home_dat_txn;
+      f.beat  = home_dat_beat;
+      f.grant = home_dat_grant;
+      f.error = home_dat_error;
+      f.data  = home_dat_data;
+      fill_expect.push_back(f);
+      datin_credits--;
+    end
+
+    // snoop queue order and the reservation hold
+    k = expected_snoop();
+    checks++;
+    if (coh_snp_valid != (k >= 0))
+      fail($sformatf("snoop offer valid %b, expected %b", coh_snp_valid, k >= 0));
+    else if (k >= 0 && (coh_snp_id != q[k].id || coh_snp_line != q[k].line || coh_snp_unique != q[k].unique_snp))
+      fail($sformatf("snoop offer id %h, expected %h", coh_snp_id, q[k].id));
+    for (int e = 0; e < q.size(); e++) begin
+      if (resv_matches(q[e].line)) begin
+        if (held_cycles[e] < LR_HOLD) begin
+          held_cycles[e]++;
+          n_held++;
+        end else begin
+          n_cap++;
+        end
+      end
+    end
+    if (coh_snp_valid && dp_snp_ready && k >= 0) begin
+      pipe_t p;
+      p.snp    = q[k];
+      p.parked = chance(park_rate);
+      p.due    = cycle + 2 + (p.parked ? ($urandom % 30) : 0);
+      pipe.push_back(p);
+      q.delete(k);
+      held_cycles.delete(k);
+      snp_expect_credit = 1;
+      progress++;
+    end
+    if (coh_ev_snoop != (snp_sent_last)) fail("snoop event pulse wrong");
+    snp_sent_last = home_snp_valid;
+    if (home_snp_valid) begin
+      snp_t s;
+      s.id         = home_snp_id;
+      s.line       = home_snp_addr;
+      s.unique_snp = home_snp_opcode;
+      q.push_back(s);
+      held_cycles.push_back(0);
+      snp_credits--;
+      snp_sent++;
+      snp_line_busy.push_back(home_snp_addr);
+    end
+
+    // snoop responses accepted
+    if (dp_snp_res_valid_m3 && coh_snp_res_ready) begin
+      res_t r;
+      r        = res_cur;
+      r.accept = cycle;
+      res_expect.push_back(r);
+      res_hold = 0;
+      progress++;
+    end
+
+    // CompAcks and write-back beats taken
+    ck_taken  = coh_compack_ready;
+    wbd_taken = coh_wbdat_ready;
+    req_taken = coh_req_ready;
+    if (mshr_compack_valid && coh_compack_ready) begin
+      ck_expect.push_back(mshr_compack_txn);
+    end
+    if (mshr_wbdat_valid && coh_wbdat_ready) begin
+      dbeat_t b;
+      b.kind = 1'b0;
+      b.id   = {2'b00, mshr_wbdat_txn};
+      b.beat = mshr_wbdat_beat;
+      b.data = mshr_wbdat_data;
+      wb_beats.push_back(b);
+      wb_txn_beat++;
+    end
+    if (mshr_req_valid && coh_req_ready) begin
+      req_expect.push_back({mshr_req_opcode, mshr_req_txn, mshr_req_line});
+    end
+
+    // victim answer, then the next query
+    checks++;
+    if (coh_vic_valid_m2 != vic_due) fail("victim answer valid wrong");
+    else if (vic_due) begin
+      if (coh_vic_way_m2 != vic_way || coh_vic_park_m2 != vic_park || coh_vic_drop_m2 != vic_drop) begin
+        fail($sformatf(
+             "victim way %0d park %b drop %b, expected way %0d park %b drop %b",
+             coh_vic_way_m2,
+             coh_vic_park_m2,
+             coh_vic_drop_m2,
+             vic_way,
+             vic_park,
+             vic_drop
+             ));
+      end
+      if (coh_repl_park_valid != vic_park ||
+          (vic_park && (coh_repl_park_idx != vic_idx || coh_repl_park_mshr != vic_mshr ||
+                        coh_repl_park_ptr != vic_ptr)))
+        fail("replacement park wrong");
+      n_vic++;
+    end else if (coh_repl_park_valid) begin
+      fail("replacement park without a query");
+    end
+    if (coh_pin_q_set != dp_vicq_set_m1 || coh_mshr_q_idx != dp_vicq_mshr_m1)
+      fail("victim query not passed on");
+    vic_due = dp_vicq_valid_m1;
+    if (dp_vicq_valid_m1) victim_reference();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Stimulus
+  // --------------------------------------------------------------------------
+
+  task automatic drive_idle();
+    home_req_credit     = 0;
+    home_rsp_credit     = 0;
+    home_dat_credit     = 0;
+    home_snp_valid      = 0;
+    home_snp_opcode     = 0;
+    home_snp_id         = 0;
+    home_snp_addr       = 0;
+    home_rspin_valid    = 0;
+    home_rspin_opcode   = 0;
+    home_rspin_txn      = 0;
+    home_dat_valid      = 0;
+    home_dat_txn        = 0;
+    home_dat_beat       = 0;
+    home_dat_grant      = 0;
+    home_dat_error      = 0;
+    home_dat_data       = 0;
+    mshr_fill_ready     = 0;
+    dp_snp_ready        = 0;
+    dp_snp_res_valid_m3 = 0;
+    dp_vicq_valid_m1    = 0;
+  endtask
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      drive_idle();
+      mshr_req_valid     = 0;
+      mshr_compack_valid = 0;
+      mshr_wbdat_valid   = 0;
+      atom_resv_valid    = 0;
+      atom_resv_hold     = 0;
+    end else begin
+      drive_idle();
+
+      // home returns credits for flits it has taken
+      if (req_unreturned > 0 && chance(credit_rate)) begin
+        home_req_credit = 1;
+        req_unreturned--;
+      end
+      if (rsp_unreturned > 0 && chance(credit_rate)) begin
+        home_rsp_credit = 1;
+        rsp_unreturned--;
+      end
+      if (dat_unreturned > 0 && chance(credit_rate)) begin
+        home_dat_credit = 1;
+        dat_unreturned--;
+      end
+
+      // home sends snoops, one a line at a time
+      if (traffic && snp_credits > 0 && chance(snoop_rate)) begin
+        logic [37:0] line;
+        bit busy;
+        line = pool_line($urandom % pool_size);
+        busy = 0;
+        foreach (snp_line_busy[e]) if (snp_line_busy[e] == line) busy = 1;
+        if (!busy) begin
+          home_snp_valid  = 1;
+          home_snp_opcode = chance(50);
+          home_snp_id     = snp_id_next;
+          home_snp_addr   = line;
+          snp_id_next     = snp_id_next + 1;
+        end
+      end
+      if (traffic && rspin_credits > 0 && chance(req_rate)) begin
+        home_rspin_valid  = 1;
+        home_rspin_opcode = 1'b0;
+        home_rspin_txn    = {1'b1, 3'($urandom % 8)};
+      end
+      if (traffic && datin_credits > 0 && chance(fill_rate)) begin
+        home_dat_valid = 1;
+        home_dat_txn   = 4'($urandom % 8);
+        home_dat_beat  = $urandom % 2;
+        home_dat_grant = 2'(1 + $urandom % 3);
+        home_dat_error = chance(5);
+        home_dat_data  = random_beat();
+      end
+
+      // grf_mshr stand-in
+      mshr_fill_ready = chance(ready_rate);
+      if (!mshr_req_valid || req_taken) begin
+        mshr_req_valid = traffic && chance(req_rate);
+        mshr_req_opcode = 2'($urandom % 3);
+        mshr_req_txn = {mshr_req_opcode == 2'd2, 3'($urandom % 8)};
+        mshr_req_line = {$urandom, 6'($urandom)};
+      end
+      if (!mshr_compack_valid || ck_taken) begin
+        mshr_compack_valid = traffic && chance(req_rate);
+        mshr_compack_txn   = {1'b0, 3'($urandom % 8)};
+      end
+      if (!mshr_wbdat_valid || wbd_taken) begin
+        if (wb_txn_beat == 1) begin
+          mshr_wbdat_valid = 1;
+          mshr_wbdat_beat  = 1;
+          mshr_wbdat_data  = wb_line[511:256];
+        end else begin
+          wb_txn_beat      = 0;
+          wb_line          = {random_beat(), random_beat()};
+          wb_txn           = {1'b1, 3'($urandom % 8)};
+          mshr_wbdat_valid = traffic && chance(req_rate);
+          mshr_wbdat_txn   = wb_txn;
+          mshr_wbdat_beat  = 0;
+          mshr_wbdat_data  = wb_line[255:0];
+        end
+      end
+
+      // maintenance pipe takes snoops and answers them later
+      dp_snp_ready = chance(ready_rate);
+      if (!res_hold) begin
+        foreach (pipe[e]) begin
+          if (pipe[e].due <= cycle) begin
+            res_cur.id   = pipe[e].snp.id;
+            res_cur.resp = res_nodata ? ((chance(50)) ? R_I : R_S) : 3'($urandom % 5);
+            res_cur.data = {random_beat(), random_beat()};
+            res_cur.rel  = pipe[e].parked;
+            res_cur.age  = pipe[e].parked ? ($urandom % 9) : 0;
+            res_cur.line = pipe[e].snp.line;
+            res_hold     = 1;
+            pipe.delete(e);
+            break;
+          end
+        end
+      end
+      if (res_hold && chance(res_rate)) begin
+        dp_snp_res_valid_m3 = 1;
+        dp_snp_res_id_m3    = res_cur.id;
+        dp_snp_res_resp_m3  = res_cur.resp;
+        dp_snp_res_data_m3  = res_cur.data;
+        dp_snp_res_rel_m3   = res_cur.rel;
+        dp_snp_res_age_m3   = 5'(res_cur.age);
+      end
+
+      // reservation episodes
+      if (resv_left > 0) begin
+        resv_left--;
+        if (resv_left == 0) atom_resv_hold = 0;
+        if (resv_left == 0 && chance(50)) atom_resv_valid = 0;
+      end else if (traffic && chance(3)) begin
+        atom_resv_valid = 1;
+        atom_resv_hold  = 1;
+        atom_resv_line  = pool_line($urandom % pool_size);
+        resv_left       = 1 + ($urandom % hold_max);
+      end
+
+      // victim queries with random pins, as the RRB and grf_mshr answer them
+      if (chance(vic_rate)) begin
+        logic [7:0] pins;
+        dp_vicq_valid_m1      = 1;
+        dp_vicq_set_m1        = 6'($urandom);
+        dp_vicq_mshr_m1       = 3'($urandom);
+        dp_vicq_valid_ways_m1 = chance(70) ? 8'hFF : 8'($urandom);
+        dp_vicq_plru_m1       = 7'($urandom);
+        dp_vicq_prefetch_m1   = chance(20);
+        pins                  = chance(30) ? 8'h00 : 8'($urandom);
+        if (pins == 8'hFF) pins = 8'h7F;
+        rrb_pin_mask      = pins;
+        rrb_pin_slot_busy = chance(70) ? 8'h00 : 8'($urandom);
+        for (int w = 0; w < WAYS; w++) begin
+          rrb_pin_ptr[w*8+:8] = 8'h40 + 8'($urandom % 32) - 8'd16;
+          rrb_pin_idx[w*4+:4] = 4'($urandom);
+        end
+        mshr_q_kept      = chance(20);
+        mshr_q_has_store = chance(50);
+        mshr_q_store_ssn = 8'h40 + 8'($urandom % 32) - 8'd16;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Directed tests
+  // --------------------------------------------------------------------------
+
+  task automatic tick(int n = 1);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic drain(int limit = 3000);
+    int waited;
+    bit saved;
+    saved = traffic;
+    traffic = 0;
+    waited = 0;
+    ready_rate = 100;
+    credit_rate = 100;
+    while ((q.size() != 0 || pipe.size() != 0 || res_hold || res_expect.size() != 0 ||
+            ck_expect.size() != 0 || snp_beats.size() != 0 || wb_beats.size() != 0 ||
+            req_expect.size() != 0 || fill_expect.size() != 0 || mshr_req_valid ||
+            mshr_compack_valid || mshr_wbdat_valid || req_unreturned != 0 || rsp_unreturned != 0 ||
+            dat_unreturned != 0) && waited < limit) begin
+      tick();
+      waited++;
+    end
+    if (waited >= limit) fail("unit did not drain");
+    tick(4);
+    if (snp_credits != SNP_CREDITS || rspin_credits != RSPIN_CREDITS || datin_credits != DATIN_CREDITS)
+      fail($sformatf(
+           "home credits %0d %0d %0d after drain", snp_credits, rspin_credits, datin_credits));
+    traffic = saved;
+  endtask
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n = 0;
+    reset_home();
+    tick(3);
+    #0.2;
+    rst_n = 1;
+  endtask
+
+  // A snoop to the reserved line waits while two younger ones pass it, and
+  // goes once the cap runs out.
+  task automatic test_lr_hold();
+    $display("[%0d] test: reservation hold and its cap", cycle);
+    traffic    = 0;
+    ready_rate = 0;
+    @(negedge clk);
+    atom_resv_valid = 1;
+    atom_resv_hold  = 1;
+    atom_resv_line  = pool_line(1);
+    resv_left       = 1000;
+    force_snoop(pool_line(1));
+    force_snoop(pool_line(2));
+    force_snoop(pool_line(3));
+    tick(3);
+    ready_rate = 100;
+    tick(80);
+    if (n_cap == 0) fail("hold cap never reached");
+    resv_left = 1;
+    drain();
+  endtask
+
+  task automatic force_snoop(logic [37:0] line);
+    @(negedge clk);
+    #0.1;
+    home_snp_valid  = 1;
+    home_snp_opcode = 1;
+    home_snp_id     = snp_id_next;
+    home_snp_addr   = line;
+    snp_id_next     = snp_id_next + 1;
+  endtask
+
+  // A CompAck behind a snoop response in every cycle still goes out. RSP
+  // credits are held back while responses pile up, then returned one a cycle.
+  task automatic test_compack_starve();
+    int start;
+    $display("[%0d] test: CompAck among back-to-back snoop responses", cycle);
+    traffic     = 0;
+    ready_rate  = 100;
+    credit_rate = 0;
+    park_rate   = 0;
+    res_rate    = 100;
+    res_nodata  = 1;
+    for (int k = 0; k < 16; k++) force_snoop(pool_line(100 + k));
+    tick(20);
+    @(negedge clk);
+    #0.1;
+    mshr_compack_valid = 1;
+    mshr_compack_txn   = 4'h5;
+    credit_rate        = 100;
+    start              = cycle;
+    while (mshr_compack_valid && cycle < start + 40) tick();
+    if (cycle - start > 8)
+      fail($sformatf("CompAck waited %0d cycles behind snoop responses", cycle - start));
+    drain();
+    park_rate  = 20;
+    res_rate   = 80;
+    res_nodata = 0;
+  endtask
+
+  // Credits held back by the home stop every channel; all flits wait.
+  task automatic test_credit_stall();
+    $display("[%0d] test: channels stall without credits", cycle);
+    traffic     = 1;
+    credit_rate = 0;
+    tick(300);
+    credit_rate = 50;
+    drain();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Watchdog
+  // --------------------------------------------------------------------------
+
+  int last_progress;
+  int stalled;
+
+  always @(posedge clk) begin
+    if (!rst_n || progress != last_progress || !traffic) stalled <= 0;
+    else stalled <= stalled + 1;
+    last_progress <= progress;
+    if (stalled > WATCHDOG_CYCLES)
+      $fatal(1, "watchdog: no progress for %0d cycles", WATCHDOG_CYCLES);
+  end
+
+  // --------------------------------------------------------------------------
+  // Main
+  // --------------------------------------------------------------------------
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle                 = 0;
+    errors                = 0;
+    checks                = 0;
+    progress              = 0;
+    snp_id_next           = 0;
+    traffic               = 0;
+    snoop_rate            = 20;
+    pool_size             = 12;
+    ready_rate            = 70;
+    credit_rate           = 40;
+    park_rate             = 20;
+    req_rate              = 25;
+    fill_rate             = 25;
+    vic_rate              = 40;
+    hold_max              = 100;
+    res_rate              = 80;
+    snp_sent_last         = 0;
+    mshr_req_valid        = 0;
+    mshr_compack_valid    = 0;
+    mshr_wbdat_valid      = 0;
+    atom_resv_valid       = 0;
+    atom_resv_hold        = 0;
+    atom_resv_line        = 0;
+    rrb_pin_mask          = 0;
+    rrb_pin_ptr           = 0;
+    rrb_pin_idx           = 0;
+    rrb_pin_slot_busy     = 0;
+    mshr_q_kept           = 0;
+    mshr_q_has_store      = 0;
+    mshr_q_store_ssn      = 0;
+    dp_vicq_set_m1        = 0;
+    dp_vicq_mshr_m1       = 0;
+    dp_vicq_valid_ways_m1 = 0;
+    dp_vicq_plru_m1       = 0;
+    dp_vicq_prefetch_m1   = 0;
+    reset_home();
+    drive_idle();
+    // a falling edge of the reset at time zero clears every flop at once
+    rst_n = 1;
+    #0.1;
+    rst_n = 0;
+    tick(4);
+    #0.2;
+    rst_n = 1;
+
+    test_lr_hold();
+    test_credit_stall();
+    test_compack_starve();
+
+    $display("[%0d] test: random traffic", cycle);
+    traffic = 1;
+    for (int c = 0; c < RANDOM_CYCLES; c++) begin
+      if (c % 3000 == 1500) begin
+        ready_rate  = 20 + ($urandom % 81);
+        credit_rate = 10 + ($urandom % 91);
+        snoop_rate  = 5 + ($urandom % 40);
+        park_rate   = $urandom % 50;
+      end
+      if (c == RANDOM_CYCLES / 2) begin
+        $display("[%0d] reset in mid-traffic", cycle);
+        do_reset();
+      end
+      tick();
+    end
+    drain();
+
+    // traffic from the first cycle after reset
+    do_reset();
+    force_snoop(pool_line(4));
+    drain();
+
+    $display(
+        "checks %0d, REQ %0d, snoop responses %0d, CompAcks %0d, snoop beats %0d, wb beats %0d",
+        checks, n_req, n_rsp, n_ck, n_snp_beats, n_wb_beats);
+    $display("WbAcks %0d, fills %0d, parked latencies %0d, held %0d, capped %0d", n_wback, n_fill,
+             n_park_lat, n_held, n_cap);
+    $display("victims %0d: invalid %0d, park %0d, drop %0d, next unpinned %0d", n_vic,
+             n_vic_invalid, n_vic_park, n_vic_drop, n_vic_next);
+    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

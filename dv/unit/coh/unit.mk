@@ -1,0 +1,18 @@
+# ============================================================================
+# unit.mk : grf_coh unit test in the simulator and in Verilator
+# ============================================================================
+
+COH_BUILD   := $(BUILD)/coh
+COH_SOURCES := -f dv/unit/coh/tb.f
+
+TESTS += coh coh_vlt
+
+.PHONY: test-coh test-coh_vlt
+
+test-coh:
+	$(call sim_run,tb_grf_coh,$(COH_SOURCES),1)
+	$(call sim_run,tb_grf_coh,$(COH_SOURCES),2)
+
+test-coh_vlt:
+	$(call vlt_run,tb_grf_coh,$(COH_SOURCES),$(COH_BUILD)/vlt,1)
+	$(COH_BUILD)/vlt/Vtb_grf_coh +verilator+rand+reset+2 +verilator+seed+2 +seed=2
