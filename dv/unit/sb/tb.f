@@ -1,0 +1,11 @@
++incdir+rtl/include
++incdir+dv/unit/sb
+rtl/common/grf_clkgate.v
+rtl/sb/grf_sb_alloc.v
+rtl/sb/grf_sb_store.v
+rtl/sb/grf_sb_own.v
+rtl/sb/grf_sb_drain.v
+rtl/sb/grf_sb_fwd.v
+rtl/sb/grf_sb.v
+dv/sva/grf_sb_sva.sv
+dv/unit/sb/tb_grf_sb.sv
