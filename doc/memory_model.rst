@@ -39,7 +39,8 @@ cache in the maintenance pipe, not when a snoop is parked. A downgrade does
 not lose the line for loads. Ownership (ReadUnique) may be requested for any
 SQ or SB entry in every mode; only the write into the cache is ordered. In
 every mode an AMO, LR or SC waits until no older store to its line is left in
-the SQ or the SB.
+the SQ or the SB. In the TSO modes a failed SC is a full fence as well. The
+LR/SC reservation covers one 64-byte line.
 
 2 Store sequence numbers
 ========================
