@@ -1,0 +1,547 @@
+// ============================================================================
+// grf_dpipe_sva.sv : bound checkers of the data pipeline
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Unit ports and pipe timing
+// ----------------------------------------------------------------------------
+
+module grf_dpipe_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  1:0] lq_ld_valid_s0,
+    input logic [  1:0] dp_ld_res_valid_s3,
+    input logic [  3:0] dp_ld_res_kind_s3,
+    input logic [  1:0] dp_fwd_valid_s1,
+    input logic [  1:0] lsu_ld_data_valid,
+    input logic [ 15:0] lsu_ld_data_rob,
+    input logic [127:0] lsu_ld_data,
+    input logic         sq_lkp_valid_t0,
+    input logic         dp_lkp_ready_t0,
+    input logic         dp_hint_valid_t2,
+    input logic         sb_drn_valid_d0,
+    input logic         dp_drn_ready_d0,
+    input logic         sb_rrb_valid_d0,
+    input logic         rrb_sb_grant_d0,
+    input logic [ 37:0] sb_drn_line_d0,
+    input logic         dp_drn_done_valid_d2,
+    input logic         dp_drn_done_ok_d2,
+    input logic         dp_drn_done_lost_d2,
+    input logic         dp_snp_line_valid_m1,
+    input logic [ 37:0] dp_snp_line_m1,
+    input logic         dp_snp_line_valid_m2,
+    input logic [ 37:0] dp_snp_line_m2,
+    input logic         rrb_snp_park_m1,
+    input logic         dp_park_valid_m1,
+    input logic         rrb_rel_valid,
+    input logic         dp_rel_ready,
+    input logic         mshr_mpf_valid,
+    input logic         dp_mpf_ready,
+    input logic         dp_mpf_done,
+    input logic         coh_snp_valid,
+    input logic         dp_snp_ready,
+    input logic         atom_mp_valid,
+    input logic         dp_mp_ready,
+    input logic         pf_req_valid,
+    input logic         dp_pf_ready,
+    input logic         sb_prb_valid,
+    input logic         dp_prb_ready,
+    input logic         dp_fill_valid,
+    input logic [ 37:0] dp_fill_line,
+    input logic         dp_lost_valid,
+    input logic [ 37:0] dp_lost_line,
+    input logic [  1:0] dp_lost_kind,
+    input logic         dp_vic_valid,
+    input logic [ 37:0] dp_vic_line,
+    input logic         dp_wbq_cancel_m2,
+    input logic         dp_snp_res_valid_m3,
+    input logic [  5:0] dp_snp_res_id_m3,
+    input logic [  2:0] dp_snp_res_resp_m3,
+    input logic         coh_snp_res_ready,
+    input logic [  3:0] dp_mreq_valid,
+    input logic [  3:0] mshr_rsp_valid,
+    input logic         dp_amo_old_valid,
+    input logic [  1:0] dp_amo_status,
+    input logic         atom_amo_new_valid,
+    input logic         atom_ld_data_valid,
+    input logic [  7:0] atom_ld_data_rob,
+    input logic [ 63:0] atom_ld_data,
+    input logic         dp_atom_ld_ready,
+    input logic [  7:0] mp_bank,
+    input logic [  7:0] mp_bank_next,
+    input logic [  7:0] dr_bank,
+    input logic [  7:0] st_wake
+);
+
+  localparam logic [1:0] LDRES_DONE = 2'd0;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  wire drain_take = sb_drn_valid_d0 && dp_drn_ready_d0 && (!sb_rrb_valid_d0 || rrb_sb_grant_d0);
+
+  // Load pipes
+  for (genvar pipe = 0; pipe < 2; pipe++) begin : g_pipe
+    a_result_after_three :
+    assert property (lq_ld_valid_s0[pipe] |-> ##3 dp_ld_res_valid_s3[pipe])
+    else $error("grf_dpipe: load in s0 of pipe %0d has no result in s3", pipe);
+
+    a_result_has_load :
+    assert property (dp_ld_res_valid_s3[pipe] |-> $past(lq_ld_valid_s0[pipe], 3))
+    else $error("grf_dpipe: result on pipe %0d without a load", pipe);
+
+    a_forward_has_load :
+    assert property (dp_fwd_valid_s1[pipe] |-> $past(lq_ld_valid_s0[pipe]))
+    else $error("grf_dpipe: forwarding lookup on pipe %0d without a load", pipe);
+
+    a_data_only_when_done :
+    assert property (lsu_ld_data_valid[pipe] && dp_ld_res_valid_s3[pipe] |->
+                     dp_ld_res_kind_s3[pipe*2+:2] == LDRES_DONE)
+    else $error("grf_dpipe: load data with a result that is not done");
+
+    a_miss_answered :
+    assert property (dp_mreq_valid[pipe] |=> mshr_rsp_valid[pipe])
+    else $error("grf_dpipe: no MSHR answer on port %0d", pipe);
+  end
+
+  a_device_data :
+  assert property (atom_ld_data_valid && dp_atom_ld_ready |=>
+                   lsu_ld_data_valid[1] && !dp_ld_res_valid_s3[1] &&
+                   lsu_ld_data_rob[15:8] == $past(
+      atom_ld_data_rob
+  ) && lsu_ld_data[127:64] == $past(
+      atom_ld_data
+  ))
+  else $error("grf_dpipe: device load data did not reach port 1");
+
+  // Store pipe
+  a_hint_after_two :
+  assert property (sq_lkp_valid_t0 && dp_lkp_ready_t0 |-> ##2 dp_hint_valid_t2)
+  else $error("grf_dpipe: lookup without a hint in t2");
+
+  a_hint_has_lookup :
+  assert property (dp_hint_valid_t2 |-> $past(sq_lkp_valid_t0 && dp_lkp_ready_t0, 2))
+  else $error("grf_dpipe: hint without a lookup");
+
+  a_drain_done_after_two :
+  assert property (drain_take |-> ##2 dp_drn_done_valid_d2)
+  else $error("grf_dpipe: drain without a result in d2");
+
+  a_drain_done_has_drain :
+  assert property (dp_drn_done_valid_d2 |-> $past(drain_take, 2))
+  else $error("grf_dpipe: drain result without a drain");
+
+  a_drain_outcome :
+  assert property (dp_drn_done_valid_d2 |-> dp_drn_done_ok_d2 != dp_drn_done_lost_d2)
+  else $error("grf_dpipe: drain both written and lost");
+
+  a_drain_not_under_snoop :
+  assert property (drain_take |->
+                   !(dp_snp_line_valid_m1 && dp_snp_line_m1 == sb_drn_line_d0) &&
+                   !(dp_snp_line_valid_m2 && dp_snp_line_m2 == sb_drn_line_d0))
+  else $error("grf_dpipe: drain taken while a snoop holds its line");
+
+  // Maintenance pipe sources
+  a_rel_taken_valid :
+  assert property (dp_rel_ready |-> rrb_rel_valid)
+  else $error("grf_dpipe: release taken without a release");
+
+  a_fill_taken_valid :
+  assert property (dp_mpf_ready |-> mshr_mpf_valid)
+  else $error("grf_dpipe: fill taken without an offer");
+
+  a_snoop_taken_valid :
+  assert property (dp_snp_ready |-> coh_snp_valid)
+  else $error("grf_dpipe: snoop taken without a snoop");
+
+  a_atom_taken_valid :
+  assert property (dp_mp_ready |-> atom_mp_valid)
+  else $error("grf_dpipe: AMO taken without an AMO");
+
+  a_probe_taken_valid :
+  assert property ((dp_pf_ready |-> pf_req_valid) and(dp_prb_ready |-> sb_prb_valid))
+  else $error("grf_dpipe: probe taken without a probe");
+
+  a_one_source :
+  assert property ($onehot0(
+      {dp_rel_ready, dp_mpf_ready, dp_snp_ready, dp_mp_ready, dp_pf_ready, dp_prb_ready}
+  ))
+  else $error("grf_dpipe: two maintenance sources taken in one cycle");
+
+  a_source_held :
+  assert property ((coh_snp_valid && !dp_snp_ready |=> coh_snp_valid) and
+                   (rrb_rel_valid && !dp_rel_ready |=> rrb_rel_valid) and
+                   (atom_mp_valid && !dp_mp_ready |=> atom_mp_valid))
+  else $error("grf_dpipe: a maintenance source dropped its request before it was taken");
+
+  // Parking, broadcasts and answers
+  a_park_needs_match :
+  assert property (dp_park_valid_m1 |-> dp_snp_line_valid_m1 && rrb_snp_park_m1)
+  else $error("grf_dpipe: snoop parked without an RRB match");
+
+  a_cancel_needs_snoop :
+  assert property (dp_wbq_cancel_m2 |-> dp_snp_line_valid_m2)
+  else $error("grf_dpipe: write-back cancelled without a snoop in m2");
+
+  a_fill_done_is_broadcast :
+  assert property (dp_mpf_done == dp_fill_valid)
+  else $error("grf_dpipe: fill done apart from its broadcast");
+
+  a_fill_not_lost :
+  assert property (dp_fill_valid && dp_lost_valid |-> dp_fill_line != dp_lost_line)
+  else $error("grf_dpipe: a line filled and lost in one cycle");
+
+  a_victim_after_eviction :
+  assert property (dp_vic_valid |-> $past(
+      dp_lost_valid && dp_lost_kind == 2'd0
+  ) && $past(
+      dp_lost_line
+  ) == dp_vic_line)
+  else $error("grf_dpipe: victim data without its eviction");
+
+  a_answer_held :
+  assert property (dp_snp_res_valid_m3 && !coh_snp_res_ready |=> dp_snp_res_valid_m3 && $stable(
+      dp_snp_res_id_m3
+  ) && $stable(
+      dp_snp_res_resp_m3
+  ))
+  else $error("grf_dpipe: snoop answer changed before coh took it");
+
+  a_amo_new_one_cycle :
+  assert property (dp_amo_old_valid && dp_amo_status == 2'd0 |=> atom_amo_new_valid)
+  else $error("grf_dpipe: no AMO value one cycle after the old value");
+
+  // Banks
+  a_bank_owner :
+  assert property ((mp_bank & dr_bank) == 8'd0)
+  else $error("grf_dpipe: drain and maintenance pipe on one bank");
+
+  a_mp_bank_foreseen :
+  assert property ((mp_bank & ~$past(mp_bank_next)) == 8'd0)
+  else $error("grf_dpipe: maintenance bank use not announced a cycle ahead");
+
+  a_drain_bank_foreseen :
+  assert property ((dr_bank & ~$past(st_wake)) == 8'd0)
+  else $error("grf_dpipe: drain bank use not announced a cycle ahead");
+
+  c_park :
+  cover property (dp_park_valid_m1);
+  c_drain_lost :
+  cover property (dp_drn_done_valid_d2 && dp_drn_done_lost_d2);
+  c_answer_backpressure :
+  cover property (dp_snp_res_valid_m3 && !coh_snp_res_ready);
+  c_dirty_victim :
+  cover property (dp_vic_valid);
+
+endmodule
+
+bind grf_dpipe grf_dpipe_sva u_grf_dpipe_sva (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .lq_ld_valid_s0      (lq_ld_valid_s0),
+    .dp_ld_res_valid_s3  (dp_ld_res_valid_s3),
+    .dp_ld_res_kind_s3   (dp_ld_res_kind_s3),
+    .dp_fwd_valid_s1     (dp_fwd_valid_s1),
+    .lsu_ld_data_valid   (lsu_ld_data_valid),
+    .lsu_ld_data_rob     (lsu_ld_data_rob),
+    .lsu_ld_data         (lsu_ld_data),
+    .sq_lkp_valid_t0     (sq_lkp_valid_t0),
+    .dp_lkp_ready_t0     (dp_lkp_ready_t0),
+    .dp_hint_valid_t2    (dp_hint_valid_t2),
+    .sb_drn_valid_d0     (sb_drn_valid_d0),
+    .dp_drn_ready_d0     (dp_drn_ready_d0),
+    .sb_rrb_valid_d0     (sb_rrb_valid_d0),
+    .rrb_sb_grant_d0     (rrb_sb_grant_d0),
+    .sb_drn_line_d0      (sb_drn_line_d0),
+    .dp_drn_done_valid_d2(dp_drn_done_valid_d2),
+    .dp_drn_done_ok_d2   (dp_drn_done_ok_d2),
+    .dp_drn_done_lost_d2 (dp_drn_done_lost_d2),
+    .dp_snp_line_valid_m1(dp_snp_line_valid_m1),
+    .dp_snp_line_m1      (dp_snp_line_m1),
+    .dp_snp_line_valid_m2(dp_snp_line_valid_m2),
+    .dp_snp_line_m2      (dp_snp_line_m2),
+    .rrb_snp_park_m1     (rrb_snp_park_m1),
+    .dp_park_valid_m1    (dp_park_valid_m1),
+    .rrb_rel_valid       (rrb_rel_valid),
+    .dp_rel_ready        (dp_rel_ready),
+    .mshr_mpf_valid      (mshr_mpf_valid),
+    .dp_mpf_ready        (dp_mpf_ready),
+    .dp_mpf_done         (dp_mpf_done),
+    .coh_snp_valid       (coh_snp_valid),
+    .dp_snp_ready        (dp_snp_ready),
+    .atom_mp_valid       (atom_mp_valid),
+    .dp_mp_ready         (dp_mp_ready),
+    .pf_req_valid        (pf_req_valid),
+    .dp_pf_ready         (dp_pf_ready),
+    .sb_prb_valid        (sb_prb_valid),
+    .dp_prb_ready        (dp_prb_ready),
+    .dp_fill_valid       (dp_fill_valid),
+    .dp_fill_line        (dp_fill_line),
+    .dp_lost_valid       (dp_lost_valid),
+    .dp_lost_line        (dp_lost_line),
+    .dp_lost_kind        (dp_lost_kind),
+    .dp_vic_valid        (dp_vic_valid),
+    .dp_vic_line         (dp_vic_line),
+    .dp_wbq_cancel_m2    (dp_wbq_cancel_m2),
+    .dp_snp_res_valid_m3 (dp_snp_res_valid_m3),
+    .dp_snp_res_id_m3    (dp_snp_res_id_m3),
+    .dp_snp_res_resp_m3  (dp_snp_res_resp_m3),
+    .coh_snp_res_ready   (coh_snp_res_ready),
+    .dp_mreq_valid       (dp_mreq_valid),
+    .mshr_rsp_valid      (mshr_rsp_valid),
+    .dp_amo_old_valid    (dp_amo_old_valid),
+    .dp_amo_status       (dp_amo_status),
+    .atom_amo_new_valid  (atom_amo_new_valid),
+    .atom_ld_data_valid  (atom_ld_data_valid),
+    .atom_ld_data_rob    (atom_ld_data_rob),
+    .atom_ld_data        (atom_ld_data),
+    .dp_atom_ld_ready    (dp_atom_ld_ready),
+    .mp_bank             (mp_bank),
+    .mp_bank_next        (mp_bank_next),
+    .dr_bank             (dr_bank),
+    .st_wake             (st_wake)
+);
+
+// ----------------------------------------------------------------------------
+// Maintenance pipe
+// ----------------------------------------------------------------------------
+
+module grf_dpipe_mp_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       tag_wr_valid,
+    input logic       tag_rd_ce,
+    input logic       m2_is_snoop,
+    input logic       m2_hit,
+    input logic [1:0] m2_state,
+    input logic [1:0] m2_cur_state,
+    input logic       m2_data_use,
+    input logic       out_data_use,
+    input logic       m1_retry,
+    input logic       hold_valid_q,
+    input logic       gnt_retry,
+    input logic [2:0] resp_count,
+    input logic [3:0] snoops_in_flight,
+    input logic       m4_write,
+    input logic       atom_amo_new_valid,
+    input logic       m3_fill,
+    input logic       m4_valid
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n); a_tag_write_alone :
+  assert property (tag_wr_valid |-> !tag_rd_ce)
+  else $error("grf_dpipe_mp: tag read in the cycle of a tag write");
+
+  // A snoop's line cannot change state between m1 and m2: drains to it are
+  // held off and the fill and AMO blocks keep other updates away.
+  a_snoop_state_stable :
+  assert property (m2_is_snoop && m2_hit |-> m2_state == m2_cur_state)
+  else $error("grf_dpipe_mp: snoop line changed state between m1 and m2");
+
+  a_one_data_stage :
+  assert property (!(m2_data_use && out_data_use))
+  else $error("grf_dpipe_mp: two maintenance stages use the banks in one cycle");
+
+  a_hold_free :
+  assert property (m1_retry |-> !hold_valid_q || gnt_retry)
+  else $error("grf_dpipe_mp: second snoop held while the first waits");
+
+  a_answer_room :
+  assert property ({1'b0, resp_count} + snoops_in_flight <= 4'd4)
+  else $error("grf_dpipe_mp: more snoops in flight than answer slots");
+
+  a_fill_or_amo_write :
+  assert property (!(m3_fill && m4_valid))
+  else $error("grf_dpipe_mp: fill write and AMO write in one cycle");
+
+  a_amo_write_timed :
+  assert property (m4_write |-> atom_amo_new_valid)
+  else $error("grf_dpipe_mp: AMO written without its value");
+
+  c_retry :
+  cover property (m1_retry);
+
+endmodule
+
+bind grf_dpipe_mp grf_dpipe_mp_sva u_grf_dpipe_mp_sva (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .tag_wr_valid      (tag_wr_valid),
+    .tag_rd_ce         (tag_rd_ce),
+    .m2_is_snoop       (m2_is_snoop),
+    .m2_hit            (m2_hit),
+    .m2_state          (m2_state),
+    .m2_cur_state      (m2_cur_state),
+    .m2_data_use       (bank_m2 != 8'd0),
+    .out_data_use      (out_bank != 8'd0),
+    .m1_retry          (m1_retry),
+    .hold_valid_q      (hold_valid_q),
+    .gnt_retry         (gnt_retry),
+    .resp_count        (resp_count),
+    .snoops_in_flight  (snoops_in_flight),
+    .m4_write          (m4_wr_valid),
+    .atom_amo_new_valid(atom_amo_new_valid),
+    .m3_fill           (u_out.m3_is_fill),
+    .m4_valid          (u_out.m4_valid)
+);
+
+// ----------------------------------------------------------------------------
+// Snoop answer queue
+// ----------------------------------------------------------------------------
+
+module grf_dpipe_snprsp_sva #(
+    parameter int DEPTH = 4
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       push,
+    input logic       pop,
+    input logic [2:0] count
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n); a_no_overflow :
+  assert property (push && !pop |-> count < 3'(DEPTH))
+  else $error("grf_dpipe_snprsp: push into a full queue");
+
+  a_no_underflow :
+  assert property (pop |-> count != 3'd0)
+  else $error("grf_dpipe_snprsp: pop from an empty queue");
+
+  a_count_range :
+  assert property (count <= 3'(DEPTH))
+  else $error("grf_dpipe_snprsp: count out of range");
+
+endmodule
+
+bind grf_dpipe_snprsp grf_dpipe_snprsp_sva #(
+    .DEPTH(DEPTH)
+) u_grf_dpipe_snprsp_sva (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .push (push),
+    .pop  (pop),
+    .count(count)
+);
+
+// ----------------------------------------------------------------------------
+// Fill progress table
+// ----------------------------------------------------------------------------
+
+module grf_dpipe_fill_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       cm_valid,
+    input logic       cm_first,
+    input logic [1:0] cm_phase,
+    input logic       of_ok,
+    input logic       of_valid
+);
+
+  localparam logic [1:0] PHASE_FILLING = 2'd1;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n); a_first_pass_new :
+  assert property (cm_valid && cm_first |-> cm_phase != PHASE_FILLING)
+  else $error("grf_dpipe_fill: first pass for a fill already in progress");
+
+  a_next_pass_known :
+  assert property (cm_valid && !cm_first |-> cm_phase == PHASE_FILLING)
+  else $error("grf_dpipe_fill: later pass for a fill not in progress");
+
+  a_offer_valid :
+  assert property (of_ok |-> of_valid)
+  else $error("grf_dpipe_fill: fill accepted without an offer");
+
+endmodule
+
+bind grf_dpipe_fill grf_dpipe_fill_sva u_grf_dpipe_fill_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .cm_valid(cm_valid),
+    .cm_first(cm_first),
+    .cm_phase(phase[cm_idx]),
+    .of_ok   (of_ok),
+    .of_valid(of_valid)
+);
+
+// ----------------------------------------------------------------------------
+// Data bank clock gate
+// ----------------------------------------------------------------------------
+
+module grf_dpipe_bank_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [7:0] ce,
+    input logic       gate_enable
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n); a_clock_open_for_access :
+  assert property (ce != 8'd0 |-> gate_enable)
+  else $error("grf_dpipe_bank: bank accessed while its clock is gated");
+
+  c_gated :
+  cover property (!gate_enable);
+
+endmodule
+
+bind grf_dpipe_bank grf_dpipe_bank_sva u_grf_dpipe_bank_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .ce         (ce),
+    .gate_enable(gate_enable)
+);
+
+// ----------------------------------------------------------------------------
+// State flops
+// ----------------------------------------------------------------------------
+
+module grf_dpipe_state_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       m2_wr_valid,
+    input logic [8:0] m2_entry,
+    input logic       m3_wr_valid,
+    input logic [8:0] m3_entry,
+    input logic       m4_wr_valid,
+    input logic [8:0] m4_entry,
+    input logic       d1_wr_valid,
+    input logic [8:0] d1_entry
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n); a_one_writer :
+  assert property (!(m2_wr_valid && m3_wr_valid && m2_entry == m3_entry) &&
+                   !(m2_wr_valid && d1_wr_valid && m2_entry == d1_entry) &&
+                   !(m3_wr_valid && d1_wr_valid && m3_entry == d1_entry) &&
+                   !(m4_wr_valid && (m2_wr_valid || m3_wr_valid)))
+  else $error("grf_dpipe_state: two writers of one way in a cycle");
+
+endmodule
+
+bind grf_dpipe_state grf_dpipe_state_sva u_grf_dpipe_state_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .m2_wr_valid(m2_wr_valid),
+    .m2_entry   ({m2_wr_set, m2_wr_way}),
+    .m3_wr_valid(m3_wr_valid),
+    .m3_entry   ({m3_wr_set, m3_wr_way}),
+    .m4_wr_valid(m4_wr_valid),
+    .m4_entry   ({m4_wr_set, m4_wr_way}),
+    .d1_wr_valid(d1_wr_valid),
+    .d1_entry   ({d1_wr_set, d1_wr_way})
+);

@@ -1,0 +1,18 @@
+# ============================================================================
+# unit.mk : grf_dpipe unit test in the simulator and in Verilator
+# ============================================================================
+
+DPIPE_BUILD   := $(BUILD)/dpipe
+DPIPE_SOURCES := -f dv/unit/dpipe/tb.f
+
+TESTS += dpipe dpipe_vlt
+
+.PHONY: test-dpipe test-dpipe_vlt
+
+test-dpipe:
+	$(call sim_run,tb_grf_dpipe,$(DPIPE_SOURCES),1)
+	$(call sim_run,tb_grf_dpipe,$(DPIPE_SOURCES),2)
+
+test-dpipe_vlt:
+	$(call vlt_run,tb_grf_dpipe,$(DPIPE_SOURCES),$(DPIPE_BUILD)/vlt,1)
+	$(DPIPE_BUILD)/vlt/Vtb_grf_dpipe +verilator+rand+reset+2 +verilator+seed+2 +seed=2

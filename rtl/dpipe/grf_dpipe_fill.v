@@ -1,0 +1,188 @@
+// ============================================================================
+// grf_dpipe_fill.v : fill progress and fresh-line markers per MSHR
+// ============================================================================
+
+module grf_dpipe_fill (
+    clk,
+    rst_n,
+    of_valid,
+    of_idx,
+    of_line,
+    of_beats,
+    of_inflight,
+    of_ok,
+    of_cont,
+    of_way,
+    of_written,
+    cm_valid,
+    cm_idx,
+    cm_first,
+    cm_line,
+    cm_way,
+    cm_beats,
+    cm_final,
+    q_set,
+    q_reserved,
+    use_valid,
+    use_set,
+    use_way,
+    use_fresh,
+    used_valid,
+    used_mshr,
+    lost_valid,
+    lost_line
+);
+
+  `include "grf_params.vh"
+  `include "grf_defs.vh"
+
+  localparam integer USES = 4;
+  localparam integer TIMER_W = 5;
+  localparam integer TIMER_LIMIT_INT = GRF_COMPACK_TIMEOUT;
+  localparam [TIMER_W-1:0] TIMER_LIMIT = TIMER_LIMIT_INT[TIMER_W-1:0];
+
+  localparam [1:0] PHASE_IDLE = 2'd0;
+  localparam [1:0] PHASE_FILLING = 2'd1;
+  localparam [1:0] PHASE_FRESH = 2'd2;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Offer from the MSHR
+  input wire of_valid;
+  input wire [GRF_MSHR_IDX_W-1:0] of_idx;
+  input wire [GRF_LINE_ADDR_W-1:0] of_line;
+  input wire [GRF_BEATS-1:0] of_beats;
+  input wire [GRF_MSHR_ENTRIES-1:0] of_inflight;
+  output reg of_ok;
+  output wire of_cont;
+  output wire [GRF_WAY_W-1:0] of_way;
+  output wire [GRF_BEATS-1:0] of_written;
+
+  // Pass committed in m2
+  input wire cm_valid;
+  input wire [GRF_MSHR_IDX_W-1:0] cm_idx;
+  input wire cm_first;
+  input wire [GRF_LINE_ADDR_W-1:0] cm_line;
+  input wire [GRF_WAY_W-1:0] cm_way;
+  input wire [GRF_BEATS-1:0] cm_beats;
+  input wire cm_final;
+
+  // Ways of a set held by a fill in progress
+  input wire [GRF_SET_W-1:0] q_set;
+  output reg [GRF_WAYS-1:0] q_reserved;
+
+  // First use of a fresh line; sources 0 and 1 are the load pipes
+  input wire [USES-1:0] use_valid;
+  input wire [USES*GRF_SET_W-1:0] use_set;
+  input wire [USES*GRF_WAY_W-1:0] use_way;
+  output reg [GRF_LD_PORTS-1:0] use_fresh;
+  output reg used_valid;
+  output reg [GRF_MSHR_IDX_W-1:0] used_mshr;
+
+  input wire lost_valid;
+  input wire [GRF_LINE_ADDR_W-1:0] lost_line;
+
+  reg [1:0] phase[0:GRF_MSHR_ENTRIES-1];
+  reg [GRF_LINE_ADDR_W-1:0] line[0:GRF_MSHR_ENTRIES-1];
+  reg [GRF_WAY_W-1:0] way[0:GRF_MSHR_ENTRIES-1];
+  reg [GRF_BEATS-1:0] written[0:GRF_MSHR_ENTRIES-1];
+  reg [TIMER_W-1:0] timer[0:GRF_MSHR_ENTRIES-1];
+
+  integer entry;
+  integer source;
+
+  // --------------------------------------------------------------------------
+  // Offer check
+  // --------------------------------------------------------------------------
+
+  // A FRESH entry of the same line means the offer was already installed
+  always @(*) begin
+    case (phase[of_idx])
+      PHASE_FILLING: of_ok = (of_beats & ~written[of_idx]) != {GRF_BEATS{1'b0}};
+      PHASE_FRESH:   of_ok = line[of_idx] != of_line;
+      default:       of_ok = 1'b1;
+    endcase
+    of_ok = of_ok && of_valid && !of_inflight[of_idx] && of_beats != {GRF_BEATS{1'b0}};
+  end
+
+  assign of_cont = phase[of_idx] == PHASE_FILLING;
+  assign of_way = way[of_idx];
+  assign of_written = written[of_idx];
+
+  // --------------------------------------------------------------------------
+  // Reserved ways and fresh-line matches
+  // --------------------------------------------------------------------------
+
+  reg [GRF_MSHR_ENTRIES-1:0] used_clear;
+
+  always @(*) begin
+    q_reserved = {GRF_WAYS{1'b0}};
+    for (entry = 0; entry < GRF_MSHR_ENTRIES; entry = entry + 1) begin
+      if (phase[entry] == PHASE_FILLING && line[entry][GRF_SET_W-1:0] == q_set) begin
+        q_reserved[way[entry]] = 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    use_fresh  = {GRF_LD_PORTS{1'b0}};
+    used_valid = 1'b0;
+    used_mshr  = {GRF_MSHR_IDX_W{1'b0}};
+    used_clear = {GRF_MSHR_ENTRIES{1'b0}};
+    for (source = 0; source < USES; source = source + 1) begin
+      for (entry = 0; entry < GRF_MSHR_ENTRIES; entry = entry + 1) begin
+        if (use_valid[source] && phase[entry] == PHASE_FRESH &&
+            line[entry][GRF_SET_W-1:0] == use_set[source*GRF_SET_W+:GRF_SET_W] &&
+            way[entry] == use_way[source*GRF_WAY_W+:GRF_WAY_W]) begin
+          if (source < GRF_LD_PORTS) begin
+            use_fresh[source] = 1'b1;
+          end
+          if (!used_valid) begin
+            used_valid        = 1'b1;
+            used_mshr         = entry[GRF_MSHR_IDX_W-1:0];
+            used_clear[entry] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Entries
+  // --------------------------------------------------------------------------
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (entry = 0; entry < GRF_MSHR_ENTRIES; entry = entry + 1) begin
+        phase[entry]   <= PHASE_IDLE;
+        written[entry] <= {GRF_BEATS{1'b0}};
+        timer[entry]   <= {TIMER_W{1'b0}};
+      end
+    end else begin
+      for (entry = 0; entry < GRF_MSHR_ENTRIES; entry = entry + 1) begin
+        if (cm_valid && cm_idx == entry[GRF_MSHR_IDX_W-1:0]) begin
+          phase[entry]   <= cm_final ? PHASE_FRESH : PHASE_FILLING;
+          written[entry] <= cm_first ? cm_beats : (written[entry] | cm_beats);
+          timer[entry]   <= {TIMER_W{1'b0}};
+        end else if (phase[entry] == PHASE_FRESH) begin
+          if (used_clear[entry] || timer[entry] == TIMER_LIMIT ||
+              (lost_valid && lost_line == line[entry])) begin
+            phase[entry] <= PHASE_IDLE;
+          end
+          timer[entry] <= timer[entry] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (entry = 0; entry < GRF_MSHR_ENTRIES; entry = entry + 1) begin
+      if (cm_valid && cm_idx == entry[GRF_MSHR_IDX_W-1:0] && cm_first) begin
+        line[entry] <= cm_line;
+        way[entry]  <= cm_way;
+      end
+    end
+  end
+
+endmodule

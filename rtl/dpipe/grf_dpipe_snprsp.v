@@ -1,0 +1,101 @@
+// ============================================================================
+// grf_dpipe_snprsp.v : snoop response queue with bypass
+// ============================================================================
+
+module grf_dpipe_snprsp #(
+    parameter integer DEPTH = 4
+) (
+    clk,
+    rst_n,
+    in_valid,
+    in_id,
+    in_resp,
+    in_data,
+    in_rel,
+    in_age,
+    out_ready,
+    out_valid,
+    out_id,
+    out_resp,
+    out_data,
+    out_rel,
+    out_age,
+    count
+);
+
+  `include "grf_params.vh"
+  `include "grf_defs.vh"
+
+  localparam integer PTR_W = $clog2(DEPTH);
+  localparam integer COUNT_W = PTR_W + 1;
+  localparam integer AGE_W = 5;
+
+  input wire clk;
+  input wire rst_n;
+  input wire in_valid;
+  input wire [GRF_SNP_ID_W-1:0] in_id;
+  input wire [2:0] in_resp;
+  input wire [GRF_LINE_W-1:0] in_data;
+  input wire in_rel;
+  input wire [AGE_W-1:0] in_age;
+  input wire out_ready;
+  output wire out_valid;
+  output wire [GRF_SNP_ID_W-1:0] out_id;
+  output wire [2:0] out_resp;
+  output wire [GRF_LINE_W-1:0] out_data;
+  output wire out_rel;
+  output wire [AGE_W-1:0] out_age;
+  output reg [COUNT_W-1:0] count;
+
+  reg     [GRF_SNP_ID_W-1:0] entry_id                                 [0:DEPTH-1];
+  reg     [             2:0] entry_resp                               [0:DEPTH-1];
+  reg     [  GRF_LINE_W-1:0] entry_data                               [0:DEPTH-1];
+  reg                        entry_rel                                [0:DEPTH-1];
+  reg     [       AGE_W-1:0] entry_age                                [0:DEPTH-1];
+  reg     [       PTR_W-1:0] head;
+  reg     [       PTR_W-1:0] tail;
+  integer                    slot;
+
+  wire                       empty = count == {COUNT_W{1'b0}};
+  wire                       pop = !empty && out_ready;
+  wire                       push = in_valid && !(empty && out_ready);
+
+  // A response goes straight out when nothing waits ahead of it
+  assign out_valid = empty ? in_valid : 1'b1;
+  assign out_id = empty ? in_id : entry_id[head];
+  assign out_resp = empty ? in_resp : entry_resp[head];
+  assign out_data = empty ? in_data : entry_data[head];
+  assign out_rel = empty ? in_rel : entry_rel[head];
+  assign out_age = empty ? in_age : entry_age[head];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head  <= {PTR_W{1'b0}};
+      tail  <= {PTR_W{1'b0}};
+      count <= {COUNT_W{1'b0}};
+    end else begin
+      if (pop) begin
+        head <= head + 1'b1;
+      end
+      if (push) begin
+        tail <= tail + 1'b1;
+      end
+      count <= count + {{(COUNT_W - 1) {1'b0}}, push} - {{(COUNT_W - 1) {1'b0}}, pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+      if (push && tail == slot[PTR_W-1:0]) begin
+        entry_id[slot]   <= in_id;
+        entry_resp[slot] <= in_resp;
+        entry_data[slot] <= in_data;
+        entry_rel[slot]  <= in_rel;
+        entry_age[slot]  <= in_age;
+      end else if (entry_age[slot] != {AGE_W{1'b1}}) begin
+        entry_age[slot] <= entry_age[slot] + 1'b1;
+      end
+    end
+  end
+
+endmodule
