@@ -1,0 +1,18 @@
+# ============================================================================
+# unit.mk : grf_pf unit test in the simulator and in Verilator
+# ============================================================================
+
+PF_BUILD   := $(BUILD)/pf
+PF_SOURCES := -f dv/unit/pf/tb.f
+
+TESTS += pf pf_vlt
+
+.PHONY: test-pf test-pf_vlt
+
+test-pf:
+	$(call sim_run,tb_grf_pf,$(PF_SOURCES),1)
+	$(call sim_run,tb_grf_pf,$(PF_SOURCES),2)
+
+test-pf_vlt:
+	$(call vlt_run,tb_grf_pf,$(PF_SOURCES),$(PF_BUILD)/vlt,1)
+	$(PF_BUILD)/vlt/Vtb_grf_pf +verilator+rand+reset+2 +verilator+seed+2 +seed=2
