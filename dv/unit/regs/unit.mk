@@ -1,0 +1,18 @@
+# ============================================================================
+# unit.mk : grf_regs unit test in the simulator and in Verilator
+# ============================================================================
+
+REGS_BUILD   := $(BUILD)/regs
+REGS_SOURCES := -f dv/unit/regs/tb.f
+
+TESTS += regs regs_vlt
+
+.PHONY: test-regs test-regs_vlt
+
+test-regs:
+	$(call sim_run,tb_grf_regs,$(REGS_SOURCES),1)
+	$(call sim_run,tb_grf_regs,$(REGS_SOURCES),2)
+
+test-regs_vlt:
+	$(call vlt_run,tb_grf_regs,$(REGS_SOURCES),$(REGS_BUILD)/vlt,1)
+	$(REGS_BUILD)/vlt/Vtb_grf_regs +verilator+rand+reset+2 +verilator+seed+2 +seed=2
