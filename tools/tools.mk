@@ -48,5 +48,14 @@ syn_lint        = $(SYN_EXE) lint --top $(1) $(SYN_LINT_FLAGS) $(addprefix -I ,$
 # The router takes OpenROAD's command line, so the stock flow runs on it.
 FLOW_OPENROAD_EXE = $(shell command -v $(PNR_EXE))
 
+# $(call syn_run,TOP,LIST,DIR)
+# Synthesizes LIST at the corner of syn/synth.mk and writes the netlist, reports
+# and summary.txt to DIR. Exits 1 on a latch, a lost or added clock gate, a
+# barred cell, an unclocked register or a design with nothing timed.
+SYN_THREADS ?= 4
+syn_run      = $(SYN_EXE) tools/synth.tcl -top $(1) -list $(2) -out $(3) -sdc $(SYNTH_SDC) \
+               -libs "$(SYNTH_LIBS)" -dont_use "$(SYNTH_DONT_USE)" -clock_gate $(SYNTH_CLOCK_GATE) \
+               -reset $(SYNTH_RESET) -threads $(SYN_THREADS)
+
 # $(call eq_run,JOB)
 eq_run = $(EQ_EXE) --config $(1)
