@@ -94,6 +94,7 @@ vlt_run = mkdir -p $(3) && \
           $(3)/V$(1) +verilator+rand+reset+2 +verilator+seed+$(4) +seed=$(4)
 
 -include dv/unit/*/unit.mk dv/tb/tb.mk dv/ref/ref.mk
+include syn/synth.mk
 
 test:
 	@TEST_JOBS=$(TEST_JOBS) MAKE="$(MAKE)" bash dv/run_tests.sh $(BUILD)/test $(TESTS)

@@ -37,8 +37,10 @@ set_load $port_load [all_outputs]
 # Exceptions
 # ----------------------------------------------------------------------------
 
-# rst_n is asynchronous and reaches only the reset synchronizer, whose
-# release to the rest of the block is timed as usual.
+# rst_n is asynchronous. At the top it reaches only the reset synchronizer,
+# whose release to the rest of the block is timed as usual. A unit that is
+# synthesized alone takes that release on its own rst_n, so its recovery
+# checks are timed only at the top.
 if {[llength $reset_port] > 0} {
   set_false_path -from $reset_port
 }
