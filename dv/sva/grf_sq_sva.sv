@@ -1,0 +1,373 @@
+// ============================================================================
+// grf_sq_sva.sv : bound checker for the store queue
+// ============================================================================
+
+module grf_sq_sva (
+    clk,
+    rst_n,
+    core_st_alloc_valid,
+    core_st_issue_valid,
+    core_st_issue_sq_idx,
+    core_retire_st,
+    core_flush_valid,
+    lsu_sq_free,
+    lsu_ssn_next,
+    lsu_st_cpl_valid,
+    lsu_st_cpl_rob,
+    lsu_st_cpl_exc,
+    sq_fwd_partial_s2,
+    sq_fwd_nodata_s2,
+    sq_fwd_mask_s2,
+    sq_lkp_valid_t0,
+    dp_lkp_ready_t0,
+    sq_cmt_valid,
+    sq_cmt_fence,
+    sq_cmt_ssn,
+    sq_cmt_mask,
+    sb_cmt_ready,
+    sb_ssn_oldest,
+    sb_ssn_any,
+    regs_mode_pending,
+    rrb_max_ptr,
+    rrb_max_ptr_valid,
+    sq_flush_valid,
+    sq_flush_ssn,
+    sq_leave_valid,
+    sq_empty,
+    sq_oldest_any,
+    sq_atom_valid,
+    sq_atom_idx,
+    atom_sq_ready,
+    atom_done_valid,
+    atom_done_idx,
+    atom_cpl_valid,
+    atom_cpl_rob,
+    atom_cpl_exc,
+    sq_cpl_atom_ready,
+    head,
+    tail,
+    commit_ptr,
+    count,
+    entry_valid,
+    entry_committed,
+    entry_addr_valid,
+    entry_taken,
+    entry_done,
+    is_fence,
+    leave_fire,
+    flush_remove
+);
+
+  `include "grf_params.vh"
+  `include "grf_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic core_st_alloc_valid;
+  input logic core_st_issue_valid;
+  input logic [GRF_SQ_IDX_W-1:0] core_st_issue_sq_idx;
+  input logic core_retire_st;
+  input logic core_flush_valid;
+  input logic [GRF_SQ_CNT_W-1:0] lsu_sq_free;
+  input logic [GRF_SSN_W-1:0] lsu_ssn_next;
+  input logic lsu_st_cpl_valid;
+  input logic [GRF_ROB_TAG_W-1:0] lsu_st_cpl_rob;
+  input logic [1:0] lsu_st_cpl_exc;
+  input logic [GRF_LD_PORTS-1:0] sq_fwd_partial_s2;
+  input logic [GRF_LD_PORTS-1:0] sq_fwd_nodata_s2;
+  input logic [GRF_LD_PORTS*8-1:0] sq_fwd_mask_s2;
+  input logic sq_lkp_valid_t0;
+  input logic dp_lkp_ready_t0;
+  input logic sq_cmt_valid;
+  input logic sq_cmt_fence;
+  input logic [GRF_SSN_W-1:0] sq_cmt_ssn;
+  input logic [7:0] sq_cmt_mask;
+  input logic sb_cmt_ready;
+  input logic [GRF_SSN_W-1:0] sb_ssn_oldest;
+  input logic sb_ssn_any;
+  input logic regs_mode_pending;
+  input logic [GRF_SSN_W-1:0] rrb_max_ptr;
+  input logic rrb_max_ptr_valid;
+  input logic sq_flush_valid;
+  input logic [GRF_SSN_W-1:0] sq_flush_ssn;
+  input logic sq_leave_valid;
+  input logic sq_empty;
+  input logic sq_oldest_any;
+  input logic sq_atom_valid;
+  input logic [GRF_SQ_IDX_W-1:0] sq_atom_idx;
+  input logic atom_sq_ready;
+  input logic atom_done_valid;
+  input logic [GRF_SQ_IDX_W-1:0] atom_done_idx;
+  input logic atom_cpl_valid;
+  input logic [GRF_ROB_TAG_W-1:0] atom_cpl_rob;
+  input logic [1:0] atom_cpl_exc;
+  input logic sq_cpl_atom_ready;
+  input logic [GRF_SQ_IDX_W-1:0] head;
+  input logic [GRF_SQ_IDX_W-1:0] tail;
+  input logic [GRF_SQ_IDX_W-1:0] commit_ptr;
+  input logic [GRF_SQ_CNT_W-1:0] count;
+  input logic [GRF_SQ_ENTRIES-1:0] entry_valid;
+  input logic [GRF_SQ_ENTRIES-1:0] entry_committed;
+  input logic [GRF_SQ_ENTRIES-1:0] entry_addr_valid;
+  input logic [GRF_SQ_ENTRIES-1:0] entry_taken;
+  input logic [GRF_SQ_ENTRIES-1:0] entry_done;
+  input logic [GRF_SQ_ENTRIES-1:0] is_fence;
+  input logic leave_fire;
+  input logic [GRF_SQ_ENTRIES-1:0] flush_remove;
+
+  localparam int N = GRF_SQ_ENTRIES;
+  localparam int WINDOW = GRF_SSN_WINDOW;
+  localparam int CW = GRF_SQ_CNT_W;
+  localparam int SW = GRF_SSN_W;
+
+  function automatic int distance(input int from, input int to);
+    return (to >= from) ? to - from : to + N - from;
+  endfunction
+
+  // All entries committed leaves the commit pointer back on the head. The
+  // arguments carry the sampled values, which a function body would not see.
+  function automatic int committed_expected(input int from, input int to, input int entries,
+                                            input bit all_committed);
+    int span = distance(from, to);
+    if (span == 0 && entries == N && all_committed) return N;
+    return span;
+  endfunction
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // --------------------------------------------------------------------------
+  // Core port protocol
+  // --------------------------------------------------------------------------
+
+  a_alloc_has_room :
+  assert property (core_st_alloc_valid |-> lsu_sq_free != CW'(0))
+  else $error("grf_sq: allocation with no free entry");
+
+  a_alloc_not_in_flush :
+  assert property (!(core_st_alloc_valid && core_flush_valid))
+  else $error("grf_sq: allocation in a flush cycle");
+
+  a_alloc_in_window :
+  assert property (core_st_alloc_valid && sb_ssn_any |->
+      SW'(lsu_ssn_next - sb_ssn_oldest) < SW'(WINDOW))
+  else $error("grf_sq: allocation past the SSN window");
+
+  a_issue_allocated :
+  assert property (core_st_issue_valid |->
+      entry_valid[core_st_issue_sq_idx] && !entry_addr_valid[core_st_issue_sq_idx] &&
+      !is_fence[core_st_issue_sq_idx])
+  else $error("grf_sq: issue to an entry that is free, issued or a fence");
+
+  a_retire_uncommitted :
+  assert property (core_retire_st |-> entry_valid[commit_ptr] && !entry_committed[commit_ptr])
+  else $error("grf_sq: retire with no uncommitted entry");
+
+  // --------------------------------------------------------------------------
+  // Queue invariants
+  // --------------------------------------------------------------------------
+
+  a_count_bound :
+  assert property (int'(count) <= N)
+  else $error("grf_sq: count above the queue size");
+
+  a_count_valid :
+  assert property (int'(count) == $countones(entry_valid))
+  else $error("grf_sq: count differs from the valid entries");
+
+  a_tail_from_head :
+  assert property (int'(count) == N ? tail == head : distance(
+      int'(head), int'(tail)
+  ) == int'(count))
+  else $error("grf_sq: head, tail and count disagree");
+
+  a_committed_prefix :
+  assert property ($countones(
+      entry_committed & entry_valid
+  ) == committed_expected(
+      int'(head), int'(commit_ptr), int'(count), (entry_committed & entry_valid) == entry_valid
+  ))
+  else $error("grf_sq: committed entries are not the oldest ones");
+
+  a_leave_committed :
+  assert property (leave_fire |-> entry_valid[head] && entry_committed[head])
+  else $error("grf_sq: an uncommitted entry left");
+
+  a_flush_keeps_committed :
+  assert property ((flush_remove & entry_committed) == '0)
+  else $error("grf_sq: a flush removed a committed entry");
+
+  a_empty_status :
+  assert property (sq_empty == (count == CW'(0)) && !(sq_empty && sq_oldest_any))
+  else $error("grf_sq: empty status wrong");
+
+  a_free_bound :
+  assert property (int'(lsu_sq_free) <= N - int'(count))
+  else $error("grf_sq: free count above the free entries");
+
+  // --------------------------------------------------------------------------
+  // Commit into the SB
+  // --------------------------------------------------------------------------
+
+  logic [SW-1:0] last_cmt_ssn;
+  logic          last_cmt_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_cmt_seen <= 1'b0;
+      last_cmt_ssn  <= '0;
+    end else if (sq_cmt_valid && sb_cmt_ready) begin
+      last_cmt_seen <= 1'b1;
+      last_cmt_ssn  <= sq_cmt_ssn;
+    end
+  end
+
+  a_cmt_in_order :
+  assert property (sq_cmt_valid && sb_cmt_ready && last_cmt_seen |->
+      SW'(sq_cmt_ssn - last_cmt_ssn) != SW'(0) && SW'(sq_cmt_ssn - last_cmt_ssn) < SW'(WINDOW))
+  else $error("grf_sq: commit out of SSN order");
+
+  a_cmt_pending_hold :
+  assert property (sq_cmt_valid && regs_mode_pending |->
+      rrb_max_ptr_valid && SW'(rrb_max_ptr - sq_cmt_ssn) < SW'(WINDOW))
+  else $error("grf_sq: commit past the RRB pointers while a mode change is pending");
+
+  a_cmt_fence_mask :
+  assert property (sq_cmt_valid && sq_cmt_fence |-> sq_cmt_mask == 8'd0)
+  else $error("grf_sq: fence marker with bytes");
+
+  a_cmt_store_mask :
+  assert property (sq_cmt_valid && !sq_cmt_fence |-> sq_cmt_mask != 8'd0)
+  else $error("grf_sq: store commit without bytes");
+
+  // --------------------------------------------------------------------------
+  // Atomics and completions
+  // --------------------------------------------------------------------------
+
+  a_atom_offer_head :
+  assert property (sq_atom_valid |-> sq_atom_idx == head && !entry_taken[head])
+  else $error("grf_sq: atom offer not from the head");
+
+  a_atom_offer_held :
+  assert property (sq_atom_valid && !atom_sq_ready |=> sq_atom_valid || core_flush_valid)
+  else $error("grf_sq: atom offer withdrawn before it was taken");
+
+  a_atom_done_taken :
+  assert property (atom_done_valid |->
+      atom_done_idx == head && entry_taken[head] && !entry_done[head])
+  else $error("grf_sq: atom_done for an entry grf_atom does not hold");
+
+  a_atom_cpl_passed :
+  assert property (atom_cpl_valid && sq_cpl_atom_ready |=>
+      lsu_st_cpl_valid && lsu_st_cpl_rob == $past(
+      atom_cpl_rob
+  ) && lsu_st_cpl_exc == $past(
+      atom_cpl_exc
+  ))
+  else $error("grf_sq: accepted atom completion not passed to the core");
+
+  // --------------------------------------------------------------------------
+  // Forwarding and lookups
+  // --------------------------------------------------------------------------
+
+  for (genvar pipe = 0; pipe < GRF_LD_PORTS; pipe++) begin : g_pipe
+    a_fwd_one_outcome :
+    assert property (!(sq_fwd_partial_s2[pipe] && sq_fwd_nodata_s2[pipe]))
+    else $error("grf_sq: pipe %0d partial and no-data together", pipe);
+
+    a_fwd_replay_no_bytes :
+    assert property (sq_fwd_partial_s2[pipe] || sq_fwd_nodata_s2[pipe] |->
+        sq_fwd_mask_s2[pipe*8+:8] == 8'd0)
+    else $error("grf_sq: pipe %0d forwards bytes on a replay", pipe);
+  end
+
+  // --------------------------------------------------------------------------
+  // Known values
+  // --------------------------------------------------------------------------
+
+  a_valids_known :
+  assert property (!$isunknown(
+      {
+        lsu_st_cpl_valid,
+        sq_lkp_valid_t0,
+        sq_cmt_valid,
+        sq_flush_valid,
+        sq_leave_valid,
+        sq_atom_valid,
+        sq_cpl_atom_ready,
+        lsu_sq_free
+      }
+  ))
+  else $error("grf_sq: unknown valid or count");
+
+  a_flush_ssn_known :
+  assert property (sq_flush_valid |-> !$isunknown(sq_flush_ssn))
+  else $error("grf_sq: unknown flush SSN");
+
+  a_cmt_known :
+  assert property (sq_cmt_valid |-> !$isunknown({sq_cmt_ssn, sq_cmt_mask, sq_cmt_fence}))
+  else $error("grf_sq: unknown commit fields");
+
+  a_lkp_known :
+  assert property (!$isunknown(dp_lkp_ready_t0) && !$isunknown(sb_cmt_ready))
+  else $error("grf_sq: unknown ready input");
+
+endmodule
+
+bind grf_sq grf_sq_sva u_grf_sq_sva (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .core_st_alloc_valid (core_st_alloc_valid),
+    .core_st_issue_valid (core_st_issue_valid),
+    .core_st_issue_sq_idx(core_st_issue_sq_idx),
+    .core_retire_st      (core_retire_st),
+    .core_flush_valid    (core_flush_valid),
+    .lsu_sq_free         (lsu_sq_free),
+    .lsu_ssn_next        (lsu_ssn_next),
+    .lsu_st_cpl_valid    (lsu_st_cpl_valid),
+    .lsu_st_cpl_rob      (lsu_st_cpl_rob),
+    .lsu_st_cpl_exc      (lsu_st_cpl_exc),
+    .sq_fwd_partial_s2   (sq_fwd_partial_s2),
+    .sq_fwd_nodata_s2    (sq_fwd_nodata_s2),
+    .sq_fwd_mask_s2      (sq_fwd_mask_s2),
+    .sq_lkp_valid_t0     (sq_lkp_valid_t0),
+    .dp_lkp_ready_t0     (dp_lkp_ready_t0),
+    .sq_cmt_valid        (sq_cmt_valid),
+    .sq_cmt_fence        (sq_cmt_fence),
+    .sq_cmt_ssn          (sq_cmt_ssn),
+    .sq_cmt_mask         (sq_cmt_mask),
+    .sb_cmt_ready        (sb_cmt_ready),
+    .sb_ssn_oldest       (sb_ssn_oldest),
+    .sb_ssn_any          (sb_ssn_any),
+    .regs_mode_pending   (regs_mode_pending),
+    .rrb_max_ptr         (rrb_max_ptr),
+    .rrb_max_ptr_valid   (rrb_max_ptr_valid),
+    .sq_flush_valid      (sq_flush_valid),
+    .sq_flush_ssn        (sq_flush_ssn),
+    .sq_leave_valid      (sq_leave_valid),
+    .sq_empty            (sq_empty),
+    .sq_oldest_any       (sq_oldest_any),
+    .sq_atom_valid       (sq_atom_valid),
+    .sq_atom_idx         (sq_atom_idx),
+    .atom_sq_ready       (atom_sq_ready),
+    .atom_done_valid     (atom_done_valid),
+    .atom_done_idx       (atom_done_idx),
+    .atom_cpl_valid      (atom_cpl_valid),
+    .atom_cpl_rob        (atom_cpl_rob),
+    .atom_cpl_exc        (atom_cpl_exc),
+    .sq_cpl_atom_ready   (sq_cpl_atom_ready),
+    .head                (head),
+    .tail                (tail),
+    .commit_ptr          (commit_ptr),
+    .count               (count),
+    .entry_valid         (entry_valid),
+    .entry_committed     (entry_committed),
+    .entry_addr_valid    (entry_addr_valid),
+    .entry_taken         (entry_taken),
+    .entry_done          (entry_done),
+    .is_fence            (is_fence),
+    .leave_fire          (leave_fire),
+    .flush_remove        (flush_remove)
+);

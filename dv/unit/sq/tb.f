@@ -1,0 +1,13 @@
++incdir+rtl/include
+rtl/common/grf_clkgate.v
+rtl/sq/grf_sq_pick.v
+rtl/sq/grf_sq_data.v
+rtl/sq/grf_sq_issue.v
+rtl/sq/grf_sq_fwd.v
+rtl/sq/grf_sq_hint.v
+rtl/sq/grf_sq_cpl.v
+rtl/sq/grf_sq.v
+dv/sva/grf_sq_sva.sv
+dv/sva/grf_clkgate_sva.sv
+dv/unit/sq/tb_grf_sq_pkg.sv
+dv/unit/sq/tb_grf_sq.sv

@@ -1,0 +1,9 @@
++incdir+rtl/include
+rtl/common/grf_clkgate.v
+rtl/sq/grf_sq_pick.v
+rtl/sq/grf_sq_data.v
+rtl/sq/grf_sq_issue.v
+rtl/sq/grf_sq_fwd.v
+rtl/sq/grf_sq_hint.v
+rtl/sq/grf_sq_cpl.v
+rtl/sq/grf_sq.v

@@ -1,0 +1,980 @@
+// ============================================================================
+// grf_sq.v : store queue
+// ============================================================================
+
+module grf_sq (
+    clk,
+    rst_n,
+    core_st_alloc_valid,
+    core_st_alloc_rob,
+    core_st_alloc_type,
+    core_st_alloc_amo_op,
+    core_st_alloc_aq,
+    core_st_alloc_rl,
+    core_st_alloc_fence_pred,
+    core_st_alloc_fence_succ,
+    core_st_alloc_fence_tso,
+    core_st_issue_valid,
+    core_st_issue_sq_idx,
+    core_st_issue_addr,
+    core_st_issue_size,
+    core_st_issue_data,
+    core_st_issue_device,
+    core_retire_st,
+    core_rob_head,
+    core_flush_valid,
+    core_flush_rob,
+    lsu_sq_free,
+    lsu_sq_tail,
+    lsu_ssn_next,
+    sq_ssn_next,
+    lsu_st_cpl_valid,
+    lsu_st_cpl_rob,
+    lsu_st_cpl_exc,
+    lsu_st_cpl_data,
+    dp_fwd_valid_s1,
+    dp_fwd_dw_addr_s1,
+    dp_fwd_mask_s1,
+    dp_fwd_ptr_s1,
+    sq_fwd_mask_s2,
+    sq_fwd_data_s2,
+    sq_fwd_partial_s2,
+    sq_fwd_nodata_s2,
+    sq_fwd_wait_idx_s2,
+    sq_fwd_ssn_s2,
+    sq_lkp_valid_t0,
+    sq_lkp_idx_t0,
+    sq_lkp_line_t0,
+    dp_lkp_ready_t0,
+    dp_hint_valid_t2,
+    dp_hint_idx_t2,
+    dp_hint_hit_t2,
+    dp_hint_way_t2,
+    dp_hint_owned_t2,
+    dp_fill_valid,
+    dp_fill_line,
+    dp_fill_way,
+    dp_fill_state,
+    dp_lost_valid,
+    dp_lost_line,
+    dp_lost_kind,
+    sq_cmt_valid,
+    sq_cmt_fence,
+    sq_cmt_dw_addr,
+    sq_cmt_mask,
+    sq_cmt_data,
+    sq_cmt_ssn,
+    sq_cmt_hint_valid,
+    sq_cmt_way,
+    sq_cmt_owned,
+    sb_cmt_ready,
+    sb_ssn_oldest,
+    sb_ssn_any,
+    regs_mode_pending,
+    regs_en_clkgate,
+    rrb_max_ptr,
+    rrb_max_ptr_valid,
+    sq_oldest_ssn,
+    sq_oldest_any,
+    sq_noaddr_ssn,
+    sq_noaddr_any,
+    sq_atomic_ssn,
+    sq_atomic_any,
+    sq_flush_valid,
+    sq_flush_ssn,
+    sq_st_issued_valid,
+    sq_st_issued_dw_addr,
+    sq_st_issued_mask,
+    sq_st_issued_ssn,
+    sq_stdata_valid,
+    sq_stdata_idx,
+    sq_leave_valid,
+    sq_leave_idx,
+    sq_empty,
+    sq_line_busy,
+    atom_line_q,
+    sq_atom_valid,
+    sq_atom_idx,
+    sq_atom_type,
+    sq_atom_amo_op,
+    sq_atom_aq,
+    sq_atom_rl,
+    sq_atom_device,
+    sq_atom_addr,
+    sq_atom_size,
+    sq_atom_data,
+    sq_atom_ssn,
+    sq_atom_rob,
+    atom_sq_ready,
+    atom_done_valid,
+    atom_done_idx,
+    atom_cpl_valid,
+    atom_cpl_rob,
+    atom_cpl_exc,
+    atom_cpl_data,
+    sq_cpl_atom_ready,
+    sq_ev_store,
+    sq_pwr_gated
+);
+
+  `include "grf_params.vh"
+  `include "grf_defs.vh"
+
+  localparam integer N = GRF_SQ_ENTRIES;
+  localparam integer IW = GRF_SQ_IDX_W;
+  localparam integer CW = GRF_SQ_CNT_W;
+  localparam integer SW = GRF_SSN_W;
+  localparam integer RW = GRF_ROB_TAG_W;
+  localparam integer AW = GRF_PA_W;
+  localparam integer DW = GRF_DW_ADDR_W;
+  localparam integer LW = GRF_LINE_ADDR_W;
+  localparam integer WW = GRF_WAY_W;
+  localparam integer XW = GRF_DATA_W;
+  localparam integer P = GRF_LD_PORTS;
+  localparam integer BYTES = GRF_DW_BYTES;
+  localparam integer LAST = N - 1;
+  localparam [IW-1:0] LAST_INDEX = LAST[IW-1:0];
+  localparam [CW-1:0] ENTRY_COUNT = N[CW-1:0];
+  localparam [SW:0] SSN_WINDOW = GRF_SSN_WINDOW[SW:0];
+
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+
+  input clk;
+  input rst_n;
+
+  // Allocation, issue, retire and flush
+  input core_st_alloc_valid;
+  input [RW-1:0] core_st_alloc_rob;
+  input [2:0] core_st_alloc_type;
+  input [3:0] core_st_alloc_amo_op;
+  input core_st_alloc_aq;
+  input core_st_alloc_rl;
+  input [3:0] core_st_alloc_fence_pred;
+  input [3:0] core_st_alloc_fence_succ;
+  input core_st_alloc_fence_tso;
+  input core_st_issue_valid;
+  input [IW-1:0] core_st_issue_sq_idx;
+  input [AW-1:0] core_st_issue_addr;
+  input [1:0] core_st_issue_size;
+  input [XW-1:0] core_st_issue_data;
+  input core_st_issue_device;
+  input core_retire_st;
+  input [RW-1:0] core_rob_head;
+  input core_flush_valid;
+  input [RW-1:0] core_flush_rob;
+  output [CW-1:0] lsu_sq_free;
+  output [IW-1:0] lsu_sq_tail;
+  output [SW-1:0] lsu_ssn_next;
+  output [SW-1:0] sq_ssn_next;
+  output lsu_st_cpl_valid;
+  output [RW-1:0] lsu_st_cpl_rob;
+  output [1:0] lsu_st_cpl_exc;
+  output [XW-1:0] lsu_st_cpl_data;
+
+  // Forwarding
+  input [P-1:0] dp_fwd_valid_s1;
+  input [P*DW-1:0] dp_fwd_dw_addr_s1;
+  input [P*BYTES-1:0] dp_fwd_mask_s1;
+  input [P*SW-1:0] dp_fwd_ptr_s1;
+  output [P*BYTES-1:0] sq_fwd_mask_s2;
+  output [P*XW-1:0] sq_fwd_data_s2;
+  output [P-1:0] sq_fwd_partial_s2;
+  output [P-1:0] sq_fwd_nodata_s2;
+  output [P*IW-1:0] sq_fwd_wait_idx_s2;
+  output [P*SW-1:0] sq_fwd_ssn_s2;
+
+  // Store lookup, hints and broadcasts
+  output sq_lkp_valid_t0;
+  output [IW-1:0] sq_lkp_idx_t0;
+  output [LW-1:0] sq_lkp_line_t0;
+  input dp_lkp_ready_t0;
+  input dp_hint_valid_t2;
+  input [IW-1:0] dp_hint_idx_t2;
+  input dp_hint_hit_t2;
+  input [WW-1:0] dp_hint_way_t2;
+  input dp_hint_owned_t2;
+  input dp_fill_valid;
+  input [LW-1:0] dp_fill_line;
+  input [WW-1:0] dp_fill_way;
+  input [1:0] dp_fill_state;
+  input dp_lost_valid;
+  input [LW-1:0] dp_lost_line;
+  input [1:0] dp_lost_kind;
+
+  // Commit into the SB
+  output sq_cmt_valid;
+  output sq_cmt_fence;
+  output [DW-1:0] sq_cmt_dw_addr;
+  output [BYTES-1:0] sq_cmt_mask;
+  output [XW-1:0] sq_cmt_data;
+  output [SW-1:0] sq_cmt_ssn;
+  output sq_cmt_hint_valid;
+  output [WW-1:0] sq_cmt_way;
+  output sq_cmt_owned;
+  input sb_cmt_ready;
+  input [SW-1:0] sb_ssn_oldest;
+  input sb_ssn_any;
+  input regs_mode_pending;
+  input regs_en_clkgate;
+  input [SW-1:0] rrb_max_ptr;
+  input rrb_max_ptr_valid;
+
+  // Status
+  output [SW-1:0] sq_oldest_ssn;
+  output sq_oldest_any;
+  output [SW-1:0] sq_noaddr_ssn;
+  output sq_noaddr_any;
+  output [SW-1:0] sq_atomic_ssn;
+  output sq_atomic_any;
+  output sq_flush_valid;
+  output [SW-1:0] sq_flush_ssn;
+  output reg sq_st_issued_valid;
+  output reg [DW-1:0] sq_st_issued_dw_addr;
+  output reg [BYTES-1:0] sq_st_issued_mask;
+  output reg [SW-1:0] sq_st_issued_ssn;
+  output sq_stdata_valid;
+  output [IW-1:0] sq_stdata_idx;
+  output sq_leave_valid;
+  output [IW-1:0] sq_leave_idx;
+  output sq_empty;
+  output sq_line_busy;
+  input [LW-1:0] atom_line_q;
+
+  // Atomics and device stores
+  output sq_atom_valid;
+  output [IW-1:0] sq_atom_idx;
+  output [2:0] sq_atom_type;
+  output [3:0] sq_atom_amo_op;
+  output sq_atom_aq;
+  output sq_atom_rl;
+  output sq_atom_device;
+  output [AW-1:0] sq_atom_addr;
+  output [1:0] sq_atom_size;
+  output [XW-1:0] sq_atom_data;
+  output [SW-1:0] sq_atom_ssn;
+  output [RW-1:0] sq_atom_rob;
+  input atom_sq_ready;
+  input atom_done_valid;
+  input [IW-1:0] atom_done_idx;
+  input atom_cpl_valid;
+  input [RW-1:0] atom_cpl_rob;
+  input [1:0] atom_cpl_exc;
+  input [XW-1:0] atom_cpl_data;
+  output sq_cpl_atom_ready;
+
+  // Events and power
+  output reg sq_ev_store;
+  output sq_pwr_gated;
+
+  // --------------------------------------------------------------------------
+  // Index functions
+  // --------------------------------------------------------------------------
+
+  function [IW-1:0] next_index;
+    input [IW-1:0] index;
+    begin
+      next_index = (index == LAST_INDEX) ? {IW{1'b0}} : index + 1'b1;
+    end
+  endfunction
+
+  function [IW-1:0] encode;
+    input [N-1:0] onehot;
+    integer position;
+    begin
+      encode = {IW{1'b0}};
+      for (position = 0; position < N; position = position + 1) begin
+        if (onehot[position]) begin
+          encode = encode | position[IW-1:0];
+        end
+      end
+    end
+  endfunction
+
+  function [SW-1:0] select_ssn;
+    input [N-1:0] onehot;
+    input [N*SW-1:0] values;
+    integer position;
+    begin
+      select_ssn = {SW{1'b0}};
+      for (position = 0; position < N; position = position + 1) begin
+        select_ssn = select_ssn | ({SW{onehot[position]}} & values[position*SW+:SW]);
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Queue pointers
+  // --------------------------------------------------------------------------
+
+  reg  [IW-1:0] head;
+  reg  [IW-1:0] tail;
+  reg  [IW-1:0] commit_ptr;
+  reg  [CW-1:0] count;
+  reg  [SW-1:0] ssn_next;
+  reg  [CW-1:0] free_q;
+
+  wire [ N-1:0] head_onehot;
+  wire [ N-1:0] tail_onehot;
+  wire [ N-1:0] commit_onehot;
+  wire [ N-1:0] from_head;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < N; entry = entry + 1) begin : g_pointer
+      localparam [IW-1:0] INDEX = entry;
+      assign head_onehot[entry]   = (head == INDEX);
+      assign tail_onehot[entry]   = (tail == INDEX);
+      assign commit_onehot[entry] = (commit_ptr == INDEX);
+      assign from_head[entry]     = (INDEX >= head);
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Entry state, flattened
+  // --------------------------------------------------------------------------
+
+  wire [      N-1:0] entry_valid;
+  wire [      N-1:0] entry_committed;
+  wire [      N-1:0] entry_addr_valid;
+  wire [      N-1:0] entry_data_valid;
+  wire [    N*2-1:0] entry_exc;
+  wire [      N-1:0] entry_taken;
+  wire [      N-1:0] entry_done;
+  wire [    N*3-1:0] entry_type;
+  wire [   N*RW-1:0] entry_rob;
+  wire [   N*SW-1:0] entry_ssn;
+  wire [    N*4-1:0] entry_amo_op;
+  wire [      N-1:0] entry_aq;
+  wire [      N-1:0] entry_rl;
+  wire [      N-1:0] entry_marker;
+
+  wire [   N*AW-1:0] entry_addr;
+  wire [    N*2-1:0] entry_size;
+  wire [N*BYTES-1:0] entry_mask;
+  wire [   N*XW-1:0] entry_data;
+  wire [      N-1:0] entry_device;
+
+  wire [      N-1:0] is_store;
+  wire [      N-1:0] is_atomic;
+  wire [      N-1:0] is_fence;
+  wire [      N-1:0] is_amo_sc;
+  wire [      N-1:0] no_exc;
+  wire [   N*DW-1:0] entry_dw_addr;
+  wire [   N*LW-1:0] entry_line;
+
+  generate
+    for (entry = 0; entry < N; entry = entry + 1) begin : g_decode
+      wire [2:0] op_type = entry_type[entry*3+:3];
+      assign is_store[entry]  = (op_type == GRF_SOP_STORE);
+      assign is_fence[entry]  = (op_type == GRF_SOP_FENCE);
+      assign is_amo_sc[entry] = (op_type == GRF_SOP_AMO) | (op_type == GRF_SOP_SC);
+      assign is_atomic[entry] = is_amo_sc[entry] | (op_type == GRF_SOP_LR);
+      assign no_exc[entry]    = (entry_exc[entry*2+:2] == GRF_EXC_NONE);
+      assign entry_dw_addr[entry*DW+:DW] = entry_addr[entry*AW+3+:DW];
+      assign entry_line[entry*LW+:LW]    = entry_addr[entry*AW+GRF_LINE_OFF_W+:LW];
+    end
+  endgenerate
+
+  // Plain cacheable stores with an address, the only entries that hold hints
+  wire [N-1:0] plain_store = entry_valid & entry_addr_valid & is_store & ~entry_device & no_exc;
+
+  // --------------------------------------------------------------------------
+  // Head entry
+  // --------------------------------------------------------------------------
+
+  reg head_valid;
+  reg head_committed;
+  reg head_addr_valid;
+  reg head_no_exc;
+  reg head_taken;
+  reg head_done;
+  reg head_store;
+  reg head_atomic;
+  reg head_fence;
+  reg head_marker;
+  reg head_device;
+  reg [2:0] head_type;
+  reg [RW-1:0] head_rob;
+  reg [SW-1:0] head_ssn;
+  reg [3:0] head_amo_op;
+  reg head_aq;
+  reg head_rl;
+  reg [AW-1:0] head_addr;
+  reg [1:0] head_size;
+  reg [BYTES-1:0] head_mask;
+  reg [XW-1:0] head_data;
+
+  integer slot;
+  always @(*) begin
+    head_valid      = 1'b0;
+    head_committed  = 1'b0;
+    head_addr_valid = 1'b0;
+    head_no_exc     = 1'b0;
+    head_taken      = 1'b0;
+    head_done       = 1'b0;
+    head_store      = 1'b0;
+    head_atomic     = 1'b0;
+    head_fence      = 1'b0;
+    head_marker     = 1'b0;
+    head_device     = 1'b0;
+    head_type       = 3'd0;
+    head_rob        = {RW{1'b0}};
+    head_ssn        = {SW{1'b0}};
+    head_amo_op     = 4'd0;
+    head_aq         = 1'b0;
+    head_rl         = 1'b0;
+    head_addr       = {AW{1'b0}};
+    head_size       = 2'd0;
+    head_mask       = {BYTES{1'b0}};
+    head_data       = {XW{1'b0}};
+    for (slot = 0; slot < N; slot = slot + 1) begin
+      if (head_onehot[slot]) begin
+        head_valid      = head_valid | entry_valid[slot];
+        head_committed  = head_committed | entry_committed[slot];
+        head_addr_valid = head_addr_valid | entry_addr_valid[slot];
+        head_no_exc     = head_no_exc | no_exc[slot];
+        head_taken      = head_taken | entry_taken[slot];
+        head_done       = head_done | entry_done[slot];
+        head_store      = head_store | is_store[slot];
+        head_atomic     = head_atomic | is_atomic[slot];
+        head_fence      = head_fence | is_fence[slot];
+        head_marker     = head_marker | entry_marker[slot];
+        head_device     = head_device | entry_device[slot];
+        head_type       = head_type | entry_type[slot*3+:3];
+        head_rob        = head_rob | entry_rob[slot*RW+:RW];
+        head_ssn        = head_ssn | entry_ssn[slot*SW+:SW];
+        head_amo_op     = head_amo_op | entry_amo_op[slot*4+:4];
+        head_aq         = head_aq | entry_aq[slot];
+        head_rl         = head_rl | entry_rl[slot];
+        head_addr       = head_addr | entry_addr[slot*AW+:AW];
+        head_size       = head_size | entry_size[slot*2+:2];
+        head_mask       = head_mask | entry_mask[slot*BYTES+:BYTES];
+        head_data       = head_data | entry_data[slot*XW+:XW];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Allocation
+  // --------------------------------------------------------------------------
+
+  // The core allocates nothing in a flush cycle; the flush wins if it does
+  wire alloc_fire = core_st_alloc_valid & ~core_flush_valid;
+  wire alloc_fence = (core_st_alloc_type == GRF_SOP_FENCE);
+  wire alloc_marker = alloc_fence & (core_st_alloc_fence_tso |
+      (core_st_alloc_fence_pred[GRF_FENCE_W] & core_st_alloc_fence_succ[GRF_FENCE_W]));
+  wire [N-1:0] alloc_onehot = {N{alloc_fire}} & tail_onehot;
+
+  // --------------------------------------------------------------------------
+  // Issue
+  // --------------------------------------------------------------------------
+
+  wire issue_fire = core_st_issue_valid;
+  wire [N-1:0] issue_onehot;
+
+  generate
+    for (entry = 0; entry < N; entry = entry + 1) begin : g_issue_decode
+      localparam [IW-1:0] INDEX = entry;
+      assign issue_onehot[entry] = issue_fire & (core_st_issue_sq_idx == INDEX);
+    end
+  endgenerate
+
+  reg [   2:0] issue_type;
+  reg [  RW-1:0] issue_rob;
+  reg [  SW-1:0] issue_ssn;
+  always @(*) begin
+    issue_type = 3'd0;
+    issue_rob  = {RW{1'b0}};
+    issue_ssn  = {SW{1'b0}};
+    for (slot = 0; slot < N; slot = slot + 1) begin
+      if (issue_onehot[slot]) begin
+        issue_type = issue_type | entry_type[slot*3+:3];
+        issue_rob  = issue_rob | entry_rob[slot*RW+:RW];
+        issue_ssn  = issue_ssn | entry_ssn[slot*SW+:SW];
+      end
+    end
+  end
+
+  wire [BYTES-1:0] issue_mask;
+  wire [   XW-1:0] issue_lanes;
+  wire [      1:0] issue_exc;
+  wire             issue_has_data;
+  wire             issue_completes;
+  wire             issue_cacheable;
+  wire             issue_writes;
+
+  grf_sq_issue u_issue (
+      .op_type  (issue_type),
+      .offset   (core_st_issue_addr[2:0]),
+      .size     (core_st_issue_size),
+      .data     (core_st_issue_data),
+      .device   (core_st_issue_device),
+      .mask     (issue_mask),
+      .lanes    (issue_lanes),
+      .exc      (issue_exc),
+      .has_data (issue_has_data),
+      .completes(issue_completes),
+      .cacheable(issue_cacheable),
+      .writes   (issue_writes)
+  );
+
+  wire issue_cpl = issue_fire & issue_completes;
+  wire issue_lookup = issue_fire & issue_cacheable;
+
+  // --------------------------------------------------------------------------
+  // Retire
+  // --------------------------------------------------------------------------
+
+  wire [N-1:0] retire_onehot = {N{core_retire_st}} & commit_onehot;
+
+  // --------------------------------------------------------------------------
+  // Flush
+  // --------------------------------------------------------------------------
+
+  // Unretired tags lie within half the tag space of the ROB head, so an entry
+  // is at or after the flush tag exactly when its distance from that tag has a
+  // clear top bit; this keeps core_rob_head off the path to sq_flush_ssn.
+  //
+  // A flush never takes an AMO, LR or SC that grf_atom has already accepted:
+  // it is kept as committed, so that it leaves on atom_done and the queue stays
+  // in step with grf_atom.
+  wire [N-1:0] flush_cover;
+  wire [N-1:0] flush_remove;
+  wire [N-1:0] flush_orphan;
+  wire [N-1:0] flush_first;
+
+  generate
+    for (entry = 0; entry < N; entry = entry + 1) begin : g_flush
+      localparam integer PREVIOUS = (entry == 0) ? N - 1 : entry - 1;
+      wire [RW-1:0] from_flush = entry_rob[entry*RW+:RW] - core_flush_rob;
+      assign flush_cover[entry] = core_flush_valid & entry_valid[entry] &
+          ~entry_committed[entry] & ~retire_onehot[entry] & ~from_flush[RW-1];
+      assign flush_remove[entry] = flush_cover[entry] & ~entry_taken[entry];
+      assign flush_orphan[entry] = flush_cover[entry] & entry_taken[entry];
+      assign flush_first[entry] = flush_remove[entry] &
+          (head_onehot[entry] | ~flush_remove[PREVIOUS]);
+    end
+  endgenerate
+
+  wire          flush_any = |flush_remove;
+  wire          flush_orphan_any = |flush_orphan;
+  wire [IW-1:0] flush_tail = encode(flush_first);
+  wire [SW-1:0] flush_first_ssn = select_ssn(flush_first, entry_ssn);
+
+  assign sq_flush_valid = flush_any;
+  assign sq_flush_ssn   = (flush_any ? flush_first_ssn : ssn_next) - 1'b1;
+
+  // --------------------------------------------------------------------------
+  // Commit into the SB, atomics and leaving
+  // --------------------------------------------------------------------------
+
+  wire [SW-1:0] hold_distance = rrb_max_ptr - head_ssn;
+  wire cmt_hold = regs_mode_pending & ~(rrb_max_ptr_valid & ~hold_distance[SW-1]);
+  wire cmt_store = head_store & ~head_device & head_addr_valid & head_no_exc;
+  wire cmt_marker = head_fence & head_marker;
+
+  wire head_hint_hit;
+  wire [WW-1:0] head_hint_way;
+  wire head_hint_owned;
+
+  assign sq_cmt_valid      = head_valid & head_committed & (cmt_store | cmt_marker) & ~cmt_hold;
+  assign sq_cmt_fence      = head_fence;
+  assign sq_cmt_dw_addr    = head_addr[AW-1:3];
+  assign sq_cmt_mask       = head_fence ? {BYTES{1'b0}} : head_mask;
+  assign sq_cmt_data       = head_data;
+  assign sq_cmt_ssn        = head_ssn;
+  assign sq_cmt_hint_valid = head_hint_hit & ~head_fence;
+  assign sq_cmt_way        = head_hint_way;
+  assign sq_cmt_owned      = head_hint_owned & ~head_fence;
+
+  wire atom_offer = ~core_flush_valid & head_valid & ~head_taken & head_addr_valid &
+      head_no_exc & ((head_atomic & (head_rob == core_rob_head)) |
+      (head_store & head_device & head_committed));
+  wire atom_fire = atom_offer & atom_sq_ready;
+  wire done_at_head = atom_done_valid & (atom_done_idx == head);
+
+  wire leave_commit = sq_cmt_valid & sb_cmt_ready;
+  wire leave_quiet = head_valid & head_committed &
+      ((head_fence & ~head_marker) | (~head_fence & ~head_no_exc));
+  wire leave_atom = head_valid & head_taken & head_committed & (head_done | done_at_head);
+  wire leave_fire = leave_commit | leave_quiet | leave_atom;
+  wire [N-1:0] leave_onehot = {N{leave_fire}} & head_onehot;
+
+  assign sq_atom_valid  = atom_offer;
+  assign sq_atom_idx    = head;
+  assign sq_atom_type   = head_type;
+  assign sq_atom_amo_op = head_amo_op;
+  assign sq_atom_aq     = head_aq;
+  assign sq_atom_rl     = head_rl;
+  assign sq_atom_device = head_device;
+  assign sq_atom_addr   = head_addr;
+  assign sq_atom_size   = head_size;
+  assign sq_atom_data   = head_data >> {head_addr[2:0], 3'b000};
+  assign sq_atom_ssn    = head_ssn;
+  assign sq_atom_rob    = head_rob;
+
+  // --------------------------------------------------------------------------
+  // Entries
+  // --------------------------------------------------------------------------
+
+  generate
+    for (entry = 0; entry < N; entry = entry + 1) begin : g_entry
+      localparam [IW-1:0] INDEX = entry;
+
+      reg           valid_q;
+      reg           committed_q;
+      reg           addr_valid_q;
+      reg           data_valid_q;
+      reg  [   1:0] exc_q;
+      reg           taken_q;
+      reg           done_q;
+      reg  [   2:0] type_q;
+      reg  [RW-1:0] rob_q;
+      reg  [SW-1:0] ssn_q;
+      reg  [   3:0] amo_op_q;
+      reg           aq_q;
+      reg           rl_q;
+      reg           marker_q;
+
+      wire          done_here = atom_done_valid & (atom_done_idx == INDEX);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          valid_q      <= 1'b0;
+          committed_q  <= 1'b0;
+          addr_valid_q <= 1'b0;
+          data_valid_q <= 1'b0;
+          exc_q        <= GRF_EXC_NONE;
+          taken_q      <= 1'b0;
+          done_q       <= 1'b0;
+          type_q       <= GRF_SOP_STORE;
+          rob_q        <= {RW{1'b0}};
+          ssn_q        <= {SW{1'b0}};
+          amo_op_q     <= GRF_AMO_SWAP;
+          aq_q         <= 1'b0;
+          rl_q         <= 1'b0;
+          marker_q     <= 1'b0;
+        end else if (alloc_onehot[entry]) begin
+          valid_q      <= 1'b1;
+          committed_q  <= 1'b0;
+          addr_valid_q <= 1'b0;
+          data_valid_q <= 1'b0;
+          exc_q        <= GRF_EXC_NONE;
+          taken_q      <= 1'b0;
+          done_q       <= 1'b0;
+          type_q       <= core_st_alloc_type;
+          rob_q        <= core_st_alloc_rob;
+          ssn_q        <= ssn_next;
+          amo_op_q     <= core_st_alloc_amo_op;
+          aq_q         <= core_st_alloc_aq;
+          rl_q         <= core_st_alloc_rl;
+          marker_q     <= alloc_marker;
+        end else begin
+          if (leave_onehot[entry] | flush_remove[entry]) begin
+            valid_q <= 1'b0;
+          end
+          if (retire_onehot[entry] | flush_orphan[entry]) begin
+            committed_q <= 1'b1;
+          end
+          if (issue_onehot[entry]) begin
+            addr_valid_q <= 1'b1;
+            data_valid_q <= issue_has_data;
+            exc_q        <= issue_exc;
+          end
+          if (atom_fire & head_onehot[entry]) begin
+            taken_q <= 1'b1;
+          end
+          if (done_here) begin
+            done_q <= 1'b1;
+          end
+        end
+      end
+
+      assign entry_valid[entry]       = valid_q;
+      assign entry_committed[entry]   = committed_q;
+      assign entry_addr_valid[entry]  = addr_valid_q;
+      assign entry_data_valid[entry]  = data_valid_q;
+      assign entry_exc[entry*2+:2]    = exc_q;
+      assign entry_taken[entry]       = taken_q;
+      assign entry_done[entry]        = done_q;
+      assign entry_type[entry*3+:3]   = type_q;
+      assign entry_rob[entry*RW+:RW]  = rob_q;
+      assign entry_ssn[entry*SW+:SW]  = ssn_q;
+      assign entry_amo_op[entry*4+:4] = amo_op_q;
+      assign entry_aq[entry]          = aq_q;
+      assign entry_rl[entry]          = rl_q;
+      assign entry_marker[entry]      = marker_q;
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Pointer update
+  // --------------------------------------------------------------------------
+
+  wire [IW-1:0] head_next = leave_fire ? next_index(head) : head;
+  wire [IW-1:0] tail_next = flush_any ? flush_tail : alloc_fire ? next_index(tail) : tail;
+  wire [SW-1:0] ssn_next_next = flush_any ? flush_first_ssn :
+      alloc_fire ? ssn_next + 1'b1 : ssn_next;
+
+  // Entries left behind a flush, counted from the old head
+  wire [IW:0] flush_span = {1'b0, flush_tail} - {1'b0, head};
+  wire [CW-1:0] flush_count = flush_span[IW] ? flush_span[CW-1:0] + ENTRY_COUNT :
+      flush_span[CW-1:0];
+  wire [CW-1:0] count_base = flush_any ? flush_count : count + {{(CW - 1) {1'b0}}, alloc_fire};
+  wire [CW-1:0] count_next = count_base - {{(CW - 1) {1'b0}}, leave_fire};
+
+  // The window is measured from the SB's oldest incomplete SSN of this cycle,
+  // which can only move forward, so the registered count errs on the safe side.
+  wire [SW-1:0] window_used = ssn_next_next - sb_ssn_oldest;
+  wire window_room = ~sb_ssn_any | ({1'b0, window_used} < SSN_WINDOW);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head       <= {IW{1'b0}};
+      tail       <= {IW{1'b0}};
+      commit_ptr <= {IW{1'b0}};
+      count      <= {CW{1'b0}};
+      ssn_next   <= {SW{1'b0}};
+      free_q     <= ENTRY_COUNT;
+    end else begin
+      head     <= head_next;
+      tail     <= tail_next;
+      count    <= count_next;
+      ssn_next <= ssn_next_next;
+      free_q   <= window_room ? ENTRY_COUNT - count_next : {CW{1'b0}};
+      if (flush_orphan_any) begin
+        commit_ptr <= next_index(head);
+      end else if (core_retire_st) begin
+        commit_ptr <= next_index(commit_ptr);
+      end
+    end
+  end
+
+  assign lsu_sq_free  = free_q;
+  assign lsu_sq_tail  = tail;
+  assign lsu_ssn_next = ssn_next;
+  assign sq_ssn_next  = ssn_next;
+
+  // --------------------------------------------------------------------------
+  // Store address and data registers
+  // --------------------------------------------------------------------------
+
+  grf_sq_data u_data (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .regs_en_clkgate(regs_en_clkgate),
+      .issue_valid    (issue_fire),
+      .write_enable   (issue_onehot),
+      .write_addr     (core_st_issue_addr),
+      .write_size     (core_st_issue_size),
+      .write_mask     (issue_mask),
+      .write_data     (issue_lanes),
+      .write_device   (core_st_issue_device),
+      .entry_addr     (entry_addr),
+      .entry_size     (entry_size),
+      .entry_mask     (entry_mask),
+      .entry_data     (entry_data),
+      .entry_device   (entry_device),
+      .clock_gated    (sq_pwr_gated)
+  );
+
+  // --------------------------------------------------------------------------
+  // Forwarding
+  // --------------------------------------------------------------------------
+
+  wire [N-1:0] forwardable = entry_valid & entry_addr_valid & no_exc &
+      ((is_store & ~entry_device) | is_amo_sc);
+
+  genvar pipe;
+  generate
+    for (pipe = 0; pipe < P; pipe = pipe + 1) begin : g_fwd
+      grf_sq_fwd u_fwd (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .lookup_valid_s1  (dp_fwd_valid_s1[pipe]),
+          .lookup_dw_addr_s1(dp_fwd_dw_addr_s1[pipe*DW+:DW]),
+          .lookup_mask_s1   (dp_fwd_mask_s1[pipe*BYTES+:BYTES]),
+          .lookup_ptr_s1    (dp_fwd_ptr_s1[pipe*SW+:SW]),
+          .entry_forwardable(forwardable),
+          .entry_dw_addr    (entry_dw_addr),
+          .entry_ssn        (entry_ssn),
+          .entry_mask       (entry_mask),
+          .entry_data       (entry_data),
+          .entry_data_valid (entry_data_valid),
+          .entry_atomic     (is_amo_sc),
+          .from_head        (from_head),
+          .fwd_mask_s2      (sq_fwd_mask_s2[pipe*BYTES+:BYTES]),
+          .fwd_data_s2      (sq_fwd_data_s2[pipe*XW+:XW]),
+          .fwd_partial_s2   (sq_fwd_partial_s2[pipe]),
+          .fwd_nodata_s2    (sq_fwd_nodata_s2[pipe]),
+          .fwd_wait_idx_s2  (sq_fwd_wait_idx_s2[pipe*IW+:IW]),
+          .fwd_ssn_s2       (sq_fwd_ssn_s2[pipe*SW+:SW])
+      );
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Hints and lookups
+  // --------------------------------------------------------------------------
+
+  grf_sq_hint u_hint (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .entry_alloc     (alloc_onehot),
+      .entry_lookup_set({N{issue_lookup}} & issue_onehot),
+      .entry_drop      (leave_onehot | flush_remove),
+      .entry_line      (entry_line),
+      .entry_line_valid(plain_store),
+      .from_head       (from_head),
+      .head_onehot     (head_onehot),
+      .dp_lkp_ready_t0 (dp_lkp_ready_t0),
+      .dp_hint_valid_t2(dp_hint_valid_t2),
+      .dp_hint_idx_t2  (dp_hint_idx_t2),
+      .dp_hint_hit_t2  (dp_hint_hit_t2),
+      .dp_hint_way_t2  (dp_hint_way_t2),
+      .dp_hint_owned_t2(dp_hint_owned_t2),
+      .dp_fill_valid   (dp_fill_valid),
+      .dp_fill_line    (dp_fill_line),
+      .dp_fill_way     (dp_fill_way),
+      .dp_fill_state   (dp_fill_state),
+      .dp_lost_valid   (dp_lost_valid),
+      .dp_lost_line    (dp_lost_line),
+      .dp_lost_kind    (dp_lost_kind),
+      .sq_lkp_valid_t0 (sq_lkp_valid_t0),
+      .sq_lkp_idx_t0   (sq_lkp_idx_t0),
+      .sq_lkp_line_t0  (sq_lkp_line_t0),
+      .head_hint_hit   (head_hint_hit),
+      .head_hint_way   (head_hint_way),
+      .head_hint_owned (head_hint_owned)
+  );
+
+  // --------------------------------------------------------------------------
+  // Completions
+  // --------------------------------------------------------------------------
+
+  grf_sq_cpl u_cpl (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush_valid      (core_flush_valid),
+      .entry_remove     (flush_remove),
+      .entry_rob        (entry_rob),
+      .from_head        (from_head),
+      .issue_cpl_valid  (issue_cpl),
+      .issue_cpl_idx    (core_st_issue_sq_idx),
+      .issue_cpl_rob    (issue_rob),
+      .issue_cpl_exc    (issue_exc),
+      .fence_cpl_valid  (alloc_fire & alloc_fence),
+      .fence_cpl_idx    (tail),
+      .fence_cpl_rob    (core_st_alloc_rob),
+      .atom_cpl_valid   (atom_cpl_valid),
+      .atom_cpl_rob     (atom_cpl_rob),
+      .atom_cpl_exc     (atom_cpl_exc),
+      .atom_cpl_data    (atom_cpl_data),
+      .sq_cpl_atom_ready(sq_cpl_atom_ready),
+      .lsu_st_cpl_valid (lsu_st_cpl_valid),
+      .lsu_st_cpl_rob   (lsu_st_cpl_rob),
+      .lsu_st_cpl_exc   (lsu_st_cpl_exc),
+      .lsu_st_cpl_data  (lsu_st_cpl_data)
+  );
+
+  // --------------------------------------------------------------------------
+  // Status
+  // --------------------------------------------------------------------------
+
+  // A fence at the head, and a head op already performed, are complete
+  wire head_complete = head_fence | (head_taken & (head_done | head_device));
+
+  assign sq_oldest_any = head_complete ? (count > {{(CW - 1) {1'b0}}, 1'b1}) :
+      (count != {CW{1'b0}});
+  assign sq_oldest_ssn = head_ssn + {{(SW - 1) {1'b0}}, head_complete};
+  assign sq_empty = (count == {CW{1'b0}});
+
+  wire [N-1:0] noaddr_request = entry_valid & ~entry_addr_valid & ~is_fence;
+  wire [N-1:0] atomic_request = entry_valid & is_atomic & ~entry_done;
+  wire [N-1:0] noaddr_grant;
+  wire [N-1:0] atomic_grant;
+
+  grf_sq_pick #(
+      .ENTRIES (N),
+      .YOUNGEST(0)
+  ) u_noaddr_pick (
+      .request  (noaddr_request),
+      .from_head(from_head),
+      .grant    (noaddr_grant)
+  );
+
+  assign sq_noaddr_any = |noaddr_request;
+
+  grf_sq_pick #(
+      .ENTRIES (N),
+      .YOUNGEST(0)
+  ) u_atomic_pick (
+      .request  (atomic_request),
+      .from_head(from_head),
+      .grant    (atomic_grant)
+  );
+
+  assign sq_atomic_any = |atomic_request;
+
+  assign sq_noaddr_ssn = select_ssn(noaddr_grant, entry_ssn);
+  assign sq_atomic_ssn = select_ssn(atomic_grant, entry_ssn);
+
+  // Committed stores still here that an AMO, LR or SC at the head must wait for
+  wire [N-1:0] line_busy;
+  generate
+    for (entry = 0; entry < N; entry = entry + 1) begin : g_line_busy
+      assign line_busy[entry] = plain_store[entry] & entry_committed[entry] &
+          (entry_line[entry*LW+:LW] == atom_line_q);
+    end
+  endgenerate
+
+  assign sq_line_busy = |line_busy;
+
+  // --------------------------------------------------------------------------
+  // Notifications
+  // --------------------------------------------------------------------------
+
+  // Leave and data pulses come two cycles late, in the s3 cycle of the last
+  // load whose s1 compare could still see the old state, so that a load told
+  // to wait on an entry can never miss the pulse that wakes it.
+  reg [1:0] leave_pipe_valid;
+  reg [2*IW-1:0] leave_pipe_idx;
+  reg [1:0] stdata_pipe_valid;
+  reg [2*IW-1:0] stdata_pipe_idx;
+
+  wire issue_removed = |(issue_onehot & flush_remove);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leave_pipe_valid     <= 2'b00;
+      leave_pipe_idx       <= {2 * IW{1'b0}};
+      stdata_pipe_valid    <= 2'b00;
+      stdata_pipe_idx      <= {2 * IW{1'b0}};
+      sq_st_issued_valid   <= 1'b0;
+      sq_st_issued_dw_addr <= {DW{1'b0}};
+      sq_st_issued_mask    <= {BYTES{1'b0}};
+      sq_st_issued_ssn     <= {SW{1'b0}};
+      sq_ev_store          <= 1'b0;
+    end else begin
+      leave_pipe_valid  <= {leave_pipe_valid[0], leave_fire};
+      leave_pipe_idx    <= {leave_pipe_idx[0+:IW], head};
+      stdata_pipe_valid <= {stdata_pipe_valid[0], issue_fire & issue_has_data & ~issue_removed};
+      stdata_pipe_idx   <= {stdata_pipe_idx[0+:IW], core_st_issue_sq_idx};
+      sq_st_issued_valid <= issue_fire & issue_writes & ~issue_removed;
+      if (issue_fire) begin
+        sq_st_issued_dw_addr <= core_st_issue_addr[AW-1:3];
+        sq_st_issued_mask    <= issue_mask;
+        sq_st_issued_ssn     <= issue_ssn;
+      end
+      sq_ev_store <= |(retire_onehot & is_store);
+    end
+  end
+
+  assign sq_leave_valid  = leave_pipe_valid[1];
+  assign sq_leave_idx    = leave_pipe_idx[IW+:IW];
+  assign sq_stdata_valid = stdata_pipe_valid[1];
+  assign sq_stdata_idx   = stdata_pipe_idx[IW+:IW];
+
+endmodule
