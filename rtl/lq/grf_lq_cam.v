@@ -1,0 +1,227 @@
+// ============================================================================
+// grf_lq_cam.v : load address CAM and same-line order matrix
+// ============================================================================
+
+module grf_lq_cam (
+    clk,
+    rst_n,
+    regs_en_clkgate,
+    core_ld_alloc_valid,
+    core_ld_issue_valid,
+    core_ld_issue_lq_idx,
+    core_ld_issue_addr,
+    core_ld_issue_size,
+    core_ld_issue_signed,
+    core_ld_issue_device,
+    entry_alloc,
+    entry_valid,
+    entry_issued,
+    entry_unperf,
+    entry_age,
+    dp_lost_line,
+    sq_st_issued_dw_addr,
+    sq_st_issued_mask,
+    entry_addr,
+    entry_size,
+    entry_signed,
+    lost_hit,
+    store_hit,
+    same_line_block,
+    lq_clk_gated
+);
+
+  `include "grf_params.vh"
+  `include "grf_defs.vh"
+
+  localparam integer ENTRIES = GRF_LQ_ENTRIES;
+  localparam integer IDX_W = GRF_LQ_IDX_W;
+  localparam integer PA_W = GRF_PA_W;
+  localparam integer LINE_W = GRF_LINE_ADDR_W;
+  localparam integer DW_W = GRF_DW_ADDR_W;
+  localparam integer IDLE_W = 5;
+
+  input clk;
+  input rst_n;
+  input regs_en_clkgate;
+
+  input [1:0] core_ld_alloc_valid;
+  input [1:0] core_ld_issue_valid;
+  input [2*IDX_W-1:0] core_ld_issue_lq_idx;
+  input [2*PA_W-1:0] core_ld_issue_addr;
+  input [3:0] core_ld_issue_size;
+  input [1:0] core_ld_issue_signed;
+  input [1:0] core_ld_issue_device;
+
+  input [ENTRIES-1:0] entry_alloc;
+  input [ENTRIES-1:0] entry_valid;
+  input [ENTRIES-1:0] entry_issued;
+  input [ENTRIES-1:0] entry_unperf;
+  input [ENTRIES*IDX_W-1:0] entry_age;
+
+  input [LINE_W-1:0] dp_lost_line;
+  input [DW_W-1:0] sq_st_issued_dw_addr;
+  input [7:0] sq_st_issued_mask;
+
+  output [ENTRIES*PA_W-1:0] entry_addr;
+  output [ENTRIES*2-1:0] entry_size;
+  output [ENTRIES-1:0] entry_signed;
+  output [ENTRIES-1:0] lost_hit;
+  output [ENTRIES-1:0] store_hit;
+  output [ENTRIES-1:0] same_line_block;
+  output reg lq_clk_gated;
+
+  // --------------------------------------------------------------------------
+  // Idle clock gate
+  // --------------------------------------------------------------------------
+
+  // The gated flops change only on an issue or an allocation, and the enable
+  // is taken from those inputs directly so that they capture in that cycle.
+  localparam [IDLE_W-1:0] IDLE_LIMIT = GRF_IDLE_GATE_CYCLES[IDLE_W-1:0];
+
+  reg  [IDLE_W-1:0] idle_q;
+  wire              activity = |core_ld_issue_valid || |core_ld_alloc_valid;
+  wire              gate_enable = activity || (idle_q < IDLE_LIMIT) || !regs_en_clkgate;
+  wire              clk_cam;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q       <= {IDLE_W{1'b0}};
+      lq_clk_gated <= 1'b0;
+    end else begin
+      if (activity) idle_q <= {IDLE_W{1'b0}};
+      else if (idle_q < IDLE_LIMIT) idle_q <= idle_q + 1'b1;
+      lq_clk_gated <= !gate_enable;
+    end
+  end
+
+  grf_clkgate u_clkgate (
+      .clk        (clk),
+      .enable     (gate_enable),
+      .test_enable(1'b0),
+      .clk_gated  (clk_cam)
+  );
+
+  // --------------------------------------------------------------------------
+  // Issue ports
+  // --------------------------------------------------------------------------
+
+  wire [IDX_W-1:0] issue_idx[0:1];
+  wire [PA_W-1:0] issue_addr[0:1];
+  wire [LINE_W-1:0] issue_line[0:1];
+  wire [7:0] issue_mask[0:1];
+  wire [IDX_W-1:0] issue_age[0:1];
+  wire [ENTRIES-1:0] same_line[0:1];
+  wire [ENTRIES-1:0] issue_onehot[0:1];
+
+  reg [PA_W-1:0] addr_q[0:ENTRIES-1];
+  reg [1:0] size_q[0:ENTRIES-1];
+  reg [ENTRIES-1:0] signed_q;
+  reg [ENTRIES-1:0] device_q;
+  reg [7:0] mask_q[0:ENTRIES-1];
+
+  genvar port;
+  genvar entry;
+  genvar column;
+  generate
+    for (port = 0; port < 2; port = port + 1) begin : g_port
+      reg [7:0] size_mask;
+
+      assign issue_idx[port]  = core_ld_issue_lq_idx[port*IDX_W+:IDX_W];
+      assign issue_addr[port] = core_ld_issue_addr[port*PA_W+:PA_W];
+      assign issue_line[port] = issue_addr[port][PA_W-1:GRF_LINE_OFF_W];
+      assign issue_age[port]  = entry_age[issue_idx[port]*IDX_W+:IDX_W];
+
+      always @(*) begin
+        case (core_ld_issue_size[port*2+:2])
+          GRF_SIZE_B: size_mask = 8'h01;
+          GRF_SIZE_H: size_mask = 8'h03;
+          GRF_SIZE_W: size_mask = 8'h0F;
+          default:    size_mask = 8'hFF;
+        endcase
+      end
+
+      assign issue_mask[port] = size_mask << issue_addr[port][2:0];
+
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_match
+        localparam [IDX_W-1:0] INDEX = entry;
+        assign same_line[port][entry] = entry_valid[entry] && entry_issued[entry] &&
+                                        !device_q[entry] && !core_ld_issue_device[port] &&
+                                        (addr_q[entry][PA_W-1:GRF_LINE_OFF_W] == issue_line[port]);
+        assign issue_onehot[port][entry] = core_ld_issue_valid[port] && (issue_idx[port] == INDEX);
+      end
+    end
+  endgenerate
+
+  wire cross_same = core_ld_issue_valid[0] && core_ld_issue_valid[1] &&
+                    !core_ld_issue_device[0] && !core_ld_issue_device[1] &&
+                    (issue_line[0] == issue_line[1]);
+  wire port0_older = issue_age[0] < issue_age[1];
+
+  // --------------------------------------------------------------------------
+  // Address storage
+  // --------------------------------------------------------------------------
+
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_store
+      wire write_0 = issue_onehot[0][entry];
+      wire write_1 = issue_onehot[1][entry];
+
+      always @(posedge clk_cam) begin
+        if (write_0 || write_1) begin
+          addr_q[entry]   <= write_0 ? issue_addr[0] : issue_addr[1];
+          size_q[entry]   <= write_0 ? core_ld_issue_size[1:0] : core_ld_issue_size[3:2];
+          signed_q[entry] <= write_0 ? core_ld_issue_signed[0] : core_ld_issue_signed[1];
+          device_q[entry] <= write_0 ? core_ld_issue_device[0] : core_ld_issue_device[1];
+          mask_q[entry]   <= write_0 ? issue_mask[0] : issue_mask[1];
+        end
+      end
+
+      assign entry_addr[entry*PA_W+:PA_W] = addr_q[entry];
+      assign entry_size[entry*2+:2] = size_q[entry];
+      assign entry_signed[entry] = signed_q[entry];
+      assign lost_hit[entry] = !device_q[entry] &&
+                               (addr_q[entry][PA_W-1:GRF_LINE_OFF_W] == dp_lost_line);
+      assign store_hit[entry] = !device_q[entry] && (addr_q[entry][PA_W-1:3] == sq_st_issued_dw_addr) &&
+                                |(mask_q[entry] & sq_st_issued_mask);
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Same-line order matrix
+  // --------------------------------------------------------------------------
+
+  // Row r, column k set: k is an older load to the same line as r. A row is
+  // written whole when its load issues, and a column is cleared when its
+  // entry is allocated, so that no bit of an earlier occupant survives.
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_row
+      wire [IDX_W-1:0] age = entry_age[entry*IDX_W+:IDX_W];
+      wire [ENTRIES-1:0] row_write[0:1];
+      wire [1:0] column_set;
+      reg [ENTRIES-1:0] row_q;
+
+      for (port = 0; port < 2; port = port + 1) begin : g_calc
+        for (column = 0; column < ENTRIES; column = column + 1) begin : g_column
+          wire [IDX_W-1:0] column_age = entry_age[column*IDX_W+:IDX_W];
+          assign row_write[port][column] = same_line[port][column] && (column_age < issue_age[port]);
+        end
+        assign column_set[port] = same_line[port][entry] && (issue_age[port] < age);
+      end
+
+      wire [ENTRIES-1:0] cross_0 = (cross_same && !port0_older) ? issue_onehot[1] : {ENTRIES{1'b0}};
+      wire [ENTRIES-1:0] cross_1 = (cross_same && port0_older) ? issue_onehot[0] : {ENTRIES{1'b0}};
+      wire [ENTRIES-1:0] columns = ({ENTRIES{column_set[0]}} & issue_onehot[0]) |
+                                   ({ENTRIES{column_set[1]}} & issue_onehot[1]);
+
+      always @(posedge clk_cam or negedge rst_n) begin
+        if (!rst_n) row_q <= {ENTRIES{1'b0}};
+        else if (issue_onehot[0][entry]) row_q <= row_write[0] | cross_0;
+        else if (issue_onehot[1][entry]) row_q <= row_write[1] | cross_1;
+        else row_q <= (row_q & ~entry_alloc) | columns;
+      end
+
+      assign same_line_block[entry] = |(row_q & entry_unperf);
+    end
+  endgenerate
+
+endmodule

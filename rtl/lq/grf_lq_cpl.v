@@ -1,0 +1,442 @@
+// ============================================================================
+// grf_lq_cpl.v : load completion, squash, RRB path and device loads
+// ============================================================================
+
+module grf_lq_cpl (
+    clk,
+    rst_n,
+    head,
+    head_next,
+    entry_valid,
+    entry_alloc,
+    entry_retire,
+    entry_remove,
+    entry_rob,
+    entry_ptr,
+    entry_addr,
+    entry_size,
+    entry_signed,
+    entry_way,
+    entry_exc,
+    entry_wr_ok,
+    entry_dev_wait,
+    entry_perf_open,
+    entry_cpl_ready,
+    entry_rrb_elig,
+    entry_squash_cand,
+    entry_vio_new,
+    entry_mark_snp,
+    core_rob_head,
+    core_flush_valid,
+    regs_mode_active,
+    regs_mode_pending,
+    regs_en_rrb,
+    sq_noaddr_ssn,
+    sq_noaddr_any,
+    sq_atomic_ssn,
+    sq_atomic_any,
+    rrb_lq_grant,
+    rrb_group_full,
+    sq_rrbq_ok,
+    sb_rrbq_ok,
+    dp_snp_line_valid_m1,
+    dp_snp_line_m1,
+    dp_snp_line_valid_m2,
+    dp_snp_line_m2,
+    dp_lost_valid,
+    dp_lost_line,
+    dp_lost_kind,
+    dp_vicq_valid_m1,
+    dp_vicq_set_m1,
+    atom_dev_ready,
+    atom_dev_done_valid,
+    atom_dev_done_idx,
+    atom_dev_done_exc,
+    lsu_ld_cpl_valid,
+    lsu_ld_cpl_rob,
+    lsu_ld_cpl_exc,
+    lsu_squash_valid,
+    lsu_squash_rob,
+    lq_rrb_valid,
+    lq_rrb_line,
+    lq_rrb_way,
+    lq_rrb_ptr,
+    lq_rrbq_valid,
+    lq_rrbq_line,
+    lq_rrbq_ptr,
+    lq_dev_valid,
+    lq_dev_idx,
+    lq_dev_addr,
+    lq_dev_size,
+    lq_dev_signed,
+    lq_dev_rob,
+    lq_ev_load,
+    lq_ev_snp_squash,
+    sqb_mask,
+    cpl_set,
+    dev_done,
+    dev_done_exc
+);
+
+  `include "grf_params.vh"
+  `include "grf_defs.vh"
+
+  localparam integer ENTRIES = GRF_LQ_ENTRIES;
+  localparam integer IDX_W = GRF_LQ_IDX_W;
+  localparam integer ROB_W = GRF_ROB_TAG_W;
+  localparam integer SSN_W = GRF_SSN_W;
+  localparam integer PA_W = GRF_PA_W;
+  localparam integer LINE_W = GRF_LINE_ADDR_W;
+  localparam integer WAY_W = GRF_WAY_W;
+  localparam integer SET_W = GRF_SET_W;
+
+  input clk;
+  input rst_n;
+  input [IDX_W-1:0] head;
+  input [IDX_W-1:0] head_next;
+
+  input [ENTRIES-1:0] entry_valid;
+  input [ENTRIES-1:0] entry_alloc;
+  input [ENTRIES-1:0] entry_retire;
+  input [ENTRIES-1:0] entry_remove;
+  input [ENTRIES*ROB_W-1:0] entry_rob;
+  input [ENTRIES*SSN_W-1:0] entry_ptr;
+  input [ENTRIES*PA_W-1:0] entry_addr;
+  input [ENTRIES*2-1:0] entry_size;
+  input [ENTRIES-1:0] entry_signed;
+  input [ENTRIES*WAY_W-1:0] entry_way;
+  input [ENTRIES*2-1:0] entry_exc;
+  input [ENTRIES-1:0] entry_wr_ok;
+  input [ENTRIES-1:0] entry_dev_wait;
+  input [ENTRIES-1:0] entry_perf_open;
+  input [ENTRIES-1:0] entry_cpl_ready;
+  input [ENTRIES-1:0] entry_rrb_elig;
+  input [ENTRIES-1:0] entry_squash_cand;
+  input [ENTRIES-1:0] entry_vio_new;
+  input [ENTRIES-1:0] entry_mark_snp;
+
+  input [ROB_W-1:0] core_rob_head;
+  input core_flush_valid;
+  input [1:0] regs_mode_active;
+  input regs_mode_pending;
+  input regs_en_rrb;
+  input [SSN_W-1:0] sq_noaddr_ssn;
+  input sq_noaddr_any;
+  input [SSN_W-1:0] sq_atomic_ssn;
+  input sq_atomic_any;
+  input rrb_lq_grant;
+  input rrb_group_full;
+  input sq_rrbq_ok;
+  input sb_rrbq_ok;
+  input dp_snp_line_valid_m1;
+  input [LINE_W-1:0] dp_snp_line_m1;
+  input dp_snp_line_valid_m2;
+  input [LINE_W-1:0] dp_snp_line_m2;
+  input dp_lost_valid;
+  input [LINE_W-1:0] dp_lost_line;
+  input [1:0] dp_lost_kind;
+  input dp_vicq_valid_m1;
+  input [SET_W-1:0] dp_vicq_set_m1;
+  input atom_dev_ready;
+  input atom_dev_done_valid;
+  input [IDX_W-1:0] atom_dev_done_idx;
+  input [1:0] atom_dev_done_exc;
+
+  output reg [1:0] lsu_ld_cpl_valid;
+  output reg [2*ROB_W-1:0] lsu_ld_cpl_rob;
+  output reg [3:0] lsu_ld_cpl_exc;
+  output reg lsu_squash_valid;
+  output reg [ROB_W-1:0] lsu_squash_rob;
+  output lq_rrb_valid;
+  output [LINE_W-1:0] lq_rrb_line;
+  output [WAY_W-1:0] lq_rrb_way;
+  output [SSN_W-1:0] lq_rrb_ptr;
+  output reg lq_rrbq_valid;
+  output reg [LINE_W-1:0] lq_rrbq_line;
+  output reg [SSN_W-1:0] lq_rrbq_ptr;
+  output reg lq_dev_valid;
+  output reg [IDX_W-1:0] lq_dev_idx;
+  output reg [PA_W-1:0] lq_dev_addr;
+  output reg [1:0] lq_dev_size;
+  output reg lq_dev_signed;
+  output reg [ROB_W-1:0] lq_dev_rob;
+  output reg [1:0] lq_ev_load;
+  output reg lq_ev_snp_squash;
+  output reg [ENTRIES-1:0] sqb_mask;
+  output [ENTRIES-1:0] cpl_set;
+  output [ENTRIES-1:0] dev_done;
+  output [1:0] dev_done_exc;
+
+  function ssn_before;
+    input [SSN_W-1:0] first;
+    input [SSN_W-1:0] second;
+    reg [SSN_W-1:0] distance;
+    begin
+      distance   = second - first;
+      ssn_before = (distance != {SSN_W{1'b0}}) && !distance[SSN_W-1];
+    end
+  endfunction
+
+  function [IDX_W-1:0] encode;
+    input [ENTRIES-1:0] onehot;
+    integer scan;
+    begin
+      encode = {IDX_W{1'b0}};
+      for (scan = 0; scan < ENTRIES; scan = scan + 1) begin
+        if (onehot[scan]) encode = encode | scan[IDX_W-1:0];
+      end
+    end
+  endfunction
+
+  function [ENTRIES-1:0] decode;
+    input [IDX_W-1:0] index;
+    begin
+      decode = {{(ENTRIES - 1) {1'b0}}, 1'b1} << index;
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Squash barrier
+  // --------------------------------------------------------------------------
+
+  reg sqb_valid_q;
+  reg [IDX_W-1:0] sqb_idx_q;
+
+  wire [ENTRIES-1:0] squash_pool = (entry_squash_cand | entry_vio_new) & entry_valid & ~sqb_mask;
+  wire [ENTRIES-1:0] squash_older;
+
+  grf_lq_older u_squash_older (
+      .request(squash_pool),
+      .head   (head),
+      .older  (squash_older)
+  );
+
+  // A flush cycle raises nothing: marks of surviving loads are raised next
+  // cycle, and the ROB tag of a removed load may be reused at once.
+  wire [ENTRIES-1:0] squash_first = squash_pool & ~squash_older;
+  wire squash_raise = |squash_pool && !core_flush_valid;
+  wire [IDX_W-1:0] squash_idx = encode(squash_first);
+
+  wire sqb_valid_next = squash_raise ||
+                        (sqb_valid_q && !entry_remove[sqb_idx_q] && !entry_retire[sqb_idx_q]);
+  wire [IDX_W-1:0] sqb_idx_next = squash_raise ? squash_idx : sqb_idx_q;
+  wire [ENTRIES-1:0] sqb_onehot_next = sqb_valid_next ? decode(sqb_idx_next) : {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] sqb_younger_next;
+
+  grf_lq_older u_sqb_older (
+      .request(sqb_onehot_next),
+      .head   (head_next),
+      .older  (sqb_younger_next)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sqb_valid_q      <= 1'b0;
+      sqb_idx_q        <= {IDX_W{1'b0}};
+      sqb_mask         <= {ENTRIES{1'b0}};
+      lsu_squash_valid <= 1'b0;
+      lsu_squash_rob   <= {ROB_W{1'b0}};
+      lq_ev_snp_squash <= 1'b0;
+    end else begin
+      sqb_valid_q      <= sqb_valid_next;
+      sqb_idx_q        <= sqb_idx_next;
+      sqb_mask         <= sqb_onehot_next | sqb_younger_next;
+      lsu_squash_valid <= squash_raise;
+      lsu_squash_rob   <= entry_rob[squash_idx*ROB_W+:ROB_W];
+      lq_ev_snp_squash <= squash_raise && entry_mark_snp[squash_idx];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // RRB candidate and address query
+  // --------------------------------------------------------------------------
+
+  reg cand_valid_q;
+  reg [IDX_W-1:0] cand_idx_q;
+  reg [LINE_W-1:0] cand_line_q;
+  reg [WAY_W-1:0] cand_way_q;
+  reg [SSN_W-1:0] cand_ptr_q;
+  reg query_wait_q;
+  reg [IDX_W-1:0] query_idx_q;
+  reg [IDX_W-1:0] query_wait_idx_q;
+  reg [ENTRIES-1:0] addr_ok_q;
+
+  wire rrb_mode = (regs_mode_active == GRF_MODE_TSO_RRB) && regs_en_rrb && !regs_mode_pending;
+  wire [ENTRIES-1:0] cand_onehot = decode(cand_idx_q) & {ENTRIES{cand_valid_q}};
+  wire [ENTRIES-1:0] query_onehot = decode(query_idx_q) & {ENTRIES{lq_rrbq_valid}};
+  wire [ENTRIES-1:0] wait_onehot = decode(query_wait_idx_q) & {ENTRIES{query_wait_q}};
+  wire [ENTRIES-1:0] busy = cand_onehot | query_onehot | wait_onehot;
+  wire [ENTRIES-1:0] rrb_pool = entry_rrb_elig & ~sqb_mask & ~busy & {ENTRIES{rrb_mode}};
+  wire [ENTRIES-1:0] rrb_older;
+
+  grf_lq_older u_rrb_older (
+      .request(rrb_pool),
+      .head   (head),
+      .older  (rrb_older)
+  );
+
+  // Loads ahead in the queue have smaller pointers, so checking the oldest
+  // candidate against the SQ's oldest unaddressed and atomic ops keeps order.
+  wire [IDX_W-1:0] rrb_idx = encode(rrb_pool & ~rrb_older);
+  wire [SSN_W-1:0] rrb_ptr = entry_ptr[rrb_idx*SSN_W+:SSN_W];
+  wire noaddr_ok = !sq_noaddr_any || ssn_before(rrb_ptr, sq_noaddr_ssn);
+  wire atomic_ok = !sq_atomic_any || ssn_before(rrb_ptr, sq_atomic_ssn);
+  wire rrb_order = |rrb_pool && noaddr_ok && atomic_ok && !core_flush_valid;
+  wire cand_next = rrb_order && addr_ok_q[rrb_idx];
+  wire query_next = rrb_order && !addr_ok_q[rrb_idx];
+
+  // A snoop or eviction already past the RRB match would not see the new
+  // entry, so the request waits while one is in flight to the same line.
+  wire line_in_flight = (dp_snp_line_valid_m1 && (dp_snp_line_m1 == cand_line_q)) ||
+                        (dp_snp_line_valid_m2 && (dp_snp_line_m2 == cand_line_q)) ||
+                        (dp_lost_valid && (dp_lost_kind != 2'd2) && (dp_lost_line == cand_line_q)) ||
+                        (dp_vicq_valid_m1 && (dp_vicq_set_m1 == cand_line_q[SET_W-1:0]));
+
+  assign lq_rrb_valid = cand_valid_q && entry_perf_open[cand_idx_q] && !sqb_mask[cand_idx_q] &&
+                        !entry_wr_ok[cand_idx_q] && rrb_mode && !rrb_group_full &&
+                        !core_flush_valid && !line_in_flight;
+  assign lq_rrb_line = cand_line_q;
+  assign lq_rrb_way = cand_way_q;
+  assign lq_rrb_ptr = cand_ptr_q;
+
+  wire rrb_done = lq_rrb_valid && rrb_lq_grant;
+  wire query_answer = query_wait_q && !core_flush_valid && sq_rrbq_ok && sb_rrbq_ok;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_valid_q     <= 1'b0;
+      cand_idx_q       <= {IDX_W{1'b0}};
+      cand_line_q      <= {LINE_W{1'b0}};
+      cand_way_q       <= {WAY_W{1'b0}};
+      cand_ptr_q       <= {SSN_W{1'b0}};
+      lq_rrbq_valid    <= 1'b0;
+      query_idx_q      <= {IDX_W{1'b0}};
+      lq_rrbq_line     <= {LINE_W{1'b0}};
+      lq_rrbq_ptr      <= {SSN_W{1'b0}};
+      query_wait_q     <= 1'b0;
+      query_wait_idx_q <= {IDX_W{1'b0}};
+      addr_ok_q        <= {ENTRIES{1'b0}};
+    end else begin
+      cand_valid_q <= cand_next;
+      if (cand_next) begin
+        cand_idx_q  <= rrb_idx;
+        cand_line_q <= entry_addr[rrb_idx*PA_W+GRF_LINE_OFF_W+:LINE_W];
+        cand_way_q  <= entry_way[rrb_idx*WAY_W+:WAY_W];
+        cand_ptr_q  <= rrb_ptr;
+      end
+
+      lq_rrbq_valid <= query_next;
+      if (query_next) begin
+        query_idx_q  <= rrb_idx;
+        lq_rrbq_line <= entry_addr[rrb_idx*PA_W+GRF_LINE_OFF_W+:LINE_W];
+        lq_rrbq_ptr  <= rrb_ptr;
+      end
+      query_wait_q <= lq_rrbq_valid && !core_flush_valid;
+      query_wait_idx_q <= query_idx_q;
+
+      addr_ok_q <= (addr_ok_q & ~entry_alloc) | (wait_onehot & {ENTRIES{query_answer}});
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Completion
+  // --------------------------------------------------------------------------
+
+  wire [ENTRIES-1:0] cpl_pool = entry_cpl_ready & ~sqb_mask & ~cand_onehot &
+                                {ENTRIES{!core_flush_valid}};
+  wire [ENTRIES-1:0] cpl_first;
+  wire [ENTRIES-1:0] cpl_second_pick;
+
+  grf_lq_pick2 u_cpl_pick (
+      .request(cpl_pool),
+      .head   (head),
+      .first  (cpl_first),
+      .second (cpl_second_pick)
+  );
+
+  // The RRB path takes the second completion slot while it asks.
+  wire [ENTRIES-1:0] cpl_second = lq_rrb_valid ? {ENTRIES{1'b0}} : cpl_second_pick;
+  wire [ENTRIES-1:0] rrb_onehot = rrb_done ? decode(cand_idx_q) : {ENTRIES{1'b0}};
+
+  wire first_valid = |cpl_first;
+  wire [IDX_W-1:0] first_idx = encode(cpl_first);
+  wire other_valid = |cpl_second || rrb_done;
+  wire [IDX_W-1:0] other_idx = rrb_done ? cand_idx_q : encode(cpl_second);
+  wire [1:0] other_exc = rrb_done ? GRF_EXC_NONE : entry_exc[other_idx*2+:2];
+
+  assign cpl_set = cpl_first | cpl_second | rrb_onehot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lsu_ld_cpl_valid <= 2'b00;
+      lsu_ld_cpl_rob   <= {(2 * ROB_W) {1'b0}};
+      lsu_ld_cpl_exc   <= 4'b0000;
+      lq_ev_load       <= 2'd0;
+    end else begin
+      if (first_valid) begin
+        lsu_ld_cpl_valid <= {other_valid, 1'b1};
+        lsu_ld_cpl_rob   <= {entry_rob[other_idx*ROB_W+:ROB_W], entry_rob[first_idx*ROB_W+:ROB_W]};
+        lsu_ld_cpl_exc   <= {other_exc, entry_exc[first_idx*2+:2]};
+      end else begin
+        lsu_ld_cpl_valid <= {1'b0, other_valid};
+        lsu_ld_cpl_rob   <= {{ROB_W{1'b0}}, entry_rob[other_idx*ROB_W+:ROB_W]};
+        lsu_ld_cpl_exc   <= {2'b00, other_exc};
+      end
+      lq_ev_load <= {1'b0, first_valid} + {1'b0, other_valid};
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Device loads
+  // --------------------------------------------------------------------------
+
+  reg dev_busy_q;
+  reg dev_killed_q;
+  reg [IDX_W-1:0] dev_idx_q;
+
+  wire dev_start = entry_dev_wait[head] && entry_wr_ok[head] &&
+                   (entry_rob[head*ROB_W+:ROB_W] == core_rob_head) &&
+                   !dev_busy_q && !lq_dev_valid && !core_flush_valid;
+  wire dev_accept = lq_dev_valid && atom_dev_ready;
+  wire dev_finish = atom_dev_done_valid && dev_busy_q && (atom_dev_done_idx == dev_idx_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lq_dev_valid  <= 1'b0;
+      lq_dev_idx    <= {IDX_W{1'b0}};
+      lq_dev_addr   <= {PA_W{1'b0}};
+      lq_dev_size   <= 2'b00;
+      lq_dev_signed <= 1'b0;
+      lq_dev_rob    <= {ROB_W{1'b0}};
+      dev_busy_q    <= 1'b0;
+      dev_killed_q  <= 1'b0;
+      dev_idx_q     <= {IDX_W{1'b0}};
+    end else begin
+      if (dev_accept || (lq_dev_valid && entry_remove[lq_dev_idx])) begin
+        lq_dev_valid <= 1'b0;
+      end else if (dev_start) begin
+        lq_dev_valid  <= 1'b1;
+        lq_dev_idx    <= head;
+        lq_dev_addr   <= entry_addr[head*PA_W+:PA_W];
+        lq_dev_size   <= entry_size[head*2+:2];
+        lq_dev_signed <= entry_signed[head];
+        lq_dev_rob    <= entry_rob[head*ROB_W+:ROB_W];
+      end
+
+      if (dev_accept) begin
+        dev_busy_q   <= 1'b1;
+        dev_killed_q <= entry_remove[lq_dev_idx];
+        dev_idx_q    <= lq_dev_idx;
+      end else begin
+        if (dev_finish) dev_busy_q <= 1'b0;
+        if (dev_busy_q && entry_remove[dev_idx_q]) dev_killed_q <= 1'b1;
+      end
+    end
+  end
+
+  wire dev_live = dev_finish && !dev_killed_q && !entry_remove[dev_idx_q];
+
+  assign dev_done = decode(dev_idx_q) & {ENTRIES{dev_live}};
+  assign dev_done_exc = atom_dev_done_exc;
+
+endmodule

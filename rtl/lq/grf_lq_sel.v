@@ -1,0 +1,231 @@
+// ============================================================================
+// grf_lq_sel.v : load issue and replay selection into the pipes
+// ============================================================================
+
+module grf_lq_sel (
+    clk,
+    rst_n,
+    head,
+    entry_ready,
+    entry_remove,
+    entry_rob,
+    entry_ptr,
+    entry_addr,
+    entry_size,
+    entry_signed,
+    entry_way_known,
+    entry_way,
+    issue_direct,
+    core_ld_issue_lq_idx,
+    core_ld_issue_addr,
+    core_ld_issue_size,
+    core_ld_issue_signed,
+    oldest_unperf_any,
+    oldest_unperf_idx,
+    sb_ssn_any,
+    dp_ld_res_valid_s3,
+    dp_ld_res_idx_s3,
+    lq_ld_valid_s0,
+    lq_ld_idx_s0,
+    lq_ld_rob_s0,
+    lq_ld_addr_s0,
+    lq_ld_size_s0,
+    lq_ld_signed_s0,
+    lq_ld_ptr_s0,
+    lq_ld_way_known_s0,
+    lq_ld_way_s0,
+    lq_ld_oldest_s0,
+    sel_pick,
+    issue_bypass,
+    result_ok
+);
+
+  `include "grf_params.vh"
+  `include "grf_defs.vh"
+
+  localparam integer ENTRIES = GRF_LQ_ENTRIES;
+  localparam integer IDX_W = GRF_LQ_IDX_W;
+  localparam integer ROB_W = GRF_ROB_TAG_W;
+  localparam integer SSN_W = GRF_SSN_W;
+  localparam integer PA_W = GRF_PA_W;
+  localparam integer WAY_W = GRF_WAY_W;
+  localparam integer STAGES = 3;  // s1 to s3
+
+  input clk;
+  input rst_n;
+  input [IDX_W-1:0] head;
+  input [ENTRIES-1:0] entry_ready;
+  input [ENTRIES-1:0] entry_remove;
+  input [ENTRIES*ROB_W-1:0] entry_rob;
+  input [ENTRIES*SSN_W-1:0] entry_ptr;
+  input [ENTRIES*PA_W-1:0] entry_addr;
+  input [ENTRIES*2-1:0] entry_size;
+  input [ENTRIES-1:0] entry_signed;
+  input [ENTRIES-1:0] entry_way_known;
+  input [ENTRIES*WAY_W-1:0] entry_way;
+
+  input [1:0] issue_direct;
+  input [2*IDX_W-1:0] core_ld_issue_lq_idx;
+  input [2*PA_W-1:0] core_ld_issue_addr;
+  input [3:0] core_ld_issue_size;
+  input [1:0] core_ld_issue_signed;
+
+  input oldest_unperf_any;
+  input [IDX_W-1:0] oldest_unperf_idx;
+  input sb_ssn_any;
+
+  input [1:0] dp_ld_res_valid_s3;
+  input [2*IDX_W-1:0] dp_ld_res_idx_s3;
+
+  output [1:0] lq_ld_valid_s0;
+  output [2*IDX_W-1:0] lq_ld_idx_s0;
+  output [2*ROB_W-1:0] lq_ld_rob_s0;
+  output [2*PA_W-1:0] lq_ld_addr_s0;
+  output [3:0] lq_ld_size_s0;
+  output [1:0] lq_ld_signed_s0;
+  output [2*SSN_W-1:0] lq_ld_ptr_s0;
+  output [1:0] lq_ld_way_known_s0;
+  output [2*WAY_W-1:0] lq_ld_way_s0;
+  output [1:0] lq_ld_oldest_s0;
+  output [ENTRIES-1:0] sel_pick;
+  output [1:0] issue_bypass;
+  output [1:0] result_ok;
+
+  // --------------------------------------------------------------------------
+  // Oldest two replays
+  // --------------------------------------------------------------------------
+
+  wire [ENTRIES-1:0] replay_first;
+  wire [ENTRIES-1:0] replay_second;
+
+  grf_lq_pick2 u_pick (
+      .request(entry_ready),
+      .head   (head),
+      .first  (replay_first),
+      .second (replay_second)
+  );
+
+  wire first_valid = |replay_first;
+  wire second_valid = |replay_second;
+
+  // --------------------------------------------------------------------------
+  // Pipe assignment
+  // --------------------------------------------------------------------------
+
+  // Replays take the pipes first, oldest in pipe 0; new loads fill what is left.
+  wire new_first_port = !issue_direct[0];
+  wire new_first_valid = |issue_direct;
+  wire new_second_valid = &issue_direct;
+
+  wire [1:0] pipe_replay = {second_valid, first_valid};
+  wire pipe0_new = !first_valid && new_first_valid;
+  wire pipe1_new = first_valid ? (!second_valid && new_first_valid) : new_second_valid;
+  wire pipe1_port = first_valid ? new_first_port : 1'b1;
+
+  assign issue_bypass[0] = (pipe0_new && !new_first_port) || (pipe1_new && !pipe1_port);
+  assign issue_bypass[1] = (pipe0_new && new_first_port) || (pipe1_new && pipe1_port);
+  assign sel_pick = replay_first | replay_second;
+
+  // --------------------------------------------------------------------------
+  // Stage s0 fields
+  // --------------------------------------------------------------------------
+
+  reg [IDX_W-1:0] replay_idx[0:1];
+  reg [ROB_W-1:0] replay_rob[0:1];
+  reg [SSN_W-1:0] replay_ptr[0:1];
+  reg [PA_W-1:0] replay_addr[0:1];
+  reg [1:0] replay_size[0:1];
+  reg [1:0] replay_signed;
+  reg [1:0] replay_way_known;
+  reg [WAY_W-1:0] replay_way[0:1];
+
+  integer scan;
+  integer slot;
+  always @(*) begin
+    for (slot = 0; slot < 2; slot = slot + 1) begin
+      replay_idx[slot]       = {IDX_W{1'b0}};
+      replay_rob[slot]       = {ROB_W{1'b0}};
+      replay_ptr[slot]       = {SSN_W{1'b0}};
+      replay_addr[slot]      = {PA_W{1'b0}};
+      replay_size[slot]      = 2'b00;
+      replay_signed[slot]    = 1'b0;
+      replay_way_known[slot] = 1'b0;
+      replay_way[slot]       = {WAY_W{1'b0}};
+      for (scan = 0; scan < ENTRIES; scan = scan + 1) begin
+        if ((slot == 0) ? replay_first[scan] : replay_second[scan]) begin
+          replay_idx[slot]       = replay_idx[slot] | scan[IDX_W-1:0];
+          replay_rob[slot]       = replay_rob[slot] | entry_rob[scan*ROB_W+:ROB_W];
+          replay_ptr[slot]       = replay_ptr[slot] | entry_ptr[scan*SSN_W+:SSN_W];
+          replay_addr[slot]      = replay_addr[slot] | entry_addr[scan*PA_W+:PA_W];
+          replay_size[slot]      = replay_size[slot] | entry_size[scan*2+:2];
+          replay_signed[slot]    = replay_signed[slot] | entry_signed[scan];
+          replay_way_known[slot] = replay_way_known[slot] | entry_way_known[scan];
+          replay_way[slot]       = replay_way[slot] | entry_way[scan*WAY_W+:WAY_W];
+        end
+      end
+    end
+  end
+
+  genvar pipe;
+  generate
+    for (pipe = 0; pipe < 2; pipe = pipe + 1) begin : g_pipe
+      wire take_new = (pipe == 0) ? pipe0_new : pipe1_new;
+      wire new_port = (pipe == 0) ? new_first_port : pipe1_port;
+      wire [IDX_W-1:0] new_idx = core_ld_issue_lq_idx[new_port*IDX_W+:IDX_W];
+      wire [IDX_W-1:0] idx = take_new ? new_idx : replay_idx[pipe];
+
+      assign lq_ld_valid_s0[pipe] = pipe_replay[pipe] || take_new;
+      assign lq_ld_idx_s0[pipe*IDX_W+:IDX_W] = idx;
+      assign lq_ld_rob_s0[pipe*ROB_W+:ROB_W] = take_new ? entry_rob[new_idx*ROB_W+:ROB_W] :
+                                                          replay_rob[pipe];
+      assign lq_ld_ptr_s0[pipe*SSN_W+:SSN_W] = take_new ? entry_ptr[new_idx*SSN_W+:SSN_W] :
+                                                          replay_ptr[pipe];
+      assign lq_ld_addr_s0[pipe*PA_W+:PA_W] = take_new ? core_ld_issue_addr[new_port*PA_W+:PA_W] :
+                                                         replay_addr[pipe];
+      assign lq_ld_size_s0[pipe*2+:2] = take_new ? core_ld_issue_size[new_port*2+:2] :
+                                                   replay_size[pipe];
+      assign lq_ld_signed_s0[pipe] = take_new ? core_ld_issue_signed[new_port] : replay_signed[pipe];
+      assign lq_ld_way_known_s0[pipe] = !take_new && replay_way_known[pipe];
+      assign lq_ld_way_s0[pipe*WAY_W+:WAY_W] = take_new ? {WAY_W{1'b0}} : replay_way[pipe];
+      assign lq_ld_oldest_s0[pipe] = lq_ld_valid_s0[pipe] && oldest_unperf_any &&
+                                     (idx == oldest_unperf_idx) && !sb_ssn_any;
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Shadow of the pipes
+  // --------------------------------------------------------------------------
+
+  // Results are taken only for loads the LQ still holds: a load flushed while
+  // in the pipe may have its entry reused before its result arrives.
+  reg [IDX_W-1:0] shadow_idx_q  [0:1] [1:STAGES];
+  reg [ STAGES:1] shadow_valid_q[0:1];
+
+  generate
+    for (pipe = 0; pipe < 2; pipe = pipe + 1) begin : g_shadow
+      integer stage;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          shadow_valid_q[pipe] <= {STAGES{1'b0}};
+          for (stage = 1; stage <= STAGES; stage = stage + 1) begin
+            shadow_idx_q[pipe][stage] <= {IDX_W{1'b0}};
+          end
+        end else begin
+          shadow_valid_q[pipe][1] <= lq_ld_valid_s0[pipe] &&
+                                     !entry_remove[lq_ld_idx_s0[pipe*IDX_W+:IDX_W]];
+          shadow_idx_q[pipe][1] <= lq_ld_idx_s0[pipe*IDX_W+:IDX_W];
+          for (stage = 2; stage <= STAGES; stage = stage + 1) begin
+            shadow_valid_q[pipe][stage] <= shadow_valid_q[pipe][stage-1] &&
+                                           !entry_remove[shadow_idx_q[pipe][stage-1]];
+            shadow_idx_q[pipe][stage] <= shadow_idx_q[pipe][stage-1];
+          end
+        end
+      end
+
+      assign result_ok[pipe] = dp_ld_res_valid_s3[pipe] && shadow_valid_q[pipe][STAGES] &&
+                               !entry_remove[shadow_idx_q[pipe][STAGES]] &&
+                               (dp_ld_res_idx_s3[pipe*IDX_W+:IDX_W] == shadow_idx_q[pipe][STAGES]);
+    end
+  endgenerate
+
+endmodule
