@@ -104,6 +104,7 @@ module grf_lq (
     lq_dev_size,
     lq_dev_signed,
     lq_dev_rob,
+    lq_dev_ptr,
     atom_dev_ready,
     atom_dev_done_valid,
     atom_dev_done_idx,
@@ -250,6 +251,7 @@ module grf_lq (
   output [1:0] lq_dev_size;
   output lq_dev_signed;
   output [ROB_W-1:0] lq_dev_rob;
+  output [SSN_W-1:0] lq_dev_ptr;
   input atom_dev_ready;
   input atom_dev_done_valid;
   input [IDX_W-1:0] atom_dev_done_idx;
@@ -573,6 +575,7 @@ module grf_lq (
       .lq_dev_size         (lq_dev_size),
       .lq_dev_signed       (lq_dev_signed),
       .lq_dev_rob          (lq_dev_rob),
+      .lq_dev_ptr          (lq_dev_ptr),
       .lq_ev_load          (lq_ev_load),
       .lq_ev_snp_squash    (lq_ev_snp_squash),
       .sqb_mask            (sqb_mask),

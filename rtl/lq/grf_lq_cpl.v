@@ -70,6 +70,7 @@ module grf_lq_cpl (
     lq_dev_size,
     lq_dev_signed,
     lq_dev_rob,
+    lq_dev_ptr,
     lq_ev_load,
     lq_ev_snp_squash,
     sqb_mask,
@@ -160,6 +161,7 @@ module grf_lq_cpl (
   output reg [1:0] lq_dev_size;
   output reg lq_dev_signed;
   output reg [ROB_W-1:0] lq_dev_rob;
+  output reg [SSN_W-1:0] lq_dev_ptr;
   output reg [1:0] lq_ev_load;
   output reg lq_ev_snp_squash;
   output reg [ENTRIES-1:0] sqb_mask;
@@ -408,6 +410,7 @@ module grf_lq_cpl (
       lq_dev_size   <= 2'b00;
       lq_dev_signed <= 1'b0;
       lq_dev_rob    <= {ROB_W{1'b0}};
+      lq_dev_ptr    <= {SSN_W{1'b0}};
       dev_busy_q    <= 1'b0;
       dev_killed_q  <= 1'b0;
       dev_idx_q     <= {IDX_W{1'b0}};
@@ -421,6 +424,7 @@ module grf_lq_cpl (
         lq_dev_size   <= entry_size[head*2+:2];
         lq_dev_signed <= entry_signed[head];
         lq_dev_rob    <= entry_rob[head*ROB_W+:ROB_W];
+        lq_dev_ptr    <= entry_ptr[head*SSN_W+:SSN_W];
       end
 
       if (dev_accept) begin

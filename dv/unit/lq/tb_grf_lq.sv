@@ -123,6 +123,7 @@ module tb_grf_lq;
   logic [1:0] lq_dev_size;
   logic lq_dev_signed;
   logic [7:0] lq_dev_rob;
+  logic [7:0] lq_dev_ptr;
   logic atom_dev_ready;
   logic atom_dev_done_valid;
   logic [IW-1:0] atom_dev_done_idx;
@@ -233,6 +234,7 @@ module tb_grf_lq;
       .lq_dev_size             (lq_dev_size),
       .lq_dev_signed           (lq_dev_signed),
       .lq_dev_rob              (lq_dev_rob),
+      .lq_dev_ptr              (lq_dev_ptr),
       .atom_dev_ready          (atom_dev_ready),
       .atom_dev_done_valid     (atom_dev_done_valid),
       .atom_dev_done_idx       (atom_dev_done_idx),

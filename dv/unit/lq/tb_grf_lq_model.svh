@@ -562,7 +562,8 @@ task automatic sample_outputs();
       if (oldest_load != l) fail("device load sent while an older load is in the queue");
       if (!((rob_q.size() > 0) && (rob_q[0] == l)))
         fail("device load sent before it reached the ROB head");
-      if ((lq_dev_addr != l.addr) || (lq_dev_size != l.size) || (lq_dev_signed != l.sgn) || (lq_dev_rob != l.rob))
+      if ((lq_dev_addr != l.addr) || (lq_dev_size != l.size) || (lq_dev_signed != l.sgn) || (lq_dev_rob != l.rob) ||
+          (lq_dev_ptr != l.ptr[7:0]))
         fail("device request fields differ from the load");
       if (!wr_ok(l, cyc - 1)) fail("device load sent past an unsatisfied fence");
       dev_req_id = l.id;
