@@ -151,8 +151,10 @@ lsu_squash_rob            8          out   its ROB tag
 Retirement of a store-type op commits it. A flush removes every allocated,
 unretired LQ and SQ entry whose ROB tag is at or younger than
 ``core_flush_rob``; ages are compared against ``core_rob_head`` modulo 256.
-The core allocates nothing in a flush cycle. A squash request names the oldest
-load to re-execute. The core answers with a flush at or before that tag; until
+The core allocates nothing in a flush cycle. From the cycle after a flush on,
+no data, completion or squash request names an op that the flush removed;
+outputs in the flush cycle itself may still name such ops and are ignored by
+the core. A squash request names the oldest load to re-execute. The core answers with a flush at or before that tag; until
 then the unit reports no completion for that load or any younger one.
 
 4 Memory ordering seen at the port
@@ -255,9 +257,12 @@ DAT in         GRF_DATIN_CREDITS   home
 
 A read (ReadShared or ReadUnique) is answered by two DAT-in beats in any
 order, both with the same grant and error flag. ReadShared is granted S or E
-and ReadUnique E or M. The unit sends CompAck for a read once the operation
-that caused the miss has used the line, or 16 cycles after the second beat,
-whichever is first; after an error it sends CompAck at once.
+and ReadUnique E or M. The unit sends CompAck for a read once the line is
+installed and either the operation that caused the miss has used it or 16
+cycles have passed. The install waits for a maintenance-pipe slot, so no fixed
+bound from the second beat is part of this interface; a testbench may assume
+200 cycles when no channel is stalled. After an error fill the unit sends
+CompAck once both beats have arrived.
 
 A WriteBack is a REQ flit followed by two DAT-out beats of kind GRF_DAT_WB
 with the WriteBack's txn. The home answers every WriteBack it receives with

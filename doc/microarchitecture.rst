@@ -177,7 +177,7 @@ dp_ld_res_way_s3       2 x WAY_W       hit way (DONE) or known way (GRF_RPL_WAY)
 dp_ld_res_mshr_s3      2 x MSHR_IDX_W  MSHR to wait on (GRF_RPL_FILL)
 dp_ld_res_sq_idx_s3    2 x SQ_IDX_W    SQ entry to wait on (_PARTIAL, _STDATA)
 dp_ld_res_fwd_s3       2               some byte came from an SQ store
-dp_ld_res_fwd_ssn_s3   2 x SSN_W       youngest SQ store that supplied a byte
+dp_ld_res_fwd_ssn_s3   2 x SSN_W       oldest SQ store that supplied a byte
 dp_pf_train_valid_s3   2               training event for the prefetcher
 dp_pf_train_addr_s3    2 x PA_W        its address
 dp_pf_train_miss_s3    2               it missed
@@ -203,7 +203,7 @@ sq_fwd_data_s2         2 x 64          their data, in dword lanes
 sq_fwd_partial_s2      2               some bytes covered by an older SQ store, some not
 sq_fwd_nodata_s2       2               a covering older store has no data yet
 sq_fwd_wait_idx_s2     2 x SQ_IDX_W    entry to wait on for either case
-sq_fwd_ssn_s2          2 x SSN_W       youngest store that supplied a byte
+sq_fwd_ssn_s2          2 x SSN_W       oldest store that supplied a byte
 sb_fwd_mask_s2         2 x 8           bytes supplied by the SB
 sb_fwd_data_s2         2 x 64          their data
 =====================  ==============  ==================================================
