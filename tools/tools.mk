@@ -28,6 +28,10 @@ SIM_FLAGS ?= --timescale 1ns/1ps
 sim_run    = $(SIM_EXE) sim $(SIM_FLAGS) $(addprefix -I,$(INCLUDE_DIRS)) --top $(1) --seed $(3) \
              $(2) +seed=$(3)
 
+# $(call sim_build,TOP,SOURCES)
+# Compiles and elaborates without running; exits 1 on any error.
+sim_build  = $(SIM_EXE) sim --lint-only $(SIM_FLAGS) $(addprefix -I,$(INCLUDE_DIRS)) --top $(1) $(2)
+
 # ----------------------------------------------------------------------------
 # Elaboration checks
 # ----------------------------------------------------------------------------
