@@ -93,7 +93,10 @@ vlt_run = mkdir -p $(3) && \
             > $(3)/build.log 2>&1; then tail -n 40 $(3)/build.log; exit 1; fi && \
           $(3)/V$(1) +verilator+rand+reset+2 +verilator+seed+$(4) +seed=$(4)
 
--include dv/unit/*/unit.mk dv/tb/tb.mk dv/ref/ref.mk
+# Units whose planted test bugs run in CI
+MUTANT_UNITS := mshr coh sb
+
+-include dv/unit/*/unit.mk dv/tb/tb.mk dv/ref/ref.mk dv/mutants/mutants.mk
 include syn/synth.mk
 
 test:

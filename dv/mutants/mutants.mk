@@ -1,0 +1,38 @@
+# ============================================================================
+# mutants.mk : mutation testing of the unit tests
+# ============================================================================
+
+MUTANT_TABLE   ?= dv/mutants/mutants.tsv
+MUTANT_UNITS   ?=
+MUTANT_JOBS    ?= $(shell nproc)
+MUTANT_TIMEOUT ?= 300
+MUTANT_DIR     := $(BUILD)/mutants
+
+MUTANT_SEED       ?=
+MUTANT_COUNT      ?= 30
+MUTANT_DRAW_UNITS ?= lq sq sb rrb dpipe mshr coh atom pf regs
+
+# ----------------------------------------------------------------------------
+# Build checks
+# ----------------------------------------------------------------------------
+
+# Each copy must pass these before its test runs, so that a mutant which does
+# not compile is reported as not built instead of killed. {unit} is replaced
+# by the row's unit.
+MUTANT_CHECK_RTL := slang --quiet $(addprefix -I ,$(INCLUDE_DIRS)) $(addprefix -v ,$(MACRO_MODELS)) -f rtl/{unit}.f
+MUTANT_CHECK_SIM := $(if $(value sim_build),$(call sim_build,tb_grf_{unit},-f dv/unit/{unit}/tb.f))
+
+# ----------------------------------------------------------------------------
+# Targets
+# ----------------------------------------------------------------------------
+
+.PHONY: mutants mutants-draw
+
+mutants:
+	python3 -B dv/mutants/run.py --table $(MUTANT_TABLE) --units "$(MUTANT_UNITS)" --work $(MUTANT_DIR) \
+	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --make "$(MAKE)" \
+	  --check '$(MUTANT_CHECK_RTL)' --check '$(MUTANT_CHECK_SIM)'
+
+mutants-draw:
+	python3 -B dv/mutants/draw.py --table $(MUTANT_TABLE) $(if $(MUTANT_SEED),--seed $(MUTANT_SEED)) \
+	  --count $(MUTANT_COUNT) --units "$(MUTANT_DRAW_UNITS)"

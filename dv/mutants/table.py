@@ -1,0 +1,128 @@
+# ============================================================================
+# table.py : reads and writes the mutant table
+# ============================================================================
+
+import re
+
+UNITS = ("lq", "sq", "sb", "rrb", "dpipe", "mshr", "coh", "atom", "pf", "regs")
+CLASSES = ("control", "datapath")
+COLUMNS = ("id", "unit", "file", "line", "old", "new", "class", "test", "operator", "waiver")
+MAX_WAIVED = 2
+
+HEADER = """\
+# ============================================================================
+# {name} : one-line RTL faults for mutation testing
+# ============================================================================
+#
+# These are deliberate test bugs. Each row is applied to a copy of the tree
+# under build/mutants/ID/ and never to rtl/. The runner checks that the line
+# holds exactly the old text (indentation aside) before it puts in the new.
+#
+# A row is removed only when its mutant does not build or its line is gone,
+# and it then leaves a "retired" comment so that later draws skip the line.
+# Later draws append rows and never change the ones above. The waiver column
+# holds "-" or the reason why a surviving mutant is accepted (two at most).
+#
+# seed {seed}
+"""
+
+RETIRED = re.compile(r"^#\s*retired\s+(?P<id>m\d+)\s+(?P<file>\S+):(?P<line>\d+)\s*(?P<reason>.*)$")
+SEED = re.compile(r"^#\s*seed\s+(?P<seed>\S+)\s*$")
+
+
+class TableError(Exception):
+    pass
+
+
+class Table:
+
+    def __init__(self):
+        self.seed = None
+        self.rows = []
+        self.retired = []
+        self.text = ""
+
+    def waived(self):
+        return [row for row in self.rows if row["waiver"] != "-"]
+
+    def used_locations(self):
+        places = {(row["file"], int(row["line"])) for row in self.rows}
+        places |= {(entry["file"], int(entry["line"])) for entry in self.retired}
+        return places
+
+    def next_number(self):
+        numbers = [int(item["id"][1:]) for item in self.rows + self.retired]
+        return max(numbers, default=0) + 1
+
+
+def read(path):
+    table = Table()
+    with open(path, encoding="utf-8") as handle:
+        table.text = handle.read()
+
+    seen_header = False
+    for number, raw in enumerate(table.text.splitlines(), start=1):
+        if not raw.strip():
+            continue
+        if raw.startswith("#"):
+            match = SEED.match(raw)
+            if match:
+                table.seed = match.group("seed")
+            match = RETIRED.match(raw)
+            if match:
+                table.retired.append(match.groupdict())
+            continue
+
+        fields = raw.split("\t")
+        if not seen_header:
+            if tuple(fields) != COLUMNS:
+                raise TableError(f"{path}:{number}: header must be {' '.join(COLUMNS)}")
+            seen_header = True
+            continue
+        if len(fields) != len(COLUMNS):
+            raise TableError(f"{path}:{number}: {len(fields)} fields, expected {len(COLUMNS)}")
+        row = dict(zip(COLUMNS, fields))
+        check_row(row, f"{path}:{number}")
+        table.rows.append(row)
+
+    if not seen_header:
+        raise TableError(f"{path}: no header line")
+
+    ids = [row["id"] for row in table.rows + table.retired]
+    duplicates = sorted({name for name in ids if ids.count(name) > 1})
+    if duplicates:
+        raise TableError(f"{path}: repeated ids {' '.join(duplicates)}")
+    if len(table.waived()) > MAX_WAIVED:
+        raise TableError(f"{path}: {len(table.waived())} waived rows, at most {MAX_WAIVED} allowed")
+    return table
+
+
+def check_row(row, where):
+    if not re.fullmatch(r"m\d+", row["id"]):
+        raise TableError(f"{where}: bad id {row['id']}")
+    if row["unit"] not in UNITS:
+        raise TableError(f"{where}: unknown unit {row['unit']}")
+    if not row["file"].startswith(f"rtl/{row['unit']}/"):
+        raise TableError(f"{where}: {row['file']} is not under rtl/{row['unit']}/")
+    if not row["line"].isdigit() or int(row["line"]) < 1:
+        raise TableError(f"{where}: bad line number {row['line']}")
+    if row["class"] not in CLASSES:
+        raise TableError(f"{where}: class must be control or datapath")
+    if not row["old"] or not row["new"] or row["old"] == row["new"]:
+        raise TableError(f"{where}: old and new text must differ and not be empty")
+    if not row["test"].strip():
+        raise TableError(f"{where}: no test target")
+    if not row["waiver"].strip():
+        raise TableError(f"{where}: waiver must be - or a reason")
+
+
+def new_text(path, seed):
+    name = path.rsplit("/", 1)[-1]
+    return HEADER.format(name=name, seed=seed) + "\t".join(COLUMNS) + "\n"
+
+
+def format_row(row):
+    for column in COLUMNS:
+        if "\t" in str(row[column]) or "\n" in str(row[column]):
+            raise TableError(f"{row['id']}: {column} holds a tab or a newline")
+    return "\t".join(str(row[column]) for column in COLUMNS) + "\n"
