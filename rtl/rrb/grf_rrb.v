@@ -1,0 +1,487 @@
+// ============================================================================
+// grf_rrb.v : request reorder buffer
+// ============================================================================
+
+module grf_rrb (
+    clk,
+    rst_n,
+    regs_mode_active,
+    regs_mode_pending,
+    regs_en_rrb,
+    regs_en_clkgate,
+    sb_rrb_valid_d0,
+    sb_rrb_line_d0,
+    sb_rrb_way_d0,
+    sb_rrb_ptr_d0,
+    rrb_sb_grant_d0,
+    sb_boundary_valid,
+    lq_rrb_valid,
+    lq_rrb_line,
+    lq_rrb_way,
+    lq_rrb_ptr,
+    rrb_lq_grant,
+    sb_ssn_oldest,
+    sb_ssn_any,
+    sq_flush_valid,
+    sq_flush_ssn,
+    dp_snp_line_valid_m1,
+    dp_snp_line_m1,
+    dp_snp_unique_m1,
+    dp_snp_line_valid_m2,
+    dp_snp_line_m2,
+    rrb_snp_park_m1,
+    rrb_snp_idx_m1,
+    dp_park_valid_m1,
+    dp_park_idx_m1,
+    dp_park_snp_id_m1,
+    dp_park_unique_m1,
+    rrb_rel_valid,
+    rrb_rel_idx,
+    rrb_rel_line,
+    rrb_rel_way,
+    rrb_rel_snp_id,
+    rrb_rel_unique,
+    rrb_rel_age,
+    dp_rel_ready,
+    dp_snp_res_valid_m3,
+    dp_snp_res_rel_m3,
+    dp_vicq_valid_m1,
+    coh_pin_q_set,
+    rrb_pin_mask,
+    rrb_pin_ptr,
+    rrb_pin_idx,
+    rrb_pin_slot_busy,
+    coh_repl_park_valid,
+    coh_repl_park_idx,
+    coh_repl_park_mshr,
+    coh_repl_park_ptr,
+    mshr_repl_withdraw,
+    mshr_repl_withdraw_idx,
+    rrb_repl_rel_valid,
+    rrb_repl_rel_mshr,
+    rrb_empty,
+    rrb_full,
+    rrb_max_ptr,
+    rrb_max_ptr_valid,
+    rrb_group_full,
+    rrb_rel_pending,
+    rrb_ev_park,
+    rrb_ev_full,
+    rrb_clk_gated
+);
+
+  `include "grf_params.vh"
+  `include "grf_defs.vh"
+
+  localparam integer ENTRIES = GRF_RRB_ENTRIES;
+  localparam integer IDX_W = GRF_RRB_IDX_W;
+  localparam integer LINE_W = GRF_LINE_ADDR_W;
+  localparam integer SET_W = GRF_SET_W;
+  localparam integer WAYS = GRF_WAYS;
+  localparam integer WAY_W = GRF_WAY_W;
+  localparam integer SSN_W = GRF_SSN_W;
+  localparam integer AGE_W = 4;
+  localparam integer WAIT_W = AGE_W + 1;
+  localparam integer SNP_W = GRF_SNP_ID_W;
+  localparam integer MSHR_W = GRF_MSHR_IDX_W;
+  localparam integer GROUP_W = IDX_W + 1;
+  localparam integer IDLE_W = 5;
+  localparam [GROUP_W-1:0] GROUP_SIZE = GRF_RRB_GROUP[GROUP_W-1:0];
+  localparam [IDLE_W-1:0] IDLE_LIMIT = GRF_IDLE_GATE_CYCLES[IDLE_W-1:0];
+
+  input clk;
+  input rst_n;
+  input [1:0] regs_mode_active;
+  input regs_mode_pending;
+  input regs_en_rrb;
+  input regs_en_clkgate;
+  input sb_rrb_valid_d0;
+  input [LINE_W-1:0] sb_rrb_line_d0;
+  input [WAY_W-1:0] sb_rrb_way_d0;
+  input [SSN_W-1:0] sb_rrb_ptr_d0;
+  output rrb_sb_grant_d0;
+  input sb_boundary_valid;
+  input lq_rrb_valid;
+  input [LINE_W-1:0] lq_rrb_line;
+  input [WAY_W-1:0] lq_rrb_way;
+  input [SSN_W-1:0] lq_rrb_ptr;
+  output rrb_lq_grant;
+  input [SSN_W-1:0] sb_ssn_oldest;
+  input sb_ssn_any;
+  input sq_flush_valid;
+  input [SSN_W-1:0] sq_flush_ssn;
+  input dp_snp_line_valid_m1;
+  input [LINE_W-1:0] dp_snp_line_m1;
+  input dp_snp_unique_m1;
+  input dp_snp_line_valid_m2;
+  input [LINE_W-1:0] dp_snp_line_m2;
+  output rrb_snp_park_m1;
+  output [IDX_W-1:0] rrb_snp_idx_m1;
+  input dp_park_valid_m1;
+  input [IDX_W-1:0] dp_park_idx_m1;
+  input [SNP_W-1:0] dp_park_snp_id_m1;
+  input dp_park_unique_m1;
+  output rrb_rel_valid;
+  output [IDX_W-1:0] rrb_rel_idx;
+  output [LINE_W-1:0] rrb_rel_line;
+  output [WAY_W-1:0] rrb_rel_way;
+  output [SNP_W-1:0] rrb_rel_snp_id;
+  output rrb_rel_unique;
+  output [AGE_W-1:0] rrb_rel_age;
+  input dp_rel_ready;
+  input dp_snp_res_valid_m3;
+  input dp_snp_res_rel_m3;
+  input dp_vicq_valid_m1;
+  input [SET_W-1:0] coh_pin_q_set;
+  output [WAYS-1:0] rrb_pin_mask;
+  output [WAYS*SSN_W-1:0] rrb_pin_ptr;
+  output [WAYS*IDX_W-1:0] rrb_pin_idx;
+  output [WAYS-1:0] rrb_pin_slot_busy;
+  input coh_repl_park_valid;
+  input [IDX_W-1:0] coh_repl_park_idx;
+  input [MSHR_W-1:0] coh_repl_park_mshr;
+  input [SSN_W-1:0] coh_repl_park_ptr;
+  input mshr_repl_withdraw;
+  input [MSHR_W-1:0] mshr_repl_withdraw_idx;
+  output rrb_repl_rel_valid;
+  output [MSHR_W-1:0] rrb_repl_rel_mshr;
+  output rrb_empty;
+  output rrb_full;
+  output [SSN_W-1:0] rrb_max_ptr;
+  output rrb_max_ptr_valid;
+  output rrb_group_full;
+  output rrb_rel_pending;
+  output reg rrb_ev_park;
+  output reg rrb_ev_full;
+  output rrb_clk_gated;
+
+  function ssn_before;
+    input [SSN_W-1:0] earlier;
+    input [SSN_W-1:0] later;
+    reg [SSN_W-1:0] distance;
+    begin
+      distance   = later - earlier;
+      ssn_before = (distance != {SSN_W{1'b0}}) && !distance[SSN_W-1];
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Internal buses
+  // --------------------------------------------------------------------------
+
+  wire [ENTRIES-1:0] entry_valid;
+  wire [ENTRIES-1:0] entry_rel;
+  wire [ENTRIES-1:0] entry_open;
+  wire [ENTRIES-1:0] entry_store;
+  wire [ENTRIES-1:0] entry_home;
+  wire [ENTRIES-1:0] entry_repl;
+  wire [ENTRIES*LINE_W-1:0] entry_line;
+  wire [ENTRIES*WAY_W-1:0] entry_way;
+  wire [ENTRIES*SSN_W-1:0] entry_ptr;
+  wire [ENTRIES*WAIT_W-1:0] entry_age;
+  wire [ENTRIES*SNP_W-1:0] entry_snp_id;
+  wire [ENTRIES-1:0] entry_unique;
+  wire [ENTRIES*MSHR_W-1:0] entry_mshr;
+  wire [LINE_W-1:0] req_a_line;
+  wire [WAY_W-1:0] req_a_way;
+  wire [SSN_W-1:0] req_a_ptr;
+  wire [LINE_W-1:0] req_b_line;
+  wire [WAY_W-1:0] req_b_way;
+  wire [SSN_W-1:0] req_b_ptr;
+  wire [ENTRIES-1:0] alloc_a_vec;
+  wire [ENTRIES-1:0] alloc_b_vec;
+  wire [ENTRIES-1:0] fwd_a_vec;
+  wire [ENTRIES-1:0] fwd_b_vec;
+  wire [ENTRIES-1:0] store_vec;
+  wire [ENTRIES-1:0] join_vec;
+  wire [1:0] join_flags;
+  wire [1:0] grant_ptr_valid;
+  wire [2*SSN_W-1:0] grant_ptr;
+  wire refuse_full;
+  wire [ENTRIES-1:0] home_take_vec;
+  wire [ENTRIES-1:0] repl_accept_vec;
+  wire [ENTRIES-1:0] repl_clear_vec;
+  wire clk_cam;
+
+  // --------------------------------------------------------------------------
+  // Clock gate for the entry payload
+  // --------------------------------------------------------------------------
+
+  // Every write of the payload comes with one of these inputs in its own
+  // cycle, so the gate opens in time and adds no latency.
+  wire cam_write = sb_rrb_valid_d0 || lq_rrb_valid || sq_flush_valid || dp_park_valid_m1 ||
+                   coh_repl_park_valid;
+  reg [IDLE_W-1:0] idle_q;
+  wire gate_open = !regs_en_clkgate || cam_write || (idle_q != IDLE_LIMIT);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= {IDLE_W{1'b0}};
+    end else if (cam_write) begin
+      idle_q <= {IDLE_W{1'b0}};
+    end else if (idle_q != IDLE_LIMIT) begin
+      idle_q <= idle_q + 1'b1;
+    end
+  end
+
+  grf_clkgate u_clkgate (
+      .clk        (clk),
+      .enable     (gate_open),
+      .test_enable(1'b0),
+      .clk_gated  (clk_cam)
+  );
+
+  assign rrb_clk_gated = !gate_open;
+
+  // --------------------------------------------------------------------------
+  // Release groups
+  // --------------------------------------------------------------------------
+
+  // The open group is full once GRF_RRB_GROUP entries have joined it. A
+  // boundary marked by the SB opens the next one. The group also reopens
+  // when none of its entries is left and every release has been answered,
+  // because nothing can then be released together with a new entry.
+  reg [GROUP_W-1:0] group_count_q;
+  reg bound_valid_q;
+  reg [SSN_W-1:0] bound_ptr_q;
+
+  wire group_full = group_count_q == GROUP_SIZE;
+  wire group_reopen = group_full && !(|(entry_valid & entry_open)) && !rrb_rel_pending;
+  wire [GROUP_W-1:0] group_base = (sb_boundary_valid || group_reopen) ?
+                                  {GROUP_W{1'b0}} : group_count_q;
+  wire [GROUP_W-1:0] group_joins = {{(GROUP_W - 1) {1'b0}}, join_flags[0]} +
+                                   {{(GROUP_W - 1) {1'b0}}, join_flags[1]};
+  wire [SSN_W-1:0] bound_ssn = bound_ptr_q + 1'b1;
+  wire bound_done = !sb_ssn_any || ssn_before(bound_ssn, sb_ssn_oldest);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_count_q <= {GROUP_W{1'b0}};
+      bound_valid_q <= 1'b0;
+      bound_ptr_q   <= {SSN_W{1'b0}};
+    end else begin
+      group_count_q <= group_base + group_joins;
+      if (sb_boundary_valid) begin
+        bound_valid_q <= 1'b1;
+        bound_ptr_q   <= sb_rrb_ptr_d0;
+      end else if (bound_done) begin
+        bound_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign rrb_group_full = group_full;
+
+  // --------------------------------------------------------------------------
+  // Snoop match in m1
+  // --------------------------------------------------------------------------
+
+  // A d0 grant of the previous cycle is already in the entries. A request to
+  // the line of the snoop now in m1 or m2 is refused, so nothing newer can
+  // be missed.
+  wire [ENTRIES-1:0] snoop_hit;
+  wire [ENTRIES*SET_W-1:0] entry_set;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_snoop
+      assign entry_set[entry*SET_W+:SET_W] = entry_line[entry*LINE_W+:SET_W];
+      assign snoop_hit[entry] = entry_valid[entry] && !entry_rel[entry] &&
+                                (entry_line[entry*LINE_W+:LINE_W] == dp_snp_line_m1) &&
+                                (dp_snp_unique_m1 || entry_store[entry]);
+    end
+  endgenerate
+
+  reg [IDX_W-1:0] snoop_idx;
+  integer scan;
+
+  always @(*) begin
+    snoop_idx = {IDX_W{1'b0}};
+    for (scan = 0; scan < ENTRIES; scan = scan + 1) begin
+      snoop_idx = snoop_idx | ({IDX_W{snoop_hit[scan]}} & scan[IDX_W-1:0]);
+    end
+  end
+
+  assign rrb_snp_park_m1 = dp_snp_line_valid_m1 && (|snoop_hit);
+  assign rrb_snp_idx_m1 = snoop_idx;
+
+  // --------------------------------------------------------------------------
+  // Status and events
+  // --------------------------------------------------------------------------
+
+  assign rrb_empty = !(|entry_valid);
+  assign rrb_full = &entry_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rrb_ev_park <= 1'b0;
+      rrb_ev_full <= 1'b0;
+    end else begin
+      rrb_ev_park <= dp_park_valid_m1;
+      rrb_ev_full <= refuse_full;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Units
+  // --------------------------------------------------------------------------
+
+  grf_rrb_req u_req (
+      .regs_mode_active    (regs_mode_active),
+      .regs_mode_pending   (regs_mode_pending),
+      .regs_en_rrb         (regs_en_rrb),
+      .sb_rrb_valid_d0     (sb_rrb_valid_d0),
+      .sb_rrb_line_d0      (sb_rrb_line_d0),
+      .sb_rrb_way_d0       (sb_rrb_way_d0),
+      .sb_rrb_ptr_d0       (sb_rrb_ptr_d0),
+      .rrb_sb_grant_d0     (rrb_sb_grant_d0),
+      .lq_rrb_valid        (lq_rrb_valid),
+      .lq_rrb_line         (lq_rrb_line),
+      .lq_rrb_way          (lq_rrb_way),
+      .lq_rrb_ptr          (lq_rrb_ptr),
+      .rrb_lq_grant        (rrb_lq_grant),
+      .dp_snp_line_valid_m1(dp_snp_line_valid_m1),
+      .dp_snp_line_m1      (dp_snp_line_m1),
+      .dp_snp_line_valid_m2(dp_snp_line_valid_m2),
+      .dp_snp_line_m2      (dp_snp_line_m2),
+      .dp_park_valid_m1    (dp_park_valid_m1),
+      .dp_park_idx_m1      (dp_park_idx_m1),
+      .coh_repl_park_valid (coh_repl_park_valid),
+      .coh_repl_park_idx   (coh_repl_park_idx),
+      .dp_vicq_valid_m1    (dp_vicq_valid_m1),
+      .coh_pin_q_set       (coh_pin_q_set),
+      .sq_flush_valid      (sq_flush_valid),
+      .entry_valid         (entry_valid),
+      .entry_rel           (entry_rel),
+      .entry_open          (entry_open),
+      .entry_home          (entry_home),
+      .entry_repl          (entry_repl),
+      .entry_line          (entry_line),
+      .entry_ptr           (entry_ptr),
+      .group_full          (group_full),
+      .group_count         (group_count_q),
+      .bound_valid         (bound_valid_q),
+      .bound_ptr           (bound_ptr_q),
+      .req_a_line          (req_a_line),
+      .req_a_way           (req_a_way),
+      .req_a_ptr           (req_a_ptr),
+      .req_b_line          (req_b_line),
+      .req_b_way           (req_b_way),
+      .req_b_ptr           (req_b_ptr),
+      .alloc_a_vec         (alloc_a_vec),
+      .alloc_b_vec         (alloc_b_vec),
+      .fwd_a_vec           (fwd_a_vec),
+      .fwd_b_vec           (fwd_b_vec),
+      .store_vec           (store_vec),
+      .join_vec            (join_vec),
+      .join_flags          (join_flags),
+      .grant_ptr_valid     (grant_ptr_valid),
+      .grant_ptr           (grant_ptr),
+      .refuse_full         (refuse_full)
+  );
+
+  grf_rrb_state u_state (
+      .clk               (clk),
+      .clk_cam           (clk_cam),
+      .rst_n             (rst_n),
+      .sb_ssn_oldest     (sb_ssn_oldest),
+      .sb_ssn_any        (sb_ssn_any),
+      .sq_flush_valid    (sq_flush_valid),
+      .sq_flush_ssn      (sq_flush_ssn),
+      .sb_boundary_valid (sb_boundary_valid),
+      .req_a_line        (req_a_line),
+      .req_a_way         (req_a_way),
+      .req_a_ptr         (req_a_ptr),
+      .req_b_line        (req_b_line),
+      .req_b_way         (req_b_way),
+      .req_b_ptr         (req_b_ptr),
+      .alloc_a_vec       (alloc_a_vec),
+      .alloc_b_vec       (alloc_b_vec),
+      .fwd_a_vec         (fwd_a_vec),
+      .fwd_b_vec         (fwd_b_vec),
+      .store_vec         (store_vec),
+      .join_vec          (join_vec),
+      .dp_park_valid_m1  (dp_park_valid_m1),
+      .dp_park_idx_m1    (dp_park_idx_m1),
+      .dp_park_snp_id_m1 (dp_park_snp_id_m1),
+      .dp_park_unique_m1 (dp_park_unique_m1),
+      .coh_repl_park_mshr(coh_repl_park_mshr),
+      .repl_accept_vec   (repl_accept_vec),
+      .home_take_vec     (home_take_vec),
+      .repl_clear_vec    (repl_clear_vec),
+      .entry_valid       (entry_valid),
+      .entry_rel         (entry_rel),
+      .entry_open        (entry_open),
+      .entry_store       (entry_store),
+      .entry_home        (entry_home),
+      .entry_repl        (entry_repl),
+      .entry_line        (entry_line),
+      .entry_way         (entry_way),
+      .entry_ptr         (entry_ptr),
+      .entry_age         (entry_age),
+      .entry_snp_id      (entry_snp_id),
+      .entry_unique      (entry_unique),
+      .entry_mshr        (entry_mshr)
+  );
+
+  grf_rrb_rel u_rel (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .entry_valid           (entry_valid),
+      .entry_rel             (entry_rel),
+      .entry_home            (entry_home),
+      .entry_repl            (entry_repl),
+      .entry_line            (entry_line),
+      .entry_way             (entry_way),
+      .entry_ptr             (entry_ptr),
+      .entry_age             (entry_age),
+      .entry_snp_id          (entry_snp_id),
+      .entry_unique          (entry_unique),
+      .entry_mshr            (entry_mshr),
+      .rrb_rel_valid         (rrb_rel_valid),
+      .rrb_rel_idx           (rrb_rel_idx),
+      .rrb_rel_line          (rrb_rel_line),
+      .rrb_rel_way           (rrb_rel_way),
+      .rrb_rel_snp_id        (rrb_rel_snp_id),
+      .rrb_rel_unique        (rrb_rel_unique),
+      .rrb_rel_age           (rrb_rel_age),
+      .dp_rel_ready          (dp_rel_ready),
+      .dp_snp_res_valid_m3   (dp_snp_res_valid_m3),
+      .dp_snp_res_rel_m3     (dp_snp_res_rel_m3),
+      .coh_repl_park_valid   (coh_repl_park_valid),
+      .coh_repl_park_idx     (coh_repl_park_idx),
+      .coh_repl_park_mshr    (coh_repl_park_mshr),
+      .coh_repl_park_ptr     (coh_repl_park_ptr),
+      .mshr_repl_withdraw    (mshr_repl_withdraw),
+      .mshr_repl_withdraw_idx(mshr_repl_withdraw_idx),
+      .rrb_repl_rel_valid    (rrb_repl_rel_valid),
+      .rrb_repl_rel_mshr     (rrb_repl_rel_mshr),
+      .home_take_vec         (home_take_vec),
+      .repl_accept_vec       (repl_accept_vec),
+      .repl_clear_vec        (repl_clear_vec),
+      .rel_pending           (rrb_rel_pending)
+  );
+
+  grf_rrb_pin u_pin (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .coh_pin_q_set      (coh_pin_q_set),
+      .rrb_pin_mask       (rrb_pin_mask),
+      .rrb_pin_ptr        (rrb_pin_ptr),
+      .rrb_pin_idx        (rrb_pin_idx),
+      .rrb_pin_slot_busy  (rrb_pin_slot_busy),
+      .coh_repl_park_valid(coh_repl_park_valid),
+      .coh_repl_park_idx  (coh_repl_park_idx),
+      .entry_valid        (entry_valid),
+      .entry_rel          (entry_rel),
+      .entry_repl         (entry_repl),
+      .entry_set          (entry_set),
+      .entry_way          (entry_way),
+      .entry_ptr          (entry_ptr),
+      .grant_ptr_valid    (grant_ptr_valid),
+      .grant_ptr          (grant_ptr),
+      .rrb_max_ptr        (rrb_max_ptr),
+      .rrb_max_ptr_valid  (rrb_max_ptr_valid)
+  );
+
+endmodule
