@@ -37,6 +37,9 @@
 `ifndef GRF_PF_STREAMS_CFG
 `define GRF_PF_STREAMS_CFG 8
 `endif
+`ifndef GRF_SSN_W_CFG
+`define GRF_SSN_W_CFG 8
+`endif
 `ifndef GRF_SETS_CFG
 `define GRF_SETS_CFG 64
 `endif
@@ -120,7 +123,7 @@ localparam integer GRF_PF_STREAMS    = `GRF_PF_STREAMS_CFG;
 // Core port
 // ----------------------------------------------------------------------------
 localparam integer GRF_ROB_TAG_W     = 8;                          // 7-bit index and wrap bit
-localparam integer GRF_SSN_W         = 8;                          // store sequence number
+localparam integer GRF_SSN_W         = `GRF_SSN_W_CFG;             // store sequence number
 localparam integer GRF_SSN_WINDOW    = 1 << (GRF_SSN_W - 1);       // live numbers at most
 localparam integer GRF_LD_PORTS      = 2;
 
