@@ -93,11 +93,23 @@ vlt_run = mkdir -p $(3) && \
             > $(3)/build.log 2>&1; then tail -n 40 $(3)/build.log; exit 1; fi && \
           $(3)/V$(1) +verilator+rand+reset+2 +verilator+seed+$(4) +seed=$(4)
 
+FORMAL :=
+
 # Units whose planted test bugs run in CI
 MUTANT_UNITS := mshr coh sb
 
 -include dv/unit/*/unit.mk dv/tb/tb.mk dv/ref/ref.mk dv/mutants/mutants.mk
+-include dv/formal/*/formal.mk
 include syn/synth.mk
+
+# ----------------------------------------------------------------------------
+# Proofs
+# ----------------------------------------------------------------------------
+
+.PHONY: formal
+formal: $(addprefix formal-,$(FORMAL))
+	@if [ -z "$(FORMAL)" ]; then echo "formal: no proof in dv/formal/"; exit 1; fi
+	@echo "formal: passed $(FORMAL)"
 
 test:
 	@TEST_JOBS=$(TEST_JOBS) MAKE="$(MAKE)" bash dv/run_tests.sh $(BUILD)/test $(TESTS)

@@ -1,0 +1,315 @@
+// ============================================================================
+// grf_rrb_formal.sv : proof harness for the request reorder buffer
+// ============================================================================
+
+module grf_rrb_formal (
+    input clk,
+    input rst_n,
+    input [1:0] regs_mode_active,
+    input regs_mode_pending,
+    input regs_en_rrb,
+    input regs_en_clkgate,
+    input sb_rrb_valid_d0,
+    input [37:0] sb_rrb_line_d0,
+    input [7:0] sb_rrb_way_d0,
+    input [7:0] sb_rrb_ptr_d0,
+    input sb_boundary_valid,
+    input lq_rrb_valid,
+    input [37:0] lq_rrb_line,
+    input [7:0] lq_rrb_way,
+    input [7:0] lq_rrb_ptr,
+    input [7:0] sb_ssn_oldest,
+    input sb_ssn_any,
+    input sq_flush_valid,
+    input [7:0] sq_flush_ssn,
+    input dp_snp_line_valid_m1,
+    input [37:0] dp_snp_line_m1,
+    input dp_snp_unique_m1,
+    input dp_snp_line_valid_m2,
+    input [37:0] dp_snp_line_m2,
+    input dp_park_valid_m1,
+    input [7:0] dp_park_idx_m1,
+    input [7:0] dp_park_snp_id_m1,
+    input dp_park_unique_m1,
+    input dp_rel_ready,
+    input dp_snp_res_valid_m3,
+    input dp_snp_res_rel_m3,
+    input dp_vicq_valid_m1,
+    input [7:0] coh_pin_q_set,
+    input coh_repl_park_valid,
+    input [7:0] coh_repl_park_idx,
+    input [7:0] coh_repl_park_mshr,
+    input [7:0] coh_repl_park_ptr,
+    input mshr_repl_withdraw,
+    input [7:0] mshr_repl_withdraw_idx
+);
+
+  `include "grf_params.vh"
+  `include "grf_defs.vh"
+
+  localparam integer ENTRIES = GRF_RRB_ENTRIES;
+  localparam integer IDX_W = GRF_RRB_IDX_W;
+  localparam integer LINE_W = GRF_LINE_ADDR_W;
+  localparam integer SSN_W = GRF_SSN_W;
+  localparam integer SNP_W = GRF_SNP_ID_W;
+  localparam integer COUNT_W = 4;
+
+  // Cycles a parked request may stay once its pointer is satisfied, with
+  // dp_rel_ready high at least every other cycle: one to release, then two
+  // for each entry handed out ahead of it and for itself.
+  localparam [COUNT_W-1:0] HOME_BOUND = 2 * ENTRIES + 1;
+
+  // A replacement is held back only by a parking sent straight back, which
+  // the harness allows at most every other cycle.
+  localparam [COUNT_W-1:0] REPL_BOUND = 2 * ENTRIES + 2;
+
+  // --------------------------------------------------------------------------
+  // Unit under proof
+  // --------------------------------------------------------------------------
+
+  wire rrb_sb_grant_d0;
+  wire rrb_lq_grant;
+  wire rrb_snp_park_m1;
+  wire [IDX_W-1:0] rrb_snp_idx_m1;
+  wire rrb_rel_valid;
+  wire [IDX_W-1:0] rrb_rel_idx;
+  wire [LINE_W-1:0] rrb_rel_line;
+  wire [GRF_WAY_W-1:0] rrb_rel_way;
+  wire [SNP_W-1:0] rrb_rel_snp_id;
+  wire rrb_rel_unique;
+  wire [3:0] rrb_rel_age;
+  wire [GRF_WAYS-1:0] rrb_pin_mask;
+  wire [GRF_WAYS*SSN_W-1:0] rrb_pin_ptr;
+  wire [GRF_WAYS*IDX_W-1:0] rrb_pin_idx;
+  wire [GRF_WAYS-1:0] rrb_pin_slot_busy;
+  wire rrb_repl_rel_valid;
+  wire [GRF_MSHR_IDX_W-1:0] rrb_repl_rel_mshr;
+  wire rrb_empty;
+  wire rrb_full;
+  wire [SSN_W-1:0] rrb_max_ptr;
+  wire rrb_max_ptr_valid;
+  wire rrb_group_full;
+  wire rrb_rel_pending;
+  wire rrb_ev_park;
+  wire rrb_ev_full;
+  wire rrb_clk_gated;
+
+  grf_rrb dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .regs_mode_active      (regs_mode_active),
+      .regs_mode_pending     (regs_mode_pending),
+      .regs_en_rrb           (regs_en_rrb),
+      .regs_en_clkgate       (regs_en_clkgate),
+      .sb_rrb_valid_d0       (sb_rrb_valid_d0),
+      .sb_rrb_line_d0        (sb_rrb_line_d0),
+      .sb_rrb_way_d0         (sb_rrb_way_d0[GRF_WAY_W-1:0]),
+      .sb_rrb_ptr_d0         (sb_rrb_ptr_d0[SSN_W-1:0]),
+      .rrb_sb_grant_d0       (rrb_sb_grant_d0),
+      .sb_boundary_valid     (sb_boundary_valid),
+      .lq_rrb_valid          (lq_rrb_valid),
+      .lq_rrb_line           (lq_rrb_line),
+      .lq_rrb_way            (lq_rrb_way[GRF_WAY_W-1:0]),
+      .lq_rrb_ptr            (lq_rrb_ptr[SSN_W-1:0]),
+      .rrb_lq_grant          (rrb_lq_grant),
+      .sb_ssn_oldest         (sb_ssn_oldest[SSN_W-1:0]),
+      .sb_ssn_any            (sb_ssn_any),
+      .sq_flush_valid        (sq_flush_valid),
+      .sq_flush_ssn          (sq_flush_ssn[SSN_W-1:0]),
+      .dp_snp_line_valid_m1  (dp_snp_line_valid_m1),
+      .dp_snp_line_m1        (dp_snp_line_m1),
+      .dp_snp_unique_m1      (dp_snp_unique_m1),
+      .dp_snp_line_valid_m2  (dp_snp_line_valid_m2),
+      .dp_snp_line_m2        (dp_snp_line_m2),
+      .rrb_snp_park_m1       (rrb_snp_park_m1),
+      .rrb_snp_idx_m1        (rrb_snp_idx_m1),
+      .dp_park_valid_m1      (dp_park_valid_m1),
+      .dp_park_idx_m1        (dp_park_idx_m1[IDX_W-1:0]),
+      .dp_park_snp_id_m1     (dp_park_snp_id_m1[SNP_W-1:0]),
+      .dp_park_unique_m1     (dp_park_unique_m1),
+      .rrb_rel_valid         (rrb_rel_valid),
+      .rrb_rel_idx           (rrb_rel_idx),
+      .rrb_rel_line          (rrb_rel_line),
+      .rrb_rel_way           (rrb_rel_way),
+      .rrb_rel_snp_id        (rrb_rel_snp_id),
+      .rrb_rel_unique        (rrb_rel_unique),
+      .rrb_rel_age           (rrb_rel_age),
+      .dp_rel_ready          (dp_rel_ready),
+      .dp_snp_res_valid_m3   (dp_snp_res_valid_m3),
+      .dp_snp_res_rel_m3     (dp_snp_res_rel_m3),
+      .dp_vicq_valid_m1      (dp_vicq_valid_m1),
+      .coh_pin_q_set         (coh_pin_q_set[GRF_SET_W-1:0]),
+      .rrb_pin_mask          (rrb_pin_mask),
+      .rrb_pin_ptr           (rrb_pin_ptr),
+      .rrb_pin_idx           (rrb_pin_idx),
+      .rrb_pin_slot_busy     (rrb_pin_slot_busy),
+      .coh_repl_park_valid   (coh_repl_park_valid),
+      .coh_repl_park_idx     (coh_repl_park_idx[IDX_W-1:0]),
+      .coh_repl_park_mshr    (coh_repl_park_mshr[GRF_MSHR_IDX_W-1:0]),
+      .coh_repl_park_ptr     (coh_repl_park_ptr[SSN_W-1:0]),
+      .mshr_repl_withdraw    (mshr_repl_withdraw),
+      .mshr_repl_withdraw_idx(mshr_repl_withdraw_idx[GRF_MSHR_IDX_W-1:0]),
+      .rrb_repl_rel_valid    (rrb_repl_rel_valid),
+      .rrb_repl_rel_mshr     (rrb_repl_rel_mshr),
+      .rrb_empty             (rrb_empty),
+      .rrb_full              (rrb_full),
+      .rrb_max_ptr           (rrb_max_ptr),
+      .rrb_max_ptr_valid     (rrb_max_ptr_valid),
+      .rrb_group_full        (rrb_group_full),
+      .rrb_rel_pending       (rrb_rel_pending),
+      .rrb_ev_park           (rrb_ev_park),
+      .rrb_ev_full           (rrb_ev_full),
+      .rrb_clk_gated         (rrb_clk_gated)
+  );
+
+  function ssn_before;
+    input [SSN_W-1:0] earlier;
+    input [SSN_W-1:0] later;
+    reg [SSN_W-1:0] distance;
+    begin
+      distance   = later - earlier;
+      ssn_before = (distance != {SSN_W{1'b0}}) && !distance[SSN_W-1];
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Harness state
+  // --------------------------------------------------------------------------
+
+  reg started = 1'b0;
+  reg ready_last = 1'b1;
+  reg repl_park_last = 1'b0;
+  reg [ENTRIES-1:0] parked_shadow = {ENTRIES{1'b0}};
+  reg [SNP_W-1:0] parked_id[0:ENTRIES-1];
+  reg [LINE_W-1:0] parked_line[0:ENTRIES-1];
+  reg [COUNT_W-1:0] home_wait[0:ENTRIES-1];
+  reg [COUNT_W-1:0] repl_wait[0:ENTRIES-1];
+  reg [ENTRIES-1:0] satisfied_last = {ENTRIES{1'b0}};
+  reg [COUNT_W-1:0] answers_due = {COUNT_W{1'b0}};
+
+  wire [ENTRIES-1:0] entry_valid = dut.entry_valid;
+  wire [ENTRIES-1:0] entry_rel = dut.entry_rel;
+  wire [ENTRIES-1:0] entry_home = dut.entry_home;
+  wire [ENTRIES-1:0] entry_repl = dut.entry_repl;
+  wire [ENTRIES*SSN_W-1:0] entry_ptr = dut.entry_ptr;
+  wire [ENTRIES-1:0] moved = dut.fwd_a_vec | dut.fwd_b_vec;
+  wire handed = rrb_rel_valid && dp_rel_ready;
+  wire [ENTRIES-1:0] satisfied;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_sat
+      assign satisfied[entry] = !sb_ssn_any || ssn_before(
+          entry_ptr[entry*SSN_W+:SSN_W], sb_ssn_oldest[SSN_W-1:0]
+      );
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Environment
+  // --------------------------------------------------------------------------
+
+  integer index;
+
+  always @(*) begin
+    if (!started) assume (!rst_n);
+
+    // The maintenance pipe parks what the RRB matched and takes a released
+    // snoop at least every other cycle
+    if (dp_park_valid_m1) assume (rrb_snp_park_m1 && dp_park_idx_m1[IDX_W-1:0] == rrb_snp_idx_m1);
+    if (!ready_last) assume (dp_rel_ready);
+
+    // The home sends one snoop per line until it is answered
+    for (index = 0; index < ENTRIES; index = index + 1) begin
+      if (parked_shadow[index] && dp_snp_line_valid_m1)
+        assume (dp_snp_line_m1 != parked_line[index]);
+    end
+
+    // Only handed-out snoops come back as released answers
+    if (dp_snp_res_valid_m3 && dp_snp_res_rel_m3) assume (answers_due != {COUNT_W{1'b0}});
+
+    // The SB marks a boundary only with the group full
+    if (sb_boundary_valid) assume (rrb_group_full);
+
+    // Victim parkings come at most every other cycle
+    if (repl_park_last) assume (!coh_repl_park_valid);
+  end
+
+  // --------------------------------------------------------------------------
+  // Properties
+  // --------------------------------------------------------------------------
+
+  wire payload_write = (|(dut.alloc_a_vec | dut.alloc_b_vec | moved | dut.store_vec |
+                          dut.repl_accept_vec)) || sq_flush_valid || dp_park_valid_m1;
+
+  always @(posedge clk) begin
+    started        <= 1'b1;
+    ready_last     <= !rst_n || dp_rel_ready;
+    repl_park_last <= rst_n && coh_repl_park_valid;
+    satisfied_last <= entry_valid & ~entry_rel & satisfied & ~moved & (entry_home | entry_repl);
+
+    if (!rst_n) begin
+      parked_shadow <= {ENTRIES{1'b0}};
+      answers_due   <= {COUNT_W{1'b0}};
+      for (index = 0; index < ENTRIES; index = index + 1) begin
+        home_wait[index] <= {COUNT_W{1'b0}};
+        repl_wait[index] <= {COUNT_W{1'b0}};
+      end
+    end else begin
+      // Each parked snoop is handed out once, with its id
+      if (dp_park_valid_m1) begin
+        assert (!parked_shadow[dp_park_idx_m1[IDX_W-1:0]]);
+      end
+      if (handed) begin
+        assert (parked_shadow[rrb_rel_idx]);
+        assert (rrb_rel_snp_id == parked_id[rrb_rel_idx]);
+        assert (rrb_rel_line == parked_line[rrb_rel_idx]);
+      end
+      for (index = 0; index < ENTRIES; index = index + 1) begin
+        if (handed && rrb_rel_idx == index) begin
+          parked_shadow[index] <= 1'b0;
+        end
+        if (dp_park_valid_m1 && dp_park_idx_m1[IDX_W-1:0] == index) begin
+          parked_shadow[index] <= 1'b1;
+          parked_id[index]     <= dp_park_snp_id_m1[SNP_W-1:0];
+          parked_line[index]   <= dp_snp_line_m1;
+        end
+        assert (parked_shadow[index] == (entry_valid[index] && entry_home[index]));
+
+        // Parked requests leave within the bound once the pointer is satisfied
+        if (entry_home[index] && (entry_rel[index] || satisfied[index])) begin
+          home_wait[index] <= home_wait[index] + 1'b1;
+        end else begin
+          home_wait[index] <= {COUNT_W{1'b0}};
+        end
+        if (entry_repl[index] && (entry_rel[index] || satisfied[index])) begin
+          repl_wait[index] <= repl_wait[index] + 1'b1;
+        end else begin
+          repl_wait[index] <= {COUNT_W{1'b0}};
+        end
+        assert (home_wait[index] <= HOME_BOUND);
+        assert (repl_wait[index] <= REPL_BOUND);
+
+        // Released the cycle after its last older store completed
+        if (started && satisfied_last[index]) assert (entry_rel[index]);
+      end
+
+      // A released snoop is always offered
+      if (|(entry_valid & entry_rel & entry_home)) assert (rrb_rel_valid);
+
+      // The gated payload is written only with its clock running
+      if (payload_write) assert (dut.gate_open);
+
+      answers_due <= answers_due + handed - (dp_snp_res_valid_m3 && dp_snp_res_rel_m3);
+
+      // Reachable cases, so that the proof is not empty
+      cover (handed && rrb_rel_age == 4'd3);
+      cover (home_wait[0] == HOME_BOUND || home_wait[1] == HOME_BOUND);
+      cover (rrb_repl_rel_valid && !coh_repl_park_valid);
+      cover (&entry_valid && !sb_rrb_valid_d0);
+      cover (sb_boundary_valid && !rrb_empty);
+      cover (&(entry_valid & entry_home) && sb_ssn_any);
+    end
+  end
+
+endmodule
