@@ -97,11 +97,19 @@ m0      Source selected; set index to the tag macro (a released snoop
 m1      Tag row compared and state read; a snoop is matched against the
         RRB entries and against a drain in d1 to the same line; a fill
         asks for its victim.
-m2      State and tag update; data banks read or written (a whole line in
-        one cycle); line-lost broadcast.
-m3      Snoop response and data to grf_coh; victim data to the write-back
-        buffer; AMO result.
+m2      State and tag update; victim chosen; data banks read (a whole
+        line in one cycle, for a dirty victim or a dirty snoop hit);
+        line-lost broadcast.
+m3      Fill data written and fill broadcast; snoop response and data to
+        grf_coh; victim data to the write-back buffer; AMO old value out.
+m4      AMO new value written.
 ======  ===================================================================
+
+A fill writes each beat as it arrives; its first pass picks the way and later
+passes write the remaining beats. After a fill pass the pipe starts nothing
+for two cycles, and after an AMO for three. A released snoop reads its tags
+again instead of trusting the kept way, because the way can have been refilled
+between the entry's creation and a victim choice made in the same cycle.
 
 A snoop in m1 that meets an out-of-order drain to its line in d1 parks,
 because the drain's entry is already in the RRB. A snoop that meets an
@@ -178,6 +186,7 @@ dp_ld_res_mshr_s3      2 x MSHR_IDX_W  MSHR to wait on (GRF_RPL_FILL)
 dp_ld_res_sq_idx_s3    2 x SQ_IDX_W    SQ entry to wait on (_PARTIAL, _STDATA)
 dp_ld_res_fwd_s3       2               some byte came from an SQ store
 dp_ld_res_fwd_ssn_s3   2 x SSN_W       oldest SQ store that supplied a byte
+dp_ld_res_hit_s3       2               DONE load found its line in the cache (way valid)
 dp_pf_train_valid_s3   2               training event for the prefetcher
 dp_pf_train_addr_s3    2 x PA_W        its address
 dp_pf_train_miss_s3    2               it missed
@@ -223,6 +232,7 @@ sq_lkp_valid_t0        1               lookup request
 sq_lkp_idx_t0          SQ_IDX_W        SQ entry
 sq_lkp_line_t0         LINE_ADDR_W     line address PA[43:6]
 dp_lkp_ready_t0        1               request taken
+sq_lkp_ssn_t0          SSN_W           SSN of the entry (for the MSHR request)
 dp_hint_valid_t2       1               hint for an SQ entry
 dp_hint_idx_t2         SQ_IDX_W        SQ entry
 dp_hint_hit_t2         1               line present
@@ -268,21 +278,26 @@ sb_drn_way_d0          WAY_W           hinted way
 sb_drn_data_d0         512             line data
 sb_drn_mask_d0         64              byte mask
 sb_drn_ooo_d0          1               drains past an older incomplete store
+sb_drn_chain_d0        1               in-order drain behind older drains still in the pipe
 dp_drn_ready_d0        1               store pipe takes it
 sb_rrb_valid_d0        1               out-of-order drain makes or updates an entry
 sb_rrb_line_d0         LINE_ADDR_W     its line
 sb_rrb_way_d0          WAY_W           its way
 sb_rrb_ptr_d0          SSN_W           SSN of the youngest store older than the entry
 rrb_sb_grant_d0        1               entry made or updated (combinational)
+sb_boundary_valid      1               the SB made a release-group boundary (pulse)
 dp_drn_done_valid_d2   1               drain finished
 dp_drn_done_idx_d2     SB_IDX_W        SB entry
 dp_drn_done_ok_d2      1               written; otherwise cancelled
 dp_drn_done_lost_d2    1               cancelled because the line is no longer owned
 =====================  ==============  ==================================================
 
-A drain is presented with ``sb_drn_valid_d0`` and, when out of order, with
-``sb_rrb_valid_d0`` in the same cycle; it proceeds only when
-``dp_drn_ready_d0`` and (if out of order) ``rrb_sb_grant_d0`` are both high.
+``dp_drn_ready_d0`` depends on the offered line and mask but never on either
+valid. ``sb_rrb_valid_d0`` already includes ``dp_drn_ready_d0``, and
+``sb_drn_valid_d0`` already includes ``rrb_sb_grant_d0`` for an out-of-order
+drain, so the store pipe takes a drain on valid alone. When a drain in d2 is
+cancelled, a chained drain behind it in d1 is cancelled as well, so that no
+younger in-order drain is written before an older cancelled one.
 The SB never offers a drain whose line is in ``dp_snp_line_m1`` or
 ``dp_snp_line_m2``.
 
@@ -297,6 +312,12 @@ lq_rrb_line            LINE_ADDR_W     its line
 lq_rrb_way             WAY_W           its way
 lq_rrb_ptr             SSN_W           its pointer
 rrb_lq_grant           1               entry made or updated (combinational)
+lq_rrbq_valid          1               address-rule query for a load (from a flop)
+lq_rrbq_line           LINE_ADDR_W     the load's line
+lq_rrbq_ptr            SSN_W           the load's pointer
+sq_rrbq_ok             1               next cycle: every incomplete SQ op at or before the
+                                       pointer has a smaller line
+sb_rrbq_ok             1               next cycle: every undrained SB entry has a smaller line
 dp_snp_line_valid_m1   1               snoop in m1
 dp_snp_line_m1         LINE_ADDR_W     its line
 dp_snp_unique_m1       1               SnpUnique
@@ -320,6 +341,9 @@ rrb_pin_set            (input)         see coh_pin_q_set
 rrb_pin_mask           WAYS            ways of the queried set pinned by an entry
 rrb_pin_ptr            WAYS x SSN_W    pointer of the entry pinning each way
 rrb_pin_idx            WAYS x RRB_IDX_W entry pinning each way
+rrb_pin_slot_busy      WAYS            that entry's replacement slot is taken
+coh_repl_park_ptr      SSN_W           pointer seen at the query; the park is refused if
+                                       it changed
 coh_repl_park_valid    1               eviction parks in an entry's replacement slot
 coh_repl_park_idx      RRB_IDX_W       entry
 coh_repl_park_mshr     MSHR_IDX_W      MSHR whose fill waits
@@ -358,9 +382,9 @@ sq_st_issued_valid     1               a store's address arrived (one cycle afte
 sq_st_issued_dw_addr   DW_ADDR_W       its dword address
 sq_st_issued_mask      8               its bytes
 sq_st_issued_ssn       SSN_W           its SSN
-sq_stdata_valid        1               an entry received its data
+sq_stdata_valid        1               an entry received its data (two cycles later)
 sq_stdata_idx          SQ_IDX_W        that entry
-sq_leave_valid         1               an entry left the SQ
+sq_leave_valid         1               an entry left the SQ (two cycles later)
 sq_leave_idx           SQ_IDX_W        that entry
 sq_empty               1               no entry
 sb_ssn_oldest          SSN_W           oldest incomplete store-type op anywhere (O)
@@ -442,7 +466,9 @@ mshr_mpf_data          512             line data (beats present)
 mshr_mpf_grant         2               granted state
 mshr_mpf_prefetch      1               line brought by a prefetch
 dp_mpf_ready           1               maintenance pipe takes it
-dp_mpf_done            1               fill installed (all beats)
+dp_mpf_done            1               fill installed (all beats), with dp_fill_mshr
+dp_mpf_drop            1               prefetch fill dropped at victim choice
+dp_mpf_drop_idx        MSHR_IDX_W      its MSHR
 dp_vic_valid           1               dirty victim data for the write-back buffer (m3)
 dp_vic_line            LINE_ADDR_W     its line
 dp_vic_data            512             its data
@@ -571,6 +597,7 @@ lq_dev_addr            PA_W            address
 lq_dev_size            2               size
 lq_dev_signed          1               sign-extend
 lq_dev_rob             ROB_TAG_W       ROB tag
+lq_dev_ptr             SSN_W           its pointer; it waits until that is satisfied
 atom_dev_ready         1               taken
 atom_dev_done_valid    1               device load finished
 atom_dev_done_idx      LQ_IDX_W        LQ entry
@@ -631,5 +658,11 @@ sb_err_drop_valid      1               committed store dropped on a fill error
 sb_err_drop_line       LINE_ADDR_W     its line
 atom_err_dev_valid     1               device store answered with an error
 atom_err_dev_addr      PA_W            its address
+lq_clk_gated           1               clock-gate status for POWER_STAT
+sq_pwr_gated           1
+sb_clk_gated           1
+rrb_clk_gated          1
+pf_clk_gated           1
+dp_bank_gated          8
 unit event pulses      -               one per event of GRF_EV_*, see grf_regs
 =====================  ==============  ==================================================
