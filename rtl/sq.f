@@ -6,4 +6,5 @@ rtl/sq/grf_sq_issue.v
 rtl/sq/grf_sq_fwd.v
 rtl/sq/grf_sq_hint.v
 rtl/sq/grf_sq_cpl.v
+rtl/sq/grf_sq_rrbq.v
 rtl/sq/grf_sq.v

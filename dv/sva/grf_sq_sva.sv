@@ -19,6 +19,8 @@ module grf_sq_sva (
     sq_fwd_nodata_s2,
     sq_fwd_mask_s2,
     sq_lkp_valid_t0,
+    sq_lkp_idx_t0,
+    sq_lkp_ssn_t0,
     dp_lkp_ready_t0,
     sq_cmt_valid,
     sq_cmt_fence,
@@ -35,6 +37,11 @@ module grf_sq_sva (
     sq_leave_valid,
     sq_empty,
     sq_oldest_any,
+    sq_noaddr_ssn,
+    sq_noaddr_any,
+    lq_rrbq_valid,
+    lq_rrbq_ptr,
+    sq_rrbq_ok,
     sq_atom_valid,
     sq_atom_idx,
     atom_sq_ready,
@@ -53,6 +60,7 @@ module grf_sq_sva (
     entry_addr_valid,
     entry_taken,
     entry_done,
+    entry_ssn,
     is_fence,
     leave_fire,
     flush_remove
@@ -77,6 +85,8 @@ module grf_sq_sva (
   input logic [GRF_LD_PORTS-1:0] sq_fwd_nodata_s2;
   input logic [GRF_LD_PORTS*8-1:0] sq_fwd_mask_s2;
   input logic sq_lkp_valid_t0;
+  input logic [GRF_SQ_IDX_W-1:0] sq_lkp_idx_t0;
+  input logic [GRF_SSN_W-1:0] sq_lkp_ssn_t0;
   input logic dp_lkp_ready_t0;
   input logic sq_cmt_valid;
   input logic sq_cmt_fence;
@@ -93,6 +103,11 @@ module grf_sq_sva (
   input logic sq_leave_valid;
   input logic sq_empty;
   input logic sq_oldest_any;
+  input logic [GRF_SSN_W-1:0] sq_noaddr_ssn;
+  input logic sq_noaddr_any;
+  input logic lq_rrbq_valid;
+  input logic [GRF_SSN_W-1:0] lq_rrbq_ptr;
+  input logic sq_rrbq_ok;
   input logic sq_atom_valid;
   input logic [GRF_SQ_IDX_W-1:0] sq_atom_idx;
   input logic atom_sq_ready;
@@ -111,6 +126,7 @@ module grf_sq_sva (
   input logic [GRF_SQ_ENTRIES-1:0] entry_addr_valid;
   input logic [GRF_SQ_ENTRIES-1:0] entry_taken;
   input logic [GRF_SQ_ENTRIES-1:0] entry_done;
+  input logic [GRF_SQ_ENTRIES*GRF_SSN_W-1:0] entry_ssn;
   input logic [GRF_SQ_ENTRIES-1:0] is_fence;
   input logic leave_fire;
   input logic [GRF_SQ_ENTRIES-1:0] flush_remove;
@@ -283,6 +299,24 @@ module grf_sq_sva (
     else $error("grf_sq: pipe %0d forwards bytes on a replay", pipe);
   end
 
+  a_lkp_ssn :
+  assert property (sq_lkp_valid_t0 |-> sq_lkp_ssn_t0 == entry_ssn[sq_lkp_idx_t0*SW+:SW])
+  else $error("grf_sq: lookup SSN is not that of the looked-up entry");
+
+  // --------------------------------------------------------------------------
+  // Address-rule query
+  // --------------------------------------------------------------------------
+
+  a_rrbq_answers_query :
+  assert property (!lq_rrbq_valid |=> !sq_rrbq_ok)
+  else $error("grf_sq: sq_rrbq_ok without a query");
+
+  wire [SW-1:0] noaddr_behind = lq_rrbq_ptr - sq_noaddr_ssn;
+
+  a_rrbq_noaddr :
+  assert property (lq_rrbq_valid && sq_noaddr_any && !noaddr_behind[SW-1] |=> !sq_rrbq_ok)
+  else $error("grf_sq: query answered ok past an older op without an address");
+
   // --------------------------------------------------------------------------
   // Known values
   // --------------------------------------------------------------------------
@@ -297,6 +331,7 @@ module grf_sq_sva (
         sq_leave_valid,
         sq_atom_valid,
         sq_cpl_atom_ready,
+        sq_rrbq_ok,
         lsu_sq_free
       }
   ))
@@ -333,6 +368,8 @@ bind grf_sq grf_sq_sva u_grf_sq_sva (
     .sq_fwd_nodata_s2    (sq_fwd_nodata_s2),
     .sq_fwd_mask_s2      (sq_fwd_mask_s2),
     .sq_lkp_valid_t0     (sq_lkp_valid_t0),
+    .sq_lkp_idx_t0       (sq_lkp_idx_t0),
+    .sq_lkp_ssn_t0       (sq_lkp_ssn_t0),
     .dp_lkp_ready_t0     (dp_lkp_ready_t0),
     .sq_cmt_valid        (sq_cmt_valid),
     .sq_cmt_fence        (sq_cmt_fence),
@@ -349,6 +386,11 @@ bind grf_sq grf_sq_sva u_grf_sq_sva (
     .sq_leave_valid      (sq_leave_valid),
     .sq_empty            (sq_empty),
     .sq_oldest_any       (sq_oldest_any),
+    .sq_noaddr_ssn       (sq_noaddr_ssn),
+    .sq_noaddr_any       (sq_noaddr_any),
+    .lq_rrbq_valid       (lq_rrbq_valid),
+    .lq_rrbq_ptr         (lq_rrbq_ptr),
+    .sq_rrbq_ok          (sq_rrbq_ok),
     .sq_atom_valid       (sq_atom_valid),
     .sq_atom_idx         (sq_atom_idx),
     .atom_sq_ready       (atom_sq_ready),
@@ -367,6 +409,7 @@ bind grf_sq grf_sq_sva u_grf_sq_sva (
     .entry_addr_valid    (entry_addr_valid),
     .entry_taken         (entry_taken),
     .entry_done          (entry_done),
+    .entry_ssn           (entry_ssn),
     .is_fence            (is_fence),
     .leave_fire          (leave_fire),
     .flush_remove        (flush_remove)

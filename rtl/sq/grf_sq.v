@@ -45,6 +45,7 @@ module grf_sq (
     sq_lkp_valid_t0,
     sq_lkp_idx_t0,
     sq_lkp_line_t0,
+    sq_lkp_ssn_t0,
     dp_lkp_ready_t0,
     dp_hint_valid_t2,
     dp_hint_idx_t2,
@@ -93,6 +94,10 @@ module grf_sq (
     sq_empty,
     sq_line_busy,
     atom_line_q,
+    lq_rrbq_valid,
+    lq_rrbq_line,
+    lq_rrbq_ptr,
+    sq_rrbq_ok,
     sq_atom_valid,
     sq_atom_idx,
     sq_atom_type,
@@ -189,6 +194,7 @@ module grf_sq (
   output sq_lkp_valid_t0;
   output [IW-1:0] sq_lkp_idx_t0;
   output [LW-1:0] sq_lkp_line_t0;
+  output [SW-1:0] sq_lkp_ssn_t0;
   input dp_lkp_ready_t0;
   input dp_hint_valid_t2;
   input [IW-1:0] dp_hint_idx_t2;
@@ -241,6 +247,12 @@ module grf_sq (
   output sq_empty;
   output sq_line_busy;
   input [LW-1:0] atom_line_q;
+
+  // Address-rule query
+  input lq_rrbq_valid;
+  input [LW-1:0] lq_rrbq_line;
+  input [SW-1:0] lq_rrbq_ptr;
+  output sq_rrbq_ok;
 
   // Atomics and device stores
   output sq_atom_valid;
@@ -826,6 +838,7 @@ module grf_sq (
       .entry_lookup_set({N{issue_lookup}} & issue_onehot),
       .entry_drop      (leave_onehot | flush_remove),
       .entry_line      (entry_line),
+      .entry_ssn       (entry_ssn),
       .entry_line_valid(plain_store),
       .from_head       (from_head),
       .head_onehot     (head_onehot),
@@ -845,6 +858,7 @@ module grf_sq (
       .sq_lkp_valid_t0 (sq_lkp_valid_t0),
       .sq_lkp_idx_t0   (sq_lkp_idx_t0),
       .sq_lkp_line_t0  (sq_lkp_line_t0),
+      .sq_lkp_ssn_t0   (sq_lkp_ssn_t0),
       .head_hint_hit   (head_hint_hit),
       .head_hint_way   (head_hint_way),
       .head_hint_owned (head_hint_owned)
@@ -931,6 +945,26 @@ module grf_sq (
   endgenerate
 
   assign sq_line_busy = |line_busy;
+
+  // --------------------------------------------------------------------------
+  // Address-rule query
+  // --------------------------------------------------------------------------
+
+  // Fences carry no address and are left out, as are ops already performed
+  wire [N-1:0] rrbq_open = entry_valid & ~is_fence & ~(entry_taken & (entry_done | entry_device));
+
+  grf_sq_rrbq u_rrbq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lq_rrbq_valid   (lq_rrbq_valid),
+      .lq_rrbq_line    (lq_rrbq_line),
+      .lq_rrbq_ptr     (lq_rrbq_ptr),
+      .entry_open      (rrbq_open),
+      .entry_addr_valid(entry_addr_valid),
+      .entry_line      (entry_line),
+      .entry_ssn       (entry_ssn),
+      .sq_rrbq_ok      (sq_rrbq_ok)
+  );
 
   // --------------------------------------------------------------------------
   // Notifications

@@ -9,6 +9,7 @@ module grf_sq_hint (
     entry_lookup_set,
     entry_drop,
     entry_line,
+    entry_ssn,
     entry_line_valid,
     from_head,
     head_onehot,
@@ -28,6 +29,7 @@ module grf_sq_hint (
     sq_lkp_valid_t0,
     sq_lkp_idx_t0,
     sq_lkp_line_t0,
+    sq_lkp_ssn_t0,
     head_hint_hit,
     head_hint_way,
     head_hint_owned
@@ -40,6 +42,7 @@ module grf_sq_hint (
   localparam integer IW = GRF_SQ_IDX_W;
   localparam integer LW = GRF_LINE_ADDR_W;
   localparam integer WW = GRF_WAY_W;
+  localparam integer SW = GRF_SSN_W;
   localparam [1:0] LOST_DOWNGRADE = 2'd2;
 
   input clk;
@@ -48,6 +51,7 @@ module grf_sq_hint (
   input [N-1:0] entry_lookup_set;
   input [N-1:0] entry_drop;
   input [N*LW-1:0] entry_line;
+  input [N*SW-1:0] entry_ssn;
   input [N-1:0] entry_line_valid;
   input [N-1:0] from_head;
   input [N-1:0] head_onehot;
@@ -67,6 +71,7 @@ module grf_sq_hint (
   output sq_lkp_valid_t0;
   output [IW-1:0] sq_lkp_idx_t0;
   output [LW-1:0] sq_lkp_line_t0;
+  output [SW-1:0] sq_lkp_ssn_t0;
   output head_hint_hit;
   output [WW-1:0] head_hint_way;
   output head_hint_owned;
@@ -92,20 +97,24 @@ module grf_sq_hint (
 
   reg [IW-1:0] lookup_idx;
   reg [LW-1:0] lookup_line;
+  reg [SW-1:0] lookup_ssn;
   integer slot;
   always @(*) begin
     lookup_idx  = {IW{1'b0}};
     lookup_line = {LW{1'b0}};
+    lookup_ssn  = {SW{1'b0}};
     for (slot = 0; slot < N; slot = slot + 1) begin
       if (lookup_grant[slot]) begin
         lookup_idx = lookup_idx | slot[IW-1:0];
       end
       lookup_line = lookup_line | ({LW{lookup_grant[slot]}} & entry_line[slot*LW+:LW]);
+      lookup_ssn  = lookup_ssn | ({SW{lookup_grant[slot]}} & entry_ssn[slot*SW+:SW]);
     end
   end
 
   assign sq_lkp_idx_t0  = lookup_idx;
   assign sq_lkp_line_t0 = lookup_line;
+  assign sq_lkp_ssn_t0  = lookup_ssn;
 
   // --------------------------------------------------------------------------
   // Broadcast decode

@@ -6,6 +6,7 @@ rtl/sq/grf_sq_issue.v
 rtl/sq/grf_sq_fwd.v
 rtl/sq/grf_sq_hint.v
 rtl/sq/grf_sq_cpl.v
+rtl/sq/grf_sq_rrbq.v
 rtl/sq/grf_sq.v
 dv/sva/grf_sq_sva.sv
 dv/sva/grf_clkgate_sva.sv

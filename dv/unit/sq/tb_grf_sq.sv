@@ -76,6 +76,9 @@ module tb_grf_sq;
   logic [  7:0] atom_cpl_rob;
   logic [  1:0] atom_cpl_exc;
   logic [ 63:0] atom_cpl_data;
+  logic         lq_rrbq_valid;
+  logic [ 37:0] lq_rrbq_line;
+  logic [  7:0] lq_rrbq_ptr;
 
   wire  [  5:0] lsu_sq_free;
   wire  [  4:0] lsu_sq_tail;
@@ -94,6 +97,7 @@ module tb_grf_sq;
   wire          sq_lkp_valid_t0;
   wire  [  4:0] sq_lkp_idx_t0;
   wire  [ 37:0] sq_lkp_line_t0;
+  wire  [  7:0] sq_lkp_ssn_t0;
   wire          sq_cmt_valid;
   wire          sq_cmt_fence;
   wire  [ 40:0] sq_cmt_dw_addr;
@@ -136,6 +140,7 @@ module tb_grf_sq;
   wire          sq_cpl_atom_ready;
   wire          sq_ev_store;
   wire          sq_pwr_gated;
+  wire          sq_rrbq_ok;
 
   grf_sq dut (.*);
 
@@ -163,6 +168,10 @@ module tb_grf_sq;
     logic        ev_store;
     fwd_t        fwd[P];
     fwd_t        directed[P];
+    logic        rrbq_valid;
+    logic        rrbq_ok;
+    logic        rrbq_directed;
+    logic        rrbq_directed_ok;
   } ahead_t;
 
   ahead_t ahead[PIPE_DEPTH];
@@ -271,6 +280,7 @@ module tb_grf_sq;
     int    p_device;
     int    p_reset;
     int    p_gate_off;
+    int    p_rrbq;
     int    w_store;
     int    w_fence;
     int    w_amo;
@@ -319,10 +329,21 @@ module tb_grf_sq;
     C_RESET_TRAFFIC,
     C_ALLOC_AFTER_RESET,
     C_LINE_BUSY,
+    C_RRBQ_OK,
+    C_RRBQ_LINE,
+    C_RRBQ_NOADDR,
+    C_RRBQ_FENCE,
+    C_RRBQ_DONE,
     C_COUNT
   } cover_t;
 
   int covered[C_COUNT];
+
+  // Lookups of the directed query scenario, with SSNs worked out by hand
+  localparam int DIRECTED_LOOKUPS = 8;
+  bit         lkp_directed    [DIRECTED_LOOKUPS];
+  int         lkp_directed_idx[DIRECTED_LOOKUPS];
+  logic [7:0] lkp_directed_ssn[DIRECTED_LOOKUPS];
 
   // --------------------------------------------------------------------------
   // Error reporting
@@ -388,6 +409,33 @@ module tb_grf_sq;
     return h.op == GRF_SOP_STORE && h.device && h.committed;
   endfunction
 
+  // Address rule: every incomplete store-type op at or before the pointer
+  // must have an address on a smaller line. Fences have no address and are
+  // passed; ops already performed are complete.
+  function automatic bit rrbq_expect(logic [37:0] line, logic [7:0] ptr, bit count_cover);
+    bit ok = 1;
+    foreach (sq[position]) begin
+      entry_t e = sq[position];
+      if (!ssn_at_or_before(e.ssn, ptr)) continue;
+      if (e.op == GRF_SOP_FENCE) begin
+        if (count_cover) covered[C_RRBQ_FENCE]++;
+        continue;
+      end
+      if (entry_complete(position)) begin
+        if (count_cover && e.issued && line_of(e.addr) >= line) covered[C_RRBQ_DONE]++;
+        continue;
+      end
+      if (!e.issued) begin
+        if (count_cover) covered[C_RRBQ_NOADDR]++;
+        ok = 0;
+      end else if (line_of(e.addr) >= line) begin
+        if (count_cover) covered[C_RRBQ_LINE]++;
+        ok = 0;
+      end
+    end
+    return ok;
+  endfunction
+
   // --------------------------------------------------------------------------
   // Checks of one cycle's outputs against the model
   // --------------------------------------------------------------------------
@@ -447,6 +495,18 @@ module tb_grf_sq;
     else if (lookup >= 0) begin
       if (sq_lkp_idx_t0 !== 5'(sq[lookup].idx) || sq_lkp_line_t0 !== line_of(sq[lookup].addr))
         fail($sformatf("lookup idx %0d, model %0d", sq_lkp_idx_t0, sq[lookup].idx));
+      if (sq_lkp_ssn_t0 !== sq[lookup].ssn)
+        fail($sformatf("lookup ssn %0d, model %0d", sq_lkp_ssn_t0, sq[lookup].ssn));
+      for (int op = 0; op < DIRECTED_LOOKUPS; op++) begin
+        if (lkp_directed[op] && sq_lkp_idx_t0 === 5'(lkp_directed_idx[op]) &&
+            sq_lkp_ssn_t0 !== lkp_directed_ssn[op])
+          fail($sformatf(
+               "directed lookup of op %0d: ssn %0d, expected %0d",
+               op,
+               sq_lkp_ssn_t0,
+               lkp_directed_ssn[op]
+               ));
+      end
       if (!dp_lkp_ready_t0) covered[C_LKP_RETRY]++;
     end
 
@@ -494,6 +554,10 @@ module tb_grf_sq;
                             sq_st_issued_ssn !== a.issued_ssn)))
       fail("st_issued pulse wrong");
     if (sq_ev_store !== a.ev_store) fail("store event wrong");
+    if (sq_rrbq_ok !== (a.rrbq_valid && a.rrbq_ok))
+      fail($sformatf("rrbq ok %0b, model %0b", sq_rrbq_ok, a.rrbq_valid && a.rrbq_ok));
+    if (a.rrbq_directed && sq_rrbq_ok !== a.rrbq_directed_ok)
+      fail($sformatf("directed query: ok %0b, expected %0b", sq_rrbq_ok, a.rrbq_directed_ok));
 
     for (int p = 0; p < P; p++) begin
       fwd_t f = a.fwd[p];
@@ -694,6 +758,15 @@ module tb_grf_sq;
     int head_idx;
     bit any_removed = 0;
     int first_removed = -1;
+
+    // The address-rule query sees the state at the start of the cycle
+    ahead[slot(1)].rrbq_valid = lq_rrbq_valid;
+    ahead[slot(1)].rrbq_ok = 0;
+    if (lq_rrbq_valid) begin
+      ahead[slot(1)].rrbq_ok = rrbq_expect(lq_rrbq_line, lq_rrbq_ptr, 1);
+      if (ahead[slot(1)].rrbq_ok && sq.size() > 0 && ssn_at_or_before(sq[0].ssn, lq_rrbq_ptr))
+        covered[C_RRBQ_OK]++;
+    end
 
     // Forwarding lookups see the state at the start of the cycle
     for (int p = 0; p < P; p++) begin
@@ -956,6 +1029,9 @@ module tb_grf_sq;
     atom_cpl_rob = '0;
     atom_cpl_exc = '0;
     atom_cpl_data = '0;
+    lq_rrbq_valid = 0;
+    lq_rrbq_line = '0;
+    lq_rrbq_ptr = '0;
   endtask
 
   function automatic logic [43:0] pick_addr(logic [1:0] size, bit aligned);
@@ -980,6 +1056,7 @@ module tb_grf_sq;
     S_ALLOC,
     S_ISSUE,
     S_LOOKUP,
+    S_QUERY,
     S_WAIT
   } step_kind_t;
 
@@ -999,6 +1076,8 @@ module tb_grf_sq;
     bit          expect_partial;
     int          expect_wait_op;
     int          expect_ssn_op;
+    logic [37:0] query_line;
+    bit          expect_ok;
   } step_t;
 
   step_t script[$];
@@ -1020,6 +1099,8 @@ module tb_grf_sq;
     step.expect_partial = 0;
     step.expect_wait_op = -1;
     step.expect_ssn_op = -1;
+    step.query_line = '0;
+    step.expect_ok = 0;
     return step;
   endfunction
   int unsigned script_uid[8];
@@ -1197,6 +1278,35 @@ module tb_grf_sq;
     end
   endtask
 
+  task automatic drive_rrbq();
+    logic [37:0] line;
+    int choice;
+    if (script.size() > 0) begin
+      step_t s;
+      if (script[0].kind != S_QUERY) return;
+      s = script.pop_front();
+      lq_rrbq_valid = 1;
+      lq_rrbq_line = s.query_line;
+      lq_rrbq_ptr = (s.ptr_op < 0) ? sq[find_uid(script_uid[0])].ssn - 8'd1 :
+          sq[find_uid(script_uid[s.ptr_op])].ssn;
+      ahead[slot(1)].rrbq_directed = 1;
+      ahead[slot(1)].rrbq_directed_ok = s.expect_ok;
+      return;
+    end
+
+    if (!chance(k.p_rrbq)) return;
+    line   = pick_line();
+    choice = range(0, 99);
+    if (choice < 20) line = '1;
+    else if (choice < 45) line = line + 38'd1;
+    else if (choice < 60) line = line - 38'd1;
+    else if (choice < 70) line = 38'({rnd(), rnd()});
+    lq_rrbq_valid = 1;
+    lq_rrbq_line  = line;
+    if (sq.size() > 0 && chance(70)) lq_rrbq_ptr = sq[range(0, sq.size()-1)].ssn;
+    else lq_rrbq_ptr = m_ssn_next - 8'd1 - 8'(range(0, 30));
+  endtask
+
   task automatic drive_sb();
     sb_cmt_ready = chance(k.p_sb_ready);
 
@@ -1329,6 +1439,7 @@ module tb_grf_sq;
     if (first_after_reset && core_st_alloc_valid) covered[C_ALLOC_AFTER_RESET]++;
     first_after_reset = 0;
     drive_lookups();
+    drive_rrbq();
     drive_sb();
     drive_pipes();
     drive_atom();
@@ -1369,6 +1480,7 @@ module tb_grf_sq;
         if (cyc - last_progress > WATCHDOG_CYCLES)
           $fatal(1, "watchdog: no progress for %0d cycles", WATCHDOG_CYCLES);
         for (int p = 0; p < P; p++) ahead[slot(0)].directed[p].valid = 0;
+        ahead[slot(0)].rrbq_directed = 0;
         cyc++;
         #1;
         drive();
@@ -1404,6 +1516,7 @@ module tb_grf_sq;
     b.p_device = 5;
     b.p_reset = 0;
     b.p_gate_off = 5;
+    b.p_rrbq = 30;
     b.w_store = 70;
     b.w_fence = 10;
     b.w_amo = 8;
@@ -1558,6 +1671,130 @@ module tb_grf_sq;
   endtask
 
   // --------------------------------------------------------------------------
+  // Directed address-rule queries and lookup SSNs, worked out by hand
+  // --------------------------------------------------------------------------
+
+  task automatic directed_rrbq();
+    logic [43:0] base = {pool[3][43:12], 12'h000};
+    logic [37:0] low = line_of(base) + 38'd4;
+    logic [37:0] mid = line_of(base) + 38'd8;
+    logic [37:0] high = line_of(base) + 38'd12;
+    logic [7:0] first_ssn;
+    step_t s;
+    knobs_t d = base_knobs("directed address rule");
+
+    drain();
+    d.p_alloc = 0;
+    d.p_issue = 0;
+    d.p_fwd = 0;
+    d.p_phantom = 0;
+    d.p_retire = 0;
+    d.p_flush = 0;
+    d.p_sb_ready = 0;
+    d.p_atom_ready = 0;
+    d.p_fill = 0;
+    d.p_lost = 0;
+    d.p_reset = 0;
+    d.p_rrbq = 0;
+    k = d;
+
+    // Ops: 0 store to mid, 1 fence, 2 store to low, 3 store without an
+    // address, 4 store to high
+    s = blank_step(S_ALLOC);
+    for (int op = 0; op < 5; op++) begin
+      s.op_number = op;
+      s.op = (op == 1) ? GRF_SOP_FENCE : GRF_SOP_STORE;
+      script.push_back(s);
+    end
+    run_cycles(7);
+    first_ssn = sq[find_uid(script_uid[0])].ssn;
+
+    // SSNs follow allocation order, so op n holds the first SSN plus n
+    foreach (lkp_directed[op]) lkp_directed[op] = 0;
+    for (int op = 0; op < 5; op++) begin
+      lkp_directed[op] = 1;
+      lkp_directed_idx[op] = sq[find_uid(script_uid[op])].idx;
+      lkp_directed_ssn[op] = first_ssn + 8'(op);
+    end
+
+    s = blank_step(S_ISSUE);
+    s.size = GRF_SIZE_D;
+    s.op_number = 0;
+    s.addr = {mid, 6'h08};
+    script.push_back(s);
+    s.op_number = 2;
+    s.addr = {low, 6'h10};
+    script.push_back(s);
+    s.op_number = 4;
+    s.addr = {high, 6'h00};
+    script.push_back(s);
+    run_cycles(8);
+
+    // One query a cycle: line, pointer op and the expected answer
+    s = blank_step(S_QUERY);
+    s.query_line = low + 38'd1;  // op 0 on mid is above
+    s.ptr_op = 2;
+    s.expect_ok = 0;
+    script.push_back(s);
+    s.query_line = mid + 38'd1;  // ops 0 and 2 below, fence passed
+    s.ptr_op = 2;
+    s.expect_ok = 1;
+    script.push_back(s);
+    s.query_line = mid;  // op 0 on the same line
+    s.ptr_op = 2;
+    s.expect_ok = 0;
+    script.push_back(s);
+    s.query_line = mid + 38'd1;  // only op 0 and the fence are older
+    s.ptr_op = 1;
+    s.expect_ok = 1;
+    script.push_back(s);
+    s.query_line = mid;
+    s.ptr_op = 0;
+    s.expect_ok = 0;
+    script.push_back(s);
+    s.query_line = '1;  // op 3 has no address
+    s.ptr_op = 3;
+    s.expect_ok = 0;
+    script.push_back(s);
+    s.query_line = '1;
+    s.ptr_op = 4;
+    s.expect_ok = 0;
+    script.push_back(s);
+    s.query_line = '0;  // nothing older
+    s.ptr_op = -1;
+    s.expect_ok = 1;
+    script.push_back(s);
+    s.query_line = high + 38'd1;  // op 4 is younger than the pointer
+    s.ptr_op = 2;
+    s.expect_ok = 1;
+    script.push_back(s);
+    run_cycles(12);
+
+    // Op 3 gets its address on low: the queries past it now pass
+    s = blank_step(S_ISSUE);
+    s.op_number = 3;
+    s.size = GRF_SIZE_W;
+    s.addr = {low, 6'h20};
+    script.push_back(s);
+    run_cycles(3);
+    s = blank_step(S_QUERY);
+    s.query_line = high + 38'd1;
+    s.ptr_op = 4;
+    s.expect_ok = 1;
+    script.push_back(s);
+    s.query_line = high;
+    s.ptr_op = 4;
+    s.expect_ok = 0;
+    script.push_back(s);
+    s.query_line = mid + 38'd1;
+    s.ptr_op = 3;
+    s.expect_ok = 1;
+    script.push_back(s);
+    run_cycles(6);
+    foreach (lkp_directed[op]) lkp_directed[op] = 0;
+  endtask
+
+  // --------------------------------------------------------------------------
   // Test sequence
   // --------------------------------------------------------------------------
 
@@ -1587,6 +1824,7 @@ module tb_grf_sq;
     engine_on = 1;
 
     directed_forwarding();
+    directed_rrbq();
 
     phase = base_knobs("random mix");
     run_phase(phase, 3000);
