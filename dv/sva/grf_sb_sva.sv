@@ -24,6 +24,7 @@ module grf_sb_sva (
     rrb_rel_pending,
     dp_drn_done_valid_d2,
     dp_drn_done_idx_d2,
+    dp_drn_done_ok_d2,
     dp_snp_line_valid_m1,
     dp_snp_line_m1,
     dp_snp_line_valid_m2,
@@ -49,7 +50,10 @@ module grf_sb_sva (
     entry_line,
     entry_ssn_old,
     entry_older,
-    gate_open
+    gate_open,
+    lq_rrbq_valid,
+    lq_rrbq_line,
+    sb_rrbq_ok
 );
 
   `include "grf_params.vh"
@@ -81,6 +85,7 @@ module grf_sb_sva (
   input logic rrb_rel_pending;
   input logic dp_drn_done_valid_d2;
   input logic [IDX_W-1:0] dp_drn_done_idx_d2;
+  input logic dp_drn_done_ok_d2;
   input logic dp_snp_line_valid_m1;
   input logic [LINE_W-1:0] dp_snp_line_m1;
   input logic dp_snp_line_valid_m2;
@@ -107,6 +112,9 @@ module grf_sb_sva (
   input logic [ENTRIES*SSN_W-1:0] entry_ssn_old;
   input logic [ENTRIES*ENTRIES-1:0] entry_older;
   input logic gate_open;
+  input logic lq_rrbq_valid;
+  input logic [LINE_W-1:0] lq_rrbq_line;
+  input logic sb_rrbq_ok;
 
   // --------------------------------------------------------------------------
   // Helpers recomputed from stored lines, not from the matrices
@@ -165,6 +173,18 @@ module grf_sb_sva (
             age_consistent = 1'b0;
         end
       end
+    end
+  end
+
+  // Every entry still to be written lies below the queried line
+  logic rrbq_all_lower;
+
+  always_comb begin
+    rrbq_all_lower = 1'b1;
+    for (int slot = 0; slot < ENTRIES; slot++) begin
+      if (entry_live[slot] && !drain_done_ok[slot] &&
+          !(entry_line[slot*LINE_W+:LINE_W] < lq_rrbq_line))
+        rrbq_all_lower = 1'b0;
     end
   end
 
@@ -272,6 +292,11 @@ module grf_sb_sva (
   ))
   else $error("grf_sb: drain result not two cycles after d0");
 
+  a_chain_after_cancel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb_drn_valid_d0 && sb_drn_chain_d0 |-> !(dp_drn_done_valid_d2 && !dp_drn_done_ok_d2))
+  else $error("grf_sb: chained drain offered while the store pipe reports a cancellation");
+
   a_chain_plain :
   assert property (@(posedge clk) disable iff (!rst_n) sb_drn_chain_d0 |-> sb_drn_valid_d0 && !sb_drn_ooo_d0)
   else $error("grf_sb: chained drain that is not an in-order drain");
@@ -318,6 +343,24 @@ module grf_sb_sva (
   a_boundary_mark :
   assert property (@(posedge clk) disable iff (!rst_n) sb_boundary_valid |-> rrb_group_full && !sb_drn_valid_d0)
   else $error("grf_sb: boundary marked while the group is open");
+
+  // --------------------------------------------------------------------------
+  // Address-rule query
+  // --------------------------------------------------------------------------
+
+  a_rrbq_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lq_rrbq_valid && rrbq_all_lower |=> sb_rrbq_ok)
+  else $error("grf_sb: query refused with every store below its line");
+
+  a_rrbq_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(lq_rrbq_valid && rrbq_all_lower) |=> !sb_rrbq_ok)
+  else $error("grf_sb: query answered ok past a store at or above its line");
+
+  a_rrbq_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(sb_rrbq_ok))
+  else $error("grf_sb: sb_rrbq_ok unknown");
 
   // --------------------------------------------------------------------------
   // Ownership probes
@@ -373,6 +416,7 @@ bind grf_sb grf_sb_sva u_grf_sb_sva (
     .rrb_rel_pending     (rrb_rel_pending),
     .dp_drn_done_valid_d2(dp_drn_done_valid_d2),
     .dp_drn_done_idx_d2  (dp_drn_done_idx_d2),
+    .dp_drn_done_ok_d2   (dp_drn_done_ok_d2),
     .dp_snp_line_valid_m1(dp_snp_line_valid_m1),
     .dp_snp_line_m1      (dp_snp_line_m1),
     .dp_snp_line_valid_m2(dp_snp_line_valid_m2),
@@ -398,5 +442,8 @@ bind grf_sb grf_sb_sva u_grf_sb_sva (
     .entry_line          (entry_line),
     .entry_ssn_old       (entry_ssn_old),
     .entry_older         (entry_older),
-    .gate_open           (gate_open)
+    .gate_open           (gate_open),
+    .lq_rrbq_valid       (lq_rrbq_valid),
+    .lq_rrbq_line        (lq_rrbq_line),
+    .sb_rrbq_ok          (sb_rrbq_ok)
 );

@@ -80,6 +80,9 @@ module grf_sb (
     dp_fwd_mask_s1,
     sb_fwd_mask_s2,
     sb_fwd_data_s2,
+    lq_rrbq_valid,
+    lq_rrbq_line,
+    sb_rrbq_ok,
     sb_ev_drain,
     sb_ev_rrb_full,
     sb_clk_gated
@@ -192,6 +195,11 @@ module grf_sb (
   input [PIPES*GRF_DW_BYTES-1:0] dp_fwd_mask_s1;
   output [PIPES*GRF_DW_BYTES-1:0] sb_fwd_mask_s2;
   output [PIPES*GRF_DATA_W-1:0] sb_fwd_data_s2;
+
+  // Address-rule query
+  input lq_rrbq_valid;
+  input [LINE_W-1:0] lq_rrbq_line;
+  output reg sb_rrbq_ok;
 
   // Events and power
   output sb_ev_drain;
@@ -460,6 +468,28 @@ module grf_sb (
   assign sb_ssn_oldest = (|live_after) ? head_ssn : sq_oldest_ssn;
   assign sb_empty      = ~|entry_live;
   assign sb_line_busy  = |line_hold;
+
+  // --------------------------------------------------------------------------
+  // Address-rule query
+  // --------------------------------------------------------------------------
+
+  // Every SB store is older than the querying load, so only the line counts
+  wire [ENTRIES-1:0] rrbq_block;
+
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_rrbq
+      assign rrbq_block[entry] = live_after[entry] &
+          ~(entry_line[entry*LINE_W+:LINE_W] < lq_rrbq_line);
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sb_rrbq_ok <= 1'b0;
+    end else begin
+      sb_rrbq_ok <= lq_rrbq_valid & ~|rrbq_block;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Events

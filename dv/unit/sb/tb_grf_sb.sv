@@ -149,6 +149,9 @@ module tb_grf_sb;
   logic sb_ev_drain;
   logic sb_ev_rrb_full;
   logic sb_clk_gated;
+  logic lq_rrbq_valid;
+  logic [LINE_W-1:0] lq_rrbq_line;
+  logic sb_rrbq_ok;
 
   grf_sb dut (
       .clk                 (clk),
@@ -228,6 +231,9 @@ module tb_grf_sb;
       .dp_fwd_mask_s1      (dp_fwd_mask_s1),
       .sb_fwd_mask_s2      (sb_fwd_mask_s2),
       .sb_fwd_data_s2      (sb_fwd_data_s2),
+      .lq_rrbq_valid       (lq_rrbq_valid),
+      .lq_rrbq_line        (lq_rrbq_line),
+      .sb_rrbq_ok          (sb_rrbq_ok),
       .sb_ev_drain         (sb_ev_drain),
       .sb_ev_rrb_full      (sb_ev_rrb_full),
       .sb_clk_gated        (sb_clk_gated)
@@ -271,6 +277,7 @@ module tb_grf_sb;
   bit generate_on = 1'b0;
   bit group_sticky = 1'b0;
   int lines_used = LINES;
+  int p_rrbq = 30;  // address-rule query from the LQ
 
   // --------------------------------------------------------------------------
   // Model state
@@ -416,6 +423,21 @@ module tb_grf_sb;
   bit drop_expected = 1'b0;
   int drop_line_expected;
   int max_released = 0;
+  int n_rrbq_ok = 0;
+  int n_rrbq_refused = 0;
+  int n_rrbq_drained = 0;
+  int n_rrbq_directed = 0;
+
+  // Address-rule query: expected answer of the query now in the output
+  // register, and a directed expectation carried beside it
+  bit q_exp_ok = 1'b0;
+  bit q_dir_out = 1'b0;
+  bit q_dir_out_ok = 1'b0;
+  bit q_dir_in = 1'b0;
+  bit q_dir_in_ok = 1'b0;
+  bit q_force = 1'b0;
+  logic [LINE_W-1:0] q_force_line;
+  bit q_force_ok;
 
   // --------------------------------------------------------------------------
   // Model helpers
@@ -488,6 +510,10 @@ module tb_grf_sb;
     force_lost_line = -1;
     idle_cycles = 0;
     quiet_cycles = 0;
+    q_exp_ok = 0;
+    q_dir_out = 0;
+    q_dir_in = 0;
+    q_force = 0;
   endfunction
 
   // Lines in random order of address, distinct
@@ -566,6 +592,8 @@ module tb_grf_sb;
     dp_fwd_valid_s1 <= 0;
     dp_fwd_dw_addr_s1 <= 0;
     dp_fwd_mask_s1 <= 0;
+    lq_rrbq_valid <= 0;
+    lq_rrbq_line <= 0;
   endtask
 
   // RRB grant for the line offered in d0. It reads copies of the model that

@@ -340,6 +340,30 @@ task automatic step();
     end
   end
 
+  // ---- address-rule query: every store not yet written lies below the line
+  if (sb_rrbq_ok !== q_exp_ok) fail($sformatf("sb_rrbq_ok %0d, model %0d", sb_rrbq_ok, q_exp_ok));
+  if (q_dir_out && sb_rrbq_ok !== q_dir_out_ok)
+    fail($sformatf("directed query: sb_rrbq_ok %0d, expected %0d", sb_rrbq_ok, q_dir_out_ok));
+  if (q_dir_out) n_rrbq_directed++;
+  q_dir_out = q_dir_in;
+  q_dir_out_ok = q_dir_in_ok;
+  q_dir_in = 0;
+  q_exp_ok = 0;
+  if (lq_rrbq_valid) begin
+    bit drained_now = 0;
+    q_exp_ok = 1;
+    for (int k = 0; k < ENTRIES; k++) begin
+      bit written = dp_drn_done_valid_d2 && dp_drn_done_ok_d2 && dp_drn_done_idx_d2 == k;
+      if (m_live[k] && !(pool[m_line[k]] < lq_rrbq_line)) begin
+        if (written) drained_now = 1;
+        else q_exp_ok = 0;
+      end
+    end
+    if (q_exp_ok) n_rrbq_ok++;
+    else n_rrbq_refused++;
+    if (q_exp_ok && drained_now) n_rrbq_drained++;
+  end
+
   // ---- dropped stores seen one cycle later
   if (sb_err_drop_valid !== drop_expected) fail("sb_err_drop_valid wrong");
   else if (drop_expected && sb_err_drop_line !== pool[drop_line_expected])
@@ -920,6 +944,25 @@ task automatic drive_next(bit fire);
     g_valid[index]  <= r_valid[index];
     g_line[index]   <= r_line[index];
     g_parked[index] <= r_parked[index];
+  end
+
+  // Address-rule query: near a stored line, or at either end
+  if (q_force) begin
+    lq_rrbq_valid <= 1;
+    lq_rrbq_line  <= q_force_line;
+    q_dir_in = 1;
+    q_dir_in_ok = q_force_ok;
+    q_force = 0;
+  end else begin
+    int choice = pick(0, 99);
+    logic [LINE_W-1:0] line = pool[pick(0, lines_used-1)];
+    for (int k = 0; k < ENTRIES; k++) if (m_live[k] && chance(30)) line = pool[m_line[k]];
+    if (choice < 15) line = '1;
+    else if (choice < 20) line = '0;
+    else if (choice < 55) line = line + 1'b1;
+    else if (choice < 70) line = line - 1'b1;
+    lq_rrbq_valid <= chance(p_rrbq);
+    lq_rrbq_line  <= line;
   end
 
   // Forwarding lookups

@@ -415,6 +415,41 @@ task automatic test_reserve();
   if (n_drop_reserved == reserved) fail("no drop while a probe was out");
 endtask
 
+// Query answered by the SB two cycles after it is set up here
+task automatic rrbq_query(logic [LINE_W-1:0] line, bit expect_ok);
+  @(negedge clk);
+  q_force_line = line;
+  q_force_ok = expect_ok;
+  q_force = 1;
+  wait_cycles(3);
+endtask
+
+task automatic test_rrbq();
+  int checked;
+  quiet_knobs();
+  sorted_pool();
+  p_rrbq = 0;
+  set_mode(GRF_MODE_TSO);
+  hold_line(2);
+  own_line(5);
+  checked = n_rrbq_directed;
+  push_store(2, 0, 8'hFF, 64'h7272_7272_7272_7272);
+  push_store(5, 1, 8'hFF, 64'h7575_7575_7575_7575);
+  wait_cycles(20);
+  rrbq_query(pool[5] + 1'b1, 1'b1);
+  rrbq_query(pool[5], 1'b0);  // same line
+  rrbq_query(pool[5] - 1'b1, 1'b0);
+  rrbq_query(pool[2] + 1'b1, 1'b0);  // above line 2, below line 5
+  rrbq_query('1, 1'b1);
+  rrbq_query('0, 1'b0);
+  c_blocked[2] = 0;
+  wait_drained("rrbq");
+  rrbq_query('0, 1'b1);  // nothing left
+  expect_count("directed queries checked", n_rrbq_directed - checked, 7, 7);
+  check_memory("rrbq");
+  p_rrbq = 30;
+endtask
+
 task automatic test_forward();
   int bytes;
   quiet_knobs();
@@ -548,6 +583,7 @@ initial begin
   test_rrb();
   test_drop();
   test_forward();
+  test_rrbq();
   test_reserve();
   test_throughput(GRF_MODE_TSO, 2, "tso");
   test_throughput(GRF_MODE_TSO_RRB, 2, "tso_rrb");
@@ -567,9 +603,11 @@ initial begin
       n_rrb_made, max_released, n_chain_cancel, n_gated);
   $display("tb_grf_sb: load entries %0d, stale probe results %0d, drops with a probe out %0d",
            n_load_entries, n_stale, n_drop_reserved);
+  $display("tb_grf_sb: queries ok %0d refused %0d, ok past a store drained that cycle %0d",
+           n_rrbq_ok, n_rrbq_refused, n_rrbq_drained);
   if (n_merge == 0 || n_ooo == 0 || n_chain == 0 || n_boundary == 0 || n_refused == 0 || n_drop == 0 ||
         n_cancel == 0 || n_fwd_bytes == 0 || n_gated == 0 || n_chain_cancel == 0 || n_load_entries == 0 ||
-        n_stale == 0 || n_drop_reserved == 0)
+        n_stale == 0 || n_drop_reserved == 0 || n_rrbq_ok == 0 || n_rrbq_refused == 0)
     fail("a feature was never exercised");
   if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
   $display("PASS");
