@@ -12,6 +12,7 @@ module grf_dpipe_sva (
     input logic [  1:0] lq_ld_valid_s0,
     input logic [  1:0] dp_ld_res_valid_s3,
     input logic [  3:0] dp_ld_res_kind_s3,
+    input logic [  1:0] dp_ld_res_hit_s3,
     input logic [  1:0] dp_fwd_valid_s1,
     input logic [  1:0] lsu_ld_data_valid,
     input logic [ 15:0] lsu_ld_data_rob,
@@ -24,6 +25,7 @@ module grf_dpipe_sva (
     input logic         sb_rrb_valid_d0,
     input logic         rrb_sb_grant_d0,
     input logic [ 37:0] sb_drn_line_d0,
+    input logic         sb_drn_chain_d0,
     input logic         dp_drn_done_valid_d2,
     input logic         dp_drn_done_ok_d2,
     input logic         dp_drn_done_lost_d2,
@@ -41,6 +43,7 @@ module grf_dpipe_sva (
     input logic         coh_snp_valid,
     input logic         dp_snp_ready,
     input logic         atom_mp_valid,
+    input logic [  2:0] atom_mp_type,
     input logic         dp_mp_ready,
     input logic         pf_req_valid,
     input logic         dp_pf_ready,
@@ -74,6 +77,9 @@ module grf_dpipe_sva (
 );
 
   localparam logic [1:0] LDRES_DONE = 2'd0;
+  localparam logic [2:0] SOP_SC = 3'd3;
+  localparam logic [1:0] AMO_MISSED = 2'd1;
+  localparam int PORT_MP = 3;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -100,6 +106,11 @@ module grf_dpipe_sva (
     assert property (lsu_ld_data_valid[pipe] && dp_ld_res_valid_s3[pipe] |->
                      dp_ld_res_kind_s3[pipe*2+:2] == LDRES_DONE)
     else $error("grf_dpipe: load data with a result that is not done");
+
+    a_hit_only_when_done :
+    assert property (dp_ld_res_hit_s3[pipe] |->
+                     dp_ld_res_valid_s3[pipe] && dp_ld_res_kind_s3[pipe*2+:2] == LDRES_DONE)
+    else $error("grf_dpipe: line hit flagged on pipe %0d for a result that is not done", pipe);
 
     a_miss_answered :
     assert property (dp_mreq_valid[pipe] |=> mshr_rsp_valid[pipe])
@@ -134,8 +145,21 @@ module grf_dpipe_sva (
   else $error("grf_dpipe: drain result without a drain");
 
   a_drain_outcome :
-  assert property (dp_drn_done_valid_d2 |-> dp_drn_done_ok_d2 != dp_drn_done_lost_d2)
+  assert property (dp_drn_done_valid_d2 |-> !(dp_drn_done_ok_d2 && dp_drn_done_lost_d2))
   else $error("grf_dpipe: drain both written and lost");
+
+  a_chain_cancelled :
+  assert property (drain_take && sb_drn_chain_d0 ##1 dp_drn_done_valid_d2 && !dp_drn_done_ok_d2
+                   |=> !dp_drn_done_ok_d2)
+  else $error("grf_dpipe: chained drain written behind a cancelled drain");
+
+  a_chain_cancel_cause :
+  assert property (dp_drn_done_valid_d2 && !dp_drn_done_ok_d2 && !dp_drn_done_lost_d2 |-> $past(
+      drain_take && sb_drn_chain_d0, 2
+  ) && $past(
+      dp_drn_done_valid_d2 && !dp_drn_done_ok_d2
+  ))
+  else $error("grf_dpipe: drain cancelled with its line owned and nothing cancelled ahead");
 
   a_drain_not_under_snoop :
   assert property (drain_take |->
@@ -163,6 +187,11 @@ module grf_dpipe_sva (
   a_probe_taken_valid :
   assert property ((dp_pf_ready |-> pf_req_valid) and(dp_prb_ready |-> sb_prb_valid))
   else $error("grf_dpipe: probe taken without a probe");
+
+  a_sc_no_mshr :
+  assert property (dp_mp_ready && atom_mp_type == SOP_SC |->
+                   ##2 !dp_mreq_valid[PORT_MP] ##1 dp_amo_status != AMO_MISSED)
+  else $error("grf_dpipe: SC asked for an MSHR");
 
   a_one_source :
   assert property ($onehot0(
@@ -243,6 +272,7 @@ bind grf_dpipe grf_dpipe_sva u_grf_dpipe_sva (
     .lq_ld_valid_s0      (lq_ld_valid_s0),
     .dp_ld_res_valid_s3  (dp_ld_res_valid_s3),
     .dp_ld_res_kind_s3   (dp_ld_res_kind_s3),
+    .dp_ld_res_hit_s3    (dp_ld_res_hit_s3),
     .dp_fwd_valid_s1     (dp_fwd_valid_s1),
     .lsu_ld_data_valid   (lsu_ld_data_valid),
     .lsu_ld_data_rob     (lsu_ld_data_rob),
@@ -255,6 +285,7 @@ bind grf_dpipe grf_dpipe_sva u_grf_dpipe_sva (
     .sb_rrb_valid_d0     (sb_rrb_valid_d0),
     .rrb_sb_grant_d0     (rrb_sb_grant_d0),
     .sb_drn_line_d0      (sb_drn_line_d0),
+    .sb_drn_chain_d0     (sb_drn_chain_d0),
     .dp_drn_done_valid_d2(dp_drn_done_valid_d2),
     .dp_drn_done_ok_d2   (dp_drn_done_ok_d2),
     .dp_drn_done_lost_d2 (dp_drn_done_lost_d2),
@@ -272,6 +303,7 @@ bind grf_dpipe grf_dpipe_sva u_grf_dpipe_sva (
     .coh_snp_valid       (coh_snp_valid),
     .dp_snp_ready        (dp_snp_ready),
     .atom_mp_valid       (atom_mp_valid),
+    .atom_mp_type        (atom_mp_type),
     .dp_mp_ready         (dp_mp_ready),
     .pf_req_valid        (pf_req_valid),
     .dp_pf_ready         (dp_pf_ready),

@@ -23,6 +23,7 @@ module grf_dpipe (
     dp_ld_res_cause_s3,
     dp_ld_res_exc_s3,
     dp_ld_res_way_s3,
+    dp_ld_res_hit_s3,
     dp_ld_res_mshr_s3,
     dp_ld_res_sq_idx_s3,
     dp_ld_res_fwd_s3,
@@ -62,6 +63,7 @@ module grf_dpipe (
     sb_drn_way_d0,
     sb_drn_data_d0,
     sb_drn_mask_d0,
+    sb_drn_chain_d0,
     sb_rrb_valid_d0,
     rrb_sb_grant_d0,
     dp_drn_ready_d0,
@@ -150,6 +152,7 @@ module grf_dpipe (
     coh_vic_park_m2,
     coh_vic_drop_m2,
     atom_mp_valid,
+    atom_mp_type,
     atom_mp_addr,
     atom_mp_size,
     atom_mp_oldest,
@@ -226,6 +229,7 @@ module grf_dpipe (
   output wire [PIPES*3-1:0] dp_ld_res_cause_s3;
   output wire [PIPES*2-1:0] dp_ld_res_exc_s3;
   output wire [PIPES*GRF_WAY_W-1:0] dp_ld_res_way_s3;
+  output wire [PIPES-1:0] dp_ld_res_hit_s3;
   output wire [PIPES*GRF_MSHR_IDX_W-1:0] dp_ld_res_mshr_s3;
   output wire [PIPES*GRF_SQ_IDX_W-1:0] dp_ld_res_sq_idx_s3;
   output wire [PIPES-1:0] dp_ld_res_fwd_s3;
@@ -271,6 +275,7 @@ module grf_dpipe (
   input wire [GRF_WAY_W-1:0] sb_drn_way_d0;
   input wire [GRF_LINE_W-1:0] sb_drn_data_d0;
   input wire [GRF_LINE_BYTES-1:0] sb_drn_mask_d0;
+  input wire sb_drn_chain_d0;
   input wire sb_rrb_valid_d0;
   input wire rrb_sb_grant_d0;
   output wire dp_drn_ready_d0;
@@ -373,6 +378,7 @@ module grf_dpipe (
 
   // Atomics and device loads
   input wire atom_mp_valid;
+  input wire [2:0] atom_mp_type;
   input wire [GRF_PA_W-1:0] atom_mp_addr;
   input wire [1:0] atom_mp_size;
   input wire atom_mp_oldest;
@@ -669,6 +675,7 @@ module grf_dpipe (
           .res_cause         (dp_ld_res_cause_s3[pipe*3+:3]),
           .res_exc           (dp_ld_res_exc_s3[pipe*2+:2]),
           .res_way           (dp_ld_res_way_s3[pipe*GRF_WAY_W+:GRF_WAY_W]),
+          .res_hit           (dp_ld_res_hit_s3[pipe]),
           .res_mshr          (dp_ld_res_mshr_s3[pipe*GRF_MSHR_IDX_W+:GRF_MSHR_IDX_W]),
           .res_sq_idx        (dp_ld_res_sq_idx_s3[pipe*GRF_SQ_IDX_W+:GRF_SQ_IDX_W]),
           .res_fwd           (dp_ld_res_fwd_s3[pipe]),
@@ -735,6 +742,7 @@ module grf_dpipe (
       .sb_drn_way_d0  (sb_drn_way_d0),
       .sb_drn_data_d0 (sb_drn_data_d0),
       .sb_drn_mask_d0 (sb_drn_mask_d0),
+      .sb_drn_chain_d0(sb_drn_chain_d0),
       .sb_rrb_valid_d0(sb_rrb_valid_d0),
       .rrb_sb_grant_d0(rrb_sb_grant_d0),
       .dp_drn_ready_d0(dp_drn_ready_d0),
@@ -801,6 +809,7 @@ module grf_dpipe (
       .coh_snp_unique       (coh_snp_unique),
       .dp_snp_ready         (dp_snp_ready),
       .atom_mp_valid        (atom_mp_valid),
+      .atom_mp_type         (atom_mp_type),
       .atom_mp_addr         (atom_mp_addr),
       .atom_mp_size         (atom_mp_size),
       .atom_mp_oldest       (atom_mp_oldest),

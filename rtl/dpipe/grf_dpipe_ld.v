@@ -66,6 +66,7 @@ module grf_dpipe_ld (
     res_cause,
     res_exc,
     res_way,
+    res_hit,
     res_mshr,
     res_sq_idx,
     res_fwd,
@@ -172,6 +173,7 @@ module grf_dpipe_ld (
   output wire [2:0] res_cause;
   output wire [1:0] res_exc;
   output wire [GRF_WAY_W-1:0] res_way;
+  output wire res_hit;
   output wire [GRF_MSHR_IDX_W-1:0] res_mshr;
   output wire [GRF_SQ_IDX_W-1:0] res_sq_idx;
   output wire res_fwd;
@@ -484,6 +486,7 @@ module grf_dpipe_ld (
   reg                      s3_train_hit;
   reg                      s3_mispred;
   reg                      s3_hit;
+  reg                      s3_line_hit;
   reg  [ GRF_LQ_IDX_W-1:0] s3_idx;
   reg  [GRF_ROB_TAG_W-1:0] s3_rob;
   reg  [              1:0] s3_kind;
@@ -507,6 +510,7 @@ module grf_dpipe_ld (
       s3_train_hit  <= 1'b0;
       s3_mispred    <= 1'b0;
       s3_hit        <= 1'b0;
+      s3_line_hit   <= 1'b0;
     end else begin
       s3_valid <= s2_valid;
       s3_data_valid <= (s2_valid && s2_done) || take_alt;
@@ -515,6 +519,7 @@ module grf_dpipe_ld (
       s3_mispred    <= s2_valid && s2_outcome == OUT_REPLAY && s2_cause == GRF_RPL_WAY &&
           s2_predicting;
       s3_hit <= use_valid;
+      s3_line_hit <= s2_valid && s2_done && s2_hit && !s2_tag_block && !s2_overtaken_now;
     end
   end
 
@@ -557,6 +562,7 @@ module grf_dpipe_ld (
   assign res_cause = s3_miss ? miss_cause : s3_cause;
   assign res_exc = s3_exc;
   assign res_way = s3_way;
+  assign res_hit = s3_line_hit;
   assign res_mshr = mrsp_idx;
   assign res_sq_idx = s3_sq_idx;
   assign res_fwd = s3_fwd;

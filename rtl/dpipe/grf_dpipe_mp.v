@@ -25,6 +25,7 @@ module grf_dpipe_mp (
     coh_snp_unique,
     dp_snp_ready,
     atom_mp_valid,
+    atom_mp_type,
     atom_mp_addr,
     atom_mp_size,
     atom_mp_oldest,
@@ -208,6 +209,7 @@ module grf_dpipe_mp (
 
   // AMO, LR and SC
   input wire atom_mp_valid;
+  input wire [2:0] atom_mp_type;
   input wire [GRF_PA_W-1:0] atom_mp_addr;
   input wire [1:0] atom_mp_size;
   input wire atom_mp_oldest;
@@ -413,6 +415,7 @@ module grf_dpipe_mp (
   reg m1_prefetch;
   reg [OFF_W-1:0] m1_off;
   reg [1:0] m1_size;
+  reg m1_sc;
   reg m1_oldest;
   reg [GRF_SSN_W-1:0] m1_ssn;
   reg [GRF_SB_IDX_W-1:0] m1_sbidx;
@@ -563,6 +566,7 @@ module grf_dpipe_mp (
       m1_prefetch <= mshr_mpf_prefetch;
       m1_off <= atom_mp_addr[OFF_W-1:0];
       m1_size <= atom_mp_size;
+      m1_sc <= atom_mp_type == GRF_SOP_SC;
       m1_oldest <= gnt_amo ? atom_mp_oldest : sb_prb_oldest;
       m1_ssn <= gnt_amo ? atom_mp_ssn : sb_prb_ssn;
       m1_sbidx <= sb_prb_idx;
@@ -673,6 +677,7 @@ module grf_dpipe_mp (
   reg                       m2_prefetch;
   reg [          OFF_W-1:0] m2_off;
   reg [                1:0] m2_size;
+  reg                       m2_sc;
   reg                       m2_oldest;
   reg [      GRF_SSN_W-1:0] m2_ssn;
   reg [   GRF_SB_IDX_W-1:0] m2_sbidx;
@@ -710,6 +715,7 @@ module grf_dpipe_mp (
       m2_prefetch <= m1_prefetch;
       m2_off      <= m1_off;
       m2_size     <= m1_size;
+      m2_sc       <= m1_sc;
       m2_oldest   <= m1_oldest;
       m2_ssn      <= m1_ssn;
       m2_sbidx    <= m1_sbidx;
@@ -798,7 +804,8 @@ module grf_dpipe_mp (
   wire m2_owned = m2_hit && m2_cur_owned;
   wire m2_present = m2_hit && m2_cur_state != GRF_MESI_I;
   wire m2_amo_read = m2_is_amo && m2_amo_aligned && m2_owned;
-  wire m2_amo_miss = m2_is_amo && m2_amo_aligned && !m2_owned;
+  // An SC without ownership fails at once, so it asks for no MSHR
+  wire m2_amo_miss = m2_is_amo && m2_amo_aligned && !m2_owned && !m2_sc;
 
   assign mreq_valid = m2_amo_miss || (m2_is_pf && !m2_present) || (m2_is_prb && !m2_owned);
   assign mreq_line  = m2_line;

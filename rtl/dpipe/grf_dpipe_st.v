@@ -37,6 +37,7 @@ module grf_dpipe_st (
     sb_drn_way_d0,
     sb_drn_data_d0,
     sb_drn_mask_d0,
+    sb_drn_chain_d0,
     sb_rrb_valid_d0,
     rrb_sb_grant_d0,
     dp_drn_ready_d0,
@@ -115,6 +116,7 @@ module grf_dpipe_st (
   input wire [GRF_WAY_W-1:0] sb_drn_way_d0;
   input wire [GRF_LINE_W-1:0] sb_drn_data_d0;
   input wire [GRF_LINE_BYTES-1:0] sb_drn_mask_d0;
+  input wire sb_drn_chain_d0;
   input wire sb_rrb_valid_d0;
   input wire rrb_sb_grant_d0;
   output wire dp_drn_ready_d0;
@@ -307,6 +309,7 @@ module grf_dpipe_st (
   // --------------------------------------------------------------------------
 
   reg                       d1_valid_q;
+  reg                       d1_chain;
   reg [   GRF_SB_IDX_W-1:0] d1_idx;
   reg [GRF_LINE_ADDR_W-1:0] d1_line_q;
   reg [      GRF_WAY_W-1:0] d1_way;
@@ -318,8 +321,10 @@ module grf_dpipe_st (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       d1_valid_q <= 1'b0;
+      d1_chain   <= 1'b0;
     end else begin
       d1_valid_q <= d0_take;
+      d1_chain   <= d0_take && sb_drn_chain_d0;
     end
   end
 
@@ -344,15 +349,21 @@ module grf_dpipe_st (
   wire d1_same_line = hash_q[{d1_set, d1_way}*GRF_WPRED_W+:GRF_WPRED_W] == d1_hash;
   wire d1_owned = (d1_state == GRF_MESI_E || d1_state == GRF_MESI_M) && d1_same_line;
 
+  // A chained drain follows the drain now in d2 and is cancelled with it, so
+  // that no younger in-order store is written ahead of an older one.
+  wire d2_cancelled;
+  wire d1_chain_cancel = d1_chain && d2_cancelled;
+  wire d1_write = d1_valid_q && d1_owned && !d1_chain_cancel;
+
   assign d1_valid = d1_valid_q;
   assign d1_line = d1_line_q;
 
   assign dr_bank = d1_valid_q ? d1_banks : {GRF_BANKS{1'b0}};
-  assign dr_we_lane = (d1_valid_q && d1_owned) ? d1_mask : {GRF_LINE_BYTES{1'b0}};
+  assign dr_we_lane = d1_write ? d1_mask : {GRF_LINE_BYTES{1'b0}};
   assign dr_row = {d1_way, d1_set};
   assign dr_wdata = d1_data;
 
-  assign wr_valid = d1_valid_q && d1_owned;
+  assign wr_valid = d1_write;
   assign wr_set = d1_set;
   assign wr_way = d1_way;
 
@@ -362,17 +373,22 @@ module grf_dpipe_st (
 
   reg                    d2_valid;
   reg                    d2_ok;
+  reg                    d2_lost;
   reg [GRF_SB_IDX_W-1:0] d2_idx;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       d2_valid <= 1'b0;
       d2_ok    <= 1'b0;
+      d2_lost  <= 1'b0;
     end else begin
       d2_valid <= d1_valid_q;
-      d2_ok    <= d1_owned;
+      d2_ok    <= d1_write;
+      d2_lost  <= d1_valid_q && !d1_owned;
     end
   end
+
+  assign d2_cancelled = d2_valid && !d2_ok;
 
   always @(posedge clk) begin
     if (d1_valid_q) begin
@@ -383,6 +399,6 @@ module grf_dpipe_st (
   assign done_valid = d2_valid;
   assign done_idx = d2_idx;
   assign done_ok = d2_ok;
-  assign done_lost = !d2_ok;
+  assign done_lost = d2_lost;
 
 endmodule

@@ -39,6 +39,7 @@ module tb_grf_dpipe;
   logic [PIPES*3-1:0] dp_ld_res_cause_s3;
   logic [PIPES*2-1:0] dp_ld_res_exc_s3;
   logic [PIPES*GRF_WAY_W-1:0] dp_ld_res_way_s3;
+  logic [PIPES-1:0] dp_ld_res_hit_s3;
   logic [PIPES*GRF_MSHR_IDX_W-1:0] dp_ld_res_mshr_s3;
   logic [PIPES*GRF_SQ_IDX_W-1:0] dp_ld_res_sq_idx_s3;
   logic [PIPES-1:0] dp_ld_res_fwd_s3;
@@ -78,6 +79,7 @@ module tb_grf_dpipe;
   logic [GRF_WAY_W-1:0] sb_drn_way_d0;
   logic [GRF_LINE_W-1:0] sb_drn_data_d0;
   logic [GRF_LINE_BYTES-1:0] sb_drn_mask_d0;
+  logic sb_drn_chain_d0;
   logic sb_rrb_valid_d0;
   logic rrb_sb_grant_d0;
   logic dp_drn_ready_d0;
@@ -166,6 +168,7 @@ module tb_grf_dpipe;
   logic coh_vic_park_m2;
   logic coh_vic_drop_m2;
   logic atom_mp_valid;
+  logic [2:0] atom_mp_type;
   logic [GRF_PA_W-1:0] atom_mp_addr;
   logic [1:0] atom_mp_size;
   logic atom_mp_oldest;
@@ -232,6 +235,7 @@ module tb_grf_dpipe;
       .dp_ld_res_cause_s3(dp_ld_res_cause_s3),
       .dp_ld_res_exc_s3(dp_ld_res_exc_s3),
       .dp_ld_res_way_s3(dp_ld_res_way_s3),
+      .dp_ld_res_hit_s3(dp_ld_res_hit_s3),
       .dp_ld_res_mshr_s3(dp_ld_res_mshr_s3),
       .dp_ld_res_sq_idx_s3(dp_ld_res_sq_idx_s3),
       .dp_ld_res_fwd_s3(dp_ld_res_fwd_s3),
@@ -271,6 +275,7 @@ module tb_grf_dpipe;
       .sb_drn_way_d0(sb_drn_way_d0),
       .sb_drn_data_d0(sb_drn_data_d0),
       .sb_drn_mask_d0(sb_drn_mask_d0),
+      .sb_drn_chain_d0(sb_drn_chain_d0),
       .sb_rrb_valid_d0(sb_rrb_valid_d0),
       .rrb_sb_grant_d0(rrb_sb_grant_d0),
       .dp_drn_ready_d0(dp_drn_ready_d0),
@@ -359,6 +364,7 @@ module tb_grf_dpipe;
       .coh_vic_park_m2(coh_vic_park_m2),
       .coh_vic_drop_m2(coh_vic_drop_m2),
       .atom_mp_valid(atom_mp_valid),
+      .atom_mp_type(atom_mp_type),
       .atom_mp_addr(atom_mp_addr),
       .atom_mp_size(atom_mp_size),
       .atom_mp_oldest(atom_mp_oldest),
@@ -477,6 +483,8 @@ module tb_grf_dpipe;
     bit                  rsp_ok;
     bit                  rsp_hazard;
     int                  rsp_idx;
+    bit                  overtaken;
+    bit                  tag_blocked;
   } load_t;
 
   typedef struct {
@@ -485,6 +493,7 @@ module tb_grf_dpipe;
     logic [2:0]  cause;
     logic [63:0] data;
     int          way;
+    bit          hit;
     longint      issued;
     longint      finished;
     int          tries;
@@ -498,6 +507,9 @@ module tb_grf_dpipe;
   int           ld_done_count;
   int           ld_cache_done;
   int           ld_replays    [    8];
+  int           ld_fwd_hit;
+  int           ld_fwd_miss;
+  int           ld_fwd_raced;
   int           way_reads;
 
   // --------------------------------------------------------------------------
@@ -606,19 +618,24 @@ module tb_grf_dpipe;
     logic [63:0] mask;
     line_data_t  data;
     bit          ooo;
+    bit          chain;
     bit          grant;
   } drain_t;
 
-  drain_t drq            [    $];
-  drain_t dr_slot        [SLOTS];
-  bit     dr_slot_v      [SLOTS];
+  drain_t drq                   [    $];
+  drain_t dr_slot               [SLOTS];
+  bit     dr_slot_v             [SLOTS];
   bit     dr_offer_v;
   drain_t dr_offer;
   int     dr_next_id;
   bit     dr_grant_force;
   int     dr_ok_count;
   int     dr_lost_count;
-  bit     dr_result      [int];
+  bit     dr_result             [int];
+  bit     dr_lost_result        [int];
+  bit     dr_prev_cancel;
+  int     dr_chain_cancel_count;
+  int     dr_chain_rate;
 
   typedef struct {
     line_addr_t line;
@@ -638,13 +655,15 @@ module tb_grf_dpipe;
     int                  kind;
     logic [63:0]         operand;
     bit                  oldest;
+    bit                  sc_pass;
   } atom_req_t;
 
   localparam int ATOM_ADD = 0;
   localparam int ATOM_LR = 1;
   localparam int ATOM_SWAP = 2;
+  localparam int ATOM_SC = 3;
 
-  atom_req_t        at_pending     [$];
+  atom_req_t        at_pending       [$];
   bit               at_busy;
   atom_req_t        at_cur;
   bit               at_offer_v;
@@ -653,6 +672,8 @@ module tb_grf_dpipe;
   bit               at_write_next;
   longint           at_write_at;
   logic      [63:0] at_new_value;
+  bit               at_new_write;
+  int               at_sc_fail_count;
   int               at_done_count;
   logic      [63:0] at_last_old;
   int               at_last_status;
@@ -728,9 +749,13 @@ module tb_grf_dpipe;
   end
 
   // The SB never offers a drain whose line a snoop holds in m1 or m2
+  // The SB never offers a drain whose line a snoop holds in m1 or m2, nor a
+  // chained drain in a cycle that reports a cancellation
   assign sb_drn_valid_d0 = dr_offer_v_q &&
       !(dp_snp_line_valid_m1 && dp_snp_line_m1 == dr_offer_q.line) &&
-      !(dp_snp_line_valid_m2 && dp_snp_line_m2 == dr_offer_q.line);
+      !(dp_snp_line_valid_m2 && dp_snp_line_m2 == dr_offer_q.line) &&
+      !(dr_offer_q.chain && dp_drn_done_valid_d2 && !dp_drn_done_ok_d2);
+  assign sb_drn_chain_d0 = sb_drn_valid_d0 && dr_offer_q.chain;
   assign sb_drn_idx_d0 = GRF_SB_IDX_W'(dr_offer_q.id);
   assign sb_drn_line_d0 = dr_offer_q.line;
   assign sb_drn_way_d0 = GRF_WAY_W'(dr_offer_q.way);
@@ -970,33 +995,47 @@ module tb_grf_dpipe;
   task automatic mon_drains();
     int     slot = int'((now - 2) % SLOTS);
     drain_t entry;
+    bit     expect_owned;
     bit     expect_ok;
+    bit     chain_cancel;
     if (dp_drn_done_valid_d2) begin
       check(dr_slot_v[slot], "drain result without a drain two cycles earlier");
       entry = dr_slot[slot];
       dr_slot_v[slot] = 1'b0;
       check(dp_drn_done_idx_d2 == GRF_SB_IDX_W'(entry.id), "drain result index");
-      expect_ok = model.present(entry.line) && model.way_of[entry.line] == entry.way &&
+      expect_owned = model.present(entry.line) && model.way_of[entry.line] == entry.way &&
           model.owned(entry.line);
+
+      // A chained drain behind the drain cancelled last cycle is cancelled too
+      chain_cancel = entry.chain && dr_prev_cancel;
+      expect_ok = expect_owned && !chain_cancel;
       check(dp_drn_done_ok_d2 == expect_ok, $sformatf(
-            "drain of line %h way %0d ok=%0b, model says %0b",
+            "drain of line %h way %0d chain %0b ok=%0b, model says %0b",
             entry.line,
             entry.way,
+            entry.chain,
             dp_drn_done_ok_d2,
             expect_ok
             ));
-      check(dp_drn_done_lost_d2 == !dp_drn_done_ok_d2, "drain lost flag");
+      check(dp_drn_done_lost_d2 == !expect_owned, "drain lost flag");
       if (dp_drn_done_ok_d2 && expect_ok) begin
         model.write(entry.line, entry.mask, entry.data, now);
         dr_ok_count++;
+      end else if (chain_cancel && expect_owned) begin
+        dr_chain_cancel_count++;
       end else begin
         dr_lost_count++;
       end
       dr_result[entry.id] = dp_drn_done_ok_d2;
+      dr_lost_result[entry.id] = dp_drn_done_lost_d2;
+      dr_prev_cancel = !dp_drn_done_ok_d2;
       progress();
-    end else if (dr_slot_v[slot]) begin
-      fail("drain taken but no result in d2");
-      dr_slot_v[slot] = 1'b0;
+    end else begin
+      dr_prev_cancel = 1'b0;
+      if (dr_slot_v[slot]) begin
+        fail("drain taken but no result in d2");
+        dr_slot_v[slot] = 1'b0;
+      end
     end
   endtask
 
@@ -1084,6 +1123,8 @@ module tb_grf_dpipe;
     logic       [ 2:0] cause = dp_ld_res_cause_s3[pipe*3+:3];
     int                way = int'(dp_ld_res_way_s3[pipe*GRF_WAY_W+:GRF_WAY_W]);
     logic       [63:0] data = lsu_ld_data[pipe*64+:64];
+    bit                hit = dp_ld_res_hit_s3[pipe];
+    bit                absent;
     logic       [63:0] merged;
     bit                matched;
     bit                complete = 1'b0;
@@ -1092,6 +1133,7 @@ module tb_grf_dpipe;
     check(dp_ld_res_idx_s3[pipe*GRF_LQ_IDX_W+:GRF_LQ_IDX_W] == GRF_LQ_IDX_W'(entry.id),
           "result index");
     check(lsu_ld_data_valid[pipe] == (kind == GRF_LDRES_DONE), "data valid with the result");
+    check(!hit || kind == GRF_LDRES_DONE, "line hit flagged on a result that is not done");
     if (kind == GRF_LDRES_DONE) begin
       check(lsu_ld_data_rob[pipe*8+:8] == 8'(entry.id), "data rob tag");
       check(lsu_ld_data_lq_idx[pipe*GRF_LQ_IDX_W+:GRF_LQ_IDX_W] == GRF_LQ_IDX_W'(entry.id),
@@ -1119,6 +1161,48 @@ module tb_grf_dpipe;
             "forwarded data %h", data));
       check(dp_ld_res_fwd_s3[pipe] == |(entry.sq_mask & mask), "forwarded-from-SQ flag");
       check(!entry.asked, "fully forwarded load asked for an MSHR");
+
+      // The line may come or go while the load is in the pipe: a hit must
+      // name a way that held the line, and a line never present is no hit
+      model.window(line, entry.issued, now, found);
+      matched = 1'b0;
+      absent  = 1'b1;
+      foreach (found[index]) begin
+        if (found[index].state != GRF_MESI_I && found[index].way == way) matched = 1'b1;
+        if (found[index].state != GRF_MESI_I) absent = 1'b0;
+      end
+      check(
+          !hit || matched, $sformatf(
+          "forwarded load of %h flags a hit in way %0d that did not hold the line", entry.addr, way
+          ));
+      check(!(hit && absent), $sformatf("forwarded load of absent line %h flags a hit", entry.addr
+            ));
+
+      // Seen from outside: a loss or fill of the line in s1 or s2, or a tag
+      // write in s0, leaves the flag low; otherwise a line held in one way
+      // all along must be flagged
+      check(!hit || !(entry.overtaken || entry.tag_blocked), $sformatf(
+            "forwarded load of %h flags a hit though its line moved or its tag read was blocked",
+            entry.addr
+            ));
+      if (!entry.overtaken && !entry.tag_blocked && found.size() > 0 &&
+          found[0].state != GRF_MESI_I) begin
+        bit steady = 1'b1;
+        foreach (found[index]) begin
+          if (found[index].state == GRF_MESI_I || found[index].way != found[0].way) steady = 1'b0;
+        end
+        if (steady)
+          check(hit && way == found[0].way, $sformatf(
+                "forwarded load of %h held in way %0d: hit %0b way %0d",
+                entry.addr,
+                found[0].way,
+                hit,
+                way
+                ));
+      end
+      if (entry.overtaken) ld_fwd_raced++;
+      if (hit) ld_fwd_hit++;
+      else ld_fwd_miss++;
       complete = 1'b1;
     end else begin
       model.window(line, entry.issued, now, found);
@@ -1145,6 +1229,8 @@ module tb_grf_dpipe;
                 data
                 ));
           check(!entry.asked, "hit asked for an MSHR");
+          check(hit, $sformatf(
+                "load %0d of %h hit the cache without the hit flag", entry.id, entry.addr));
           ld_cache_done++;
           complete = 1'b1;
         end
@@ -1189,6 +1275,7 @@ module tb_grf_dpipe;
           cause: cause,
           data: data,
           way: way,
+          hit: hit,
           issued: entry.issued,
           finished: now,
           tries: entry.tries
@@ -1223,6 +1310,11 @@ module tb_grf_dpipe;
     end
   endtask
 
+  function automatic bit moved(line_addr_t line);
+    return (dp_lost_valid && dp_lost_kind != 2'd2 && dp_lost_line == line) ||
+        (dp_fill_valid && dp_fill_line == line);
+  endfunction
+
   task automatic mon_loads();
     for (int pipe = 0; pipe < PIPES; pipe++) begin
       int    slot3 = int'((now - 3) % SLOTS);
@@ -1250,6 +1342,16 @@ module tb_grf_dpipe;
         end
       end
       if (pipe == PIPES - 1) dev_expect = 1'b0;
+
+      // Line movements the load pipe must notice
+      begin
+        int slot0 = int'(now % SLOTS);
+        if (ld_slot_v[pipe][slot0] && u_dut.tag_wr_valid) ld_slot[pipe][slot0].tag_blocked = 1'b1;
+        if (ld_slot_v[pipe][slot1] && moved(ld_slot[pipe][slot1].addr[GRF_PA_W-1:6]))
+          ld_slot[pipe][slot1].overtaken = 1'b1;
+        if (ld_slot_v[pipe][slot2] && moved(ld_slot[pipe][slot2].addr[GRF_PA_W-1:6]))
+          ld_slot[pipe][slot2].overtaken = 1'b1;
+      end
 
       // s2: miss request
       if (dp_mreq_valid[pipe]) begin
@@ -1642,7 +1744,7 @@ module tb_grf_dpipe;
     line_addr_t line;
     if (at_write_next && now == at_write_at) begin
       line = at_cur.addr[GRF_PA_W-1:6];
-      if (at_cur.kind != ATOM_LR) begin
+      if (at_new_write) begin
         logic [63:0] mask = 64'((at_cur.size == GRF_SIZE_D) ? 8'hFF : 8'h0F) << at_cur.addr[5:0];
         line_data_t value = line_data_t'(at_new_value) << (8 * at_cur.addr[5:0]);
         model.write(line, mask, value, now + 1);
@@ -1675,7 +1777,16 @@ module tb_grf_dpipe;
       check(dp_amo_old_valid, "AMO result missing in m3");
       done = aligned && op.present_m1 && op.owned_m2;
       at_last_status = int'(dp_amo_status);
-      if (!aligned) begin
+      if (aligned && !done && at_cur.kind == ATOM_SC) begin
+        // grf_atom fails an SC without ownership at once, so no MSHR is asked
+        check(dp_amo_status == 2'd2, "SC without ownership must report retry");
+        check(!op.asked, "SC without ownership asked for an MSHR");
+        at_busy = 1'b0;
+        at_offer_v = 1'b0;
+        at_done_count++;
+        at_sc_fail_count++;
+        progress();
+      end else if (!aligned) begin
         check(dp_amo_status == 2'd3, "misaligned AMO must fault");
         at_busy = 1'b0;
         at_done_count++;
@@ -1687,13 +1798,14 @@ module tb_grf_dpipe;
               "AMO old value %h, model %h", dp_amo_old_data, expect_old));
         at_last_old = dp_amo_old_data;
         case (at_cur.kind)
-          ATOM_ADD:  at_new_value = dp_amo_old_data + at_cur.operand;
-          ATOM_SWAP: at_new_value = at_cur.operand;
-          default:   at_new_value = dp_amo_old_data;
+          ATOM_ADD: at_new_value = dp_amo_old_data + at_cur.operand;
+          ATOM_SWAP, ATOM_SC: at_new_value = at_cur.operand;
+          default: at_new_value = dp_amo_old_data;
         endcase
+        at_new_write = at_cur.kind == ATOM_SC ? at_cur.sc_pass : at_cur.kind != ATOM_LR;
         atom_amo_new_valid <= 1'b1;
         atom_amo_new_data  <= at_new_value;
-        atom_amo_new_write <= at_cur.kind != ATOM_LR;
+        atom_amo_new_write <= at_new_write;
         at_write_next = 1'b1;
         at_write_at   = now + 1;
       end else begin
@@ -1746,7 +1858,7 @@ module tb_grf_dpipe;
         MP_AMO:
         expect_ask = ((at_cur.size == GRF_SIZE_D && at_cur.addr[2:0] == 0) ||
                               (at_cur.size == GRF_SIZE_W && at_cur.addr[1:0] == 0)) &&
-            !(op.present_m1 && op.owned_m2);
+            !(op.present_m1 && op.owned_m2) && at_cur.kind != ATOM_SC;
         MP_PF: expect_ask = !(op.present_m1 && op.present_m2);
         default: expect_ask = !(op.present_m1 && op.owned_m2);
       endcase
@@ -1908,6 +2020,8 @@ module tb_grf_dpipe;
       entry = ld_pending[pick];
       ld_pending.delete(pick);
       entry.issued = now + 1;
+      entry.overtaken = 1'b0;
+      entry.tag_blocked = 1'b0;
       ld_slot[pipe][slot] = entry;
       ld_slot_v[pipe][slot] = 1'b1;
       lq_ld_valid_s0[pipe] <= 1'b1;
@@ -2046,7 +2160,7 @@ module tb_grf_dpipe;
     sq_lkp_ssn_t0   <= GRF_SSN_W'(lk_offer.ssn);
 
     // Drains
-    if (!dr_offer_v && drq.size() == 0 && random_mode && rng.chance(drain_rate)) begin
+    if (drq.size() < 2 && random_mode && rng.chance(drain_rate)) begin
       line_addr_t line = pick_line();
       if (model.owned(line) && !atom_line(line)) begin
         drain_t entry;
@@ -2060,9 +2174,10 @@ module tb_grf_dpipe;
         else
           for (int index = start & ~(length - 1); index < (start & ~(length - 1)) + length; index++)
           entry.mask[index] = 1'b1;
-        entry.data = rng.line();
-        entry.ooo  = rng.chance(rrb_rate > 0 ? 30 : 0);
-        dr_next_id = (dr_next_id + 1) % GRF_SB_ENTRIES;
+        entry.data  = rng.line();
+        entry.ooo   = rng.chance(rrb_rate > 0 ? 30 : 0);
+        entry.chain = !entry.ooo && rng.chance(dr_chain_rate);
+        dr_next_id  = (dr_next_id + 1) % GRF_SB_ENTRIES;
         drq.push_back(entry);
       end
     end
@@ -2097,7 +2212,8 @@ module tb_grf_dpipe;
           at_cur.addr = {line, 6'(rng.below(64))};
           at_cur.addr[2:0] = (at_cur.size == GRF_SIZE_D) ? 3'd0 : {at_cur.addr[2], 2'd0};
           if (rng.chance(3)) at_cur.addr[1:0] = 2'd2;
-          at_cur.kind = rng.below(3);
+          at_cur.kind = rng.below(4);
+          at_cur.sc_pass = rng.chance(70);
           at_cur.operand = rng.word();
           at_cur.oldest = rng.chance(50);
           start = 1'b1;
@@ -2114,6 +2230,11 @@ module tb_grf_dpipe;
       at_offer_v = 1'b1;
     end
     atom_mp_valid <= at_offer_v;
+    case (at_cur.kind)
+      ATOM_LR: atom_mp_type <= GRF_SOP_LR;
+      ATOM_SC: atom_mp_type <= GRF_SOP_SC;
+      default: atom_mp_type <= GRF_SOP_AMO;
+    endcase
     atom_mp_addr <= at_cur.addr;
     atom_mp_size <= at_cur.size;
     atom_mp_oldest <= at_cur.oldest;
@@ -2226,6 +2347,7 @@ module tb_grf_dpipe;
     vic_check = 1'b0;
     vic_next = 1'b0;
     vic_expect = 1'b0;
+    dr_prev_cancel = 1'b0;
   endfunction
 
   function automatic bit busy();
@@ -2377,6 +2499,24 @@ module tb_grf_dpipe;
     ok = dr_result[entry.id];
   endtask
 
+  function automatic int drain_queue(line_addr_t line, int way, logic [63:0] mask, line_data_t data,
+                                     bit chain);
+    drain_t entry;
+    entry.id    = dr_next_id;
+    dr_next_id  = (dr_next_id + 1) % GRF_SB_ENTRIES;
+    entry.line  = line;
+    entry.way   = way;
+    entry.mask  = mask;
+    entry.data  = data;
+    entry.ooo   = 1'b0;
+    entry.chain = chain;
+    entry.grant = 1'b0;
+    dr_result.delete(entry.id);
+    dr_lost_result.delete(entry.id);
+    drq.push_back(entry);
+    return entry.id;
+  endfunction
+
   task automatic install(line_addr_t line, logic [1:0] state);
     load_result_t result;
     bit           ok;
@@ -2400,8 +2540,8 @@ module tb_grf_dpipe;
 
   task automatic amo_now(logic [GRF_PA_W-1:0] addr, logic [1:0] size, int kind,
                          logic [63:0] operand, output logic [63:0] old);
-    at_pending.push_back('{addr: addr, size: size, kind: kind, operand: operand, oldest: 1'b1
-                         });
+    at_pending.push_back('{addr: addr, size: size, kind: kind, operand: operand, oldest: 1'b1,
+                         sc_pass: 1'b1});
     while (at_pending.size() > 0 || at_busy) @(negedge clk);
     old = at_last_old;
   endtask
@@ -2617,6 +2757,66 @@ module tb_grf_dpipe;
     amo_now({make_line(32'h0000_0B02, 52), 6'h00}, GRF_SIZE_D, ATOM_ADD, 64'd1, old);
     check(at_last_status == 0 && model.state_of(make_line(32'h0000_0B02, 52)) == GRF_MESI_M,
           "AMO on a shared line upgrades it in place");
+
+    // SC: written when owned; without ownership it fails at once and asks
+    // for no MSHR, whether the line is shared or absent
+    amo_now({line, 6'h30}, GRF_SIZE_D, ATOM_SC, 64'h5C5C_0000_1234_5678, old);
+    load_now({line, 6'h30}, GRF_SIZE_D, 1'b0, result);
+    check(at_last_status == 0 && result.data == 64'h5C5C_0000_1234_5678, "SC to an owned line");
+    install(make_line(32'h0000_0B03, 53), GRF_MESI_S);
+    earlier = model.data[make_line(32'h0000_0B03, 53)][0+:64];
+    amo_now({make_line(32'h0000_0B03, 53), 6'h00}, GRF_SIZE_D, ATOM_SC, 64'd7, old);
+    check(at_last_status == 2 && mshr_of(make_line(32'h0000_0B03, 53)) < 0 && model.state_of(
+          make_line(32'h0000_0B03, 53)) == GRF_MESI_S, "SC to a shared line fails without an MSHR");
+    load_now({make_line(32'h0000_0B03, 53), 6'h00}, GRF_SIZE_D, 1'b0, result);
+    check(result.data == earlier, "failed SC leaves the line");
+    amo_now({make_line(32'h0000_0B04, 54), 6'h08}, GRF_SIZE_W, ATOM_SC, 64'd9, old);
+    check(at_last_status == 2 && mshr_of(make_line(32'h0000_0B04, 54)) < 0 && !model.present(
+          make_line(32'h0000_0B04, 54)), "SC to an absent line fails without an MSHR");
+    amo_now({make_line(32'h0000_0B04, 54), 6'h08}, GRF_SIZE_W, ATOM_LR, 64'd0, old);
+    check(at_last_status == 0 && model.owned(make_line(32'h0000_0B04, 54)),
+          "LR to an absent line still misses and completes");
+  endtask
+
+  // Chained drains behind a cancelled drain
+  task automatic test_drain_chain();
+    line_addr_t          line_x = make_line(32'h0000_1200, 25);
+    line_addr_t          line_y = make_line(32'h0000_1201, 26);
+    int                  cancels = dr_chain_cancel_count;
+    int                  first;
+    int                  second;
+    int                  third;
+    logic         [63:0] kept;
+    load_result_t        result;
+
+    install(line_x, GRF_MESI_E);
+    install(line_y, GRF_MESI_E);
+    kept   = model.data[line_y][0+:64];
+
+    // X through a way that holds nothing: cancelled as lost. The chained
+    // drain of Y right behind it is cancelled with its line still owned.
+    // The next chained drain is held back by the SB until the cancellations
+    // have been reported, and then written.
+    first  = drain_queue(line_x, (model.way_of[line_x] + 1) % GRF_WAYS, 64'hFF, rng.line(), 1'b0);
+    second = drain_queue(line_y, model.way_of[line_y], 64'hFF, rng.line(), 1'b1);
+    third  = drain_queue(line_y, model.way_of[line_y], 64'hFF00, rng.line(), 1'b1);
+    settle();
+    check(dr_result.exists(first) && !dr_result[first] && dr_lost_result[first],
+          "drain through an empty way is lost");
+    check(dr_result.exists(second) && !dr_result[second] && !dr_lost_result[second],
+          "chained drain behind a cancelled drain is cancelled, not lost");
+    check(dr_result.exists(third) && dr_result[third], "later chained drain is written");
+    check(dr_chain_cancel_count == cancels + 1, "one chained cancellation");
+    load_now({line_y, 6'h00}, GRF_SIZE_D, 1'b0, result);
+    check(result.kind == GRF_LDRES_DONE && result.data == kept,
+          "cancelled chained drain wrote nothing");
+
+    // Behind a written drain a chained drain is written too
+    first  = drain_queue(line_x, model.way_of[line_x], 64'hFF, rng.line(), 1'b0);
+    second = drain_queue(line_y, model.way_of[line_y], 64'hFF, rng.line(), 1'b1);
+    settle();
+    check(dr_result[first] && dr_result[second], "chained drain behind a written drain");
+    check(dr_chain_cancel_count == cancels + 1, "no chained cancellation behind a write");
   endtask
 
   task automatic test_interlocks();
@@ -2681,6 +2881,10 @@ module tb_grf_dpipe;
     load_forced({line, 6'h00}, GRF_SIZE_D, 8'h0F, 64'h1111_1111_1111_1111, 8'h3C,
                 64'h2222_2222_2222_2222, 1'b0, 1'b0, result);
     check(result.data == {cache[63:48], 16'h2222, 32'h1111_1111}, "SQ over SB over cache");
+    check(result.hit && result.way == model.way_of[line], "merged load flags its line and way");
+    load_forced({line, 6'h08}, GRF_SIZE_W, 8'h0F, 64'h3333_3333, 8'h00, '0, 1'b0, 1'b0, result);
+    check(result.kind == GRF_LDRES_DONE && result.hit && result.way == model.way_of[line],
+          "fully forwarded load of a present line flags its line and way");
     load_forced({line, 6'h00}, GRF_SIZE_W, 8'h03, '0, 8'h00, '0, 1'b1, 1'b0, result);
     check(result.kind == GRF_LDRES_DONE && result.tries == 1, "partial overlap replays once");
     load_forced({line, 6'h00}, GRF_SIZE_W, 8'h0F, '0, 8'h00, '0, 1'b0, 1'b1, result);
@@ -2692,6 +2896,25 @@ module tb_grf_dpipe;
         result.kind == GRF_LDRES_DONE && result.tries == 0 && result.data == 64'hABCD_EF01 &&
           ld_replays[GRF_RPL_FILL] == misses && mshr_of(
         gone) < 0, "fully forwarded load of an absent line needs no MSHR");
+    check(!result.hit, "fully forwarded load of an absent line flags no hit");
+
+    // Fully forwarded loads racing a SnpUnique of their line: the flag is
+    // checked against the broadcasts seen in finish_load
+    for (int delay = 0; delay < 8; delay++) begin
+      load_t entry;
+      install(line, GRF_MESI_E);
+      sn_pending.push_back('{line: line, is_unique: 1'b1});
+      repeat (delay) @(negedge clk);
+      entry = new_load({line, 6'h10}, GRF_SIZE_D, 1'b0);
+      entry.force_fwd = 1'b1;
+      entry.sq_mask = 8'hFF;
+      entry.sq_data = 64'h0F0F_0F0F_0F0F_0F0F;
+      ld_pending.push_back(entry);
+      while (!ld_result.exists(entry.id)) @(negedge clk);
+      ld_result.delete(entry.id);
+      settle();
+    end
+    check(ld_fwd_raced > 0, "a forwarded load met the loss of its line in the pipe");
   endtask
 
   task automatic test_lookups_probes();
@@ -2953,6 +3176,7 @@ module tb_grf_dpipe;
     device_rate = 3;
     rrb_rate = 3;
     ready_rate = 75;
+    dr_chain_rate = 50;
     ms_lat_min = 2;
     ms_lat_max = 25;
     random_mode = 1'b1;
@@ -2965,6 +3189,7 @@ module tb_grf_dpipe;
       if (ld_result.size() > 64) ld_result.delete();
     end
     random_mode = 1'b0;
+    dr_chain_rate = 0;
     wb_delay = 20;
     settle(8000);
     ld_result.delete();
@@ -2999,6 +3224,12 @@ module tb_grf_dpipe;
     ms_lat_min = 2;
     ms_lat_max = 12;
     ld_next_id = 0;
+    dr_chain_rate = 0;
+    dr_chain_cancel_count = 0;
+    at_sc_fail_count = 0;
+    ld_fwd_hit = 0;
+    ld_fwd_miss = 0;
+    ld_fwd_raced = 0;
     regs_en_waypred = 1'b1;
     regs_en_clkgate = 1'b1;
     random_mode = 1'b0;
@@ -3015,6 +3246,7 @@ module tb_grf_dpipe;
     test_snoops();
     test_atomics();
     test_interlocks();
+    test_drain_chain();
     test_forwarding();
     test_lookups_probes();
     test_way_prediction();
@@ -3042,6 +3274,11 @@ module tb_grf_dpipe;
         "summary: events wbb-abort %0d reserved-abort %0d tag-block %0d overtaken %0d drain-bypass %0d answer-queued %0d boost %0d split-fill %0d upgrade %0d",
         cover_wbb_abort, cover_reserved_abort, cover_tag_block, cover_overtaken,
         cover_drain_bypass, cover_answer_queued, cover_boost, cover_split_fill, cover_upgrade);
+    $display(
+        "summary: chained cancels %0d, failed SCs %0d, forwarded loads hit %0d miss %0d raced %0d",
+        dr_chain_cancel_count, at_sc_fail_count, ld_fwd_hit, ld_fwd_miss, ld_fwd_raced);
+    check(dr_chain_cancel_count > 0 && at_sc_fail_count > 2 && ld_fwd_hit > 0 && ld_fwd_miss > 0,
+          "chained cancels, failed SCs and forwarded hits and misses all reached");
     if (errors == 0) $display("PASS");
     else $fatal(1, "FAIL: %0d errors", errors);
     $finish;
