@@ -7,6 +7,9 @@ module grf_dpipe (
     rst_n,
     regs_en_waypred,
     regs_en_clkgate,
+    core_flush_valid,
+    core_flush_rob,
+    core_rob_head,
     lq_ld_valid_s0,
     lq_ld_idx_s0,
     lq_ld_rob_s0,
@@ -214,6 +217,9 @@ module grf_dpipe (
   input wire [PIPES-1:0] lq_ld_valid_s0;
   input wire [PIPES*GRF_LQ_IDX_W-1:0] lq_ld_idx_s0;
   input wire [PIPES*GRF_ROB_TAG_W-1:0] lq_ld_rob_s0;
+  input wire core_flush_valid;
+  input wire [GRF_ROB_TAG_W-1:0] core_flush_rob;
+  input wire [GRF_ROB_TAG_W-1:0] core_rob_head;
   input wire [PIPES*GRF_PA_W-1:0] lq_ld_addr_s0;
   input wire [PIPES*2-1:0] lq_ld_size_s0;
   input wire [PIPES-1:0] lq_ld_signed_s0;
@@ -618,6 +624,9 @@ module grf_dpipe (
           .ld_valid_s0       (lq_ld_valid_s0[pipe]),
           .ld_idx_s0         (lq_ld_idx_s0[pipe*GRF_LQ_IDX_W+:GRF_LQ_IDX_W]),
           .ld_rob_s0         (lq_ld_rob_s0[pipe*GRF_ROB_TAG_W+:GRF_ROB_TAG_W]),
+          .flush_valid       (core_flush_valid),
+          .flush_rob         (core_flush_rob),
+          .rob_head          (core_rob_head),
           .ld_addr_s0        (lq_ld_addr_s0[pipe*GRF_PA_W+:GRF_PA_W]),
           .ld_size_s0        (lq_ld_size_s0[pipe*2+:2]),
           .ld_signed_s0      (lq_ld_signed_s0[pipe]),

@@ -9,6 +9,9 @@ module grf_dpipe_ld (
     ld_valid_s0,
     ld_idx_s0,
     ld_rob_s0,
+    flush_valid,
+    flush_rob,
+    rob_head,
     ld_addr_s0,
     ld_size_s0,
     ld_signed_s0,
@@ -99,6 +102,9 @@ module grf_dpipe_ld (
   input wire ld_valid_s0;
   input wire [GRF_LQ_IDX_W-1:0] ld_idx_s0;
   input wire [GRF_ROB_TAG_W-1:0] ld_rob_s0;
+  input wire flush_valid;
+  input wire [GRF_ROB_TAG_W-1:0] flush_rob;
+  input wire [GRF_ROB_TAG_W-1:0] rob_head;
   input wire [GRF_PA_W-1:0] ld_addr_s0;
   input wire [1:0] ld_size_s0;
   input wire ld_signed_s0;
@@ -256,6 +262,21 @@ module grf_dpipe_ld (
   assign wake_bank  = ld_addr_s0[OFF_W+:GRF_BANK_W];
 
   // --------------------------------------------------------------------------
+  // Flush of loads in flight
+  // --------------------------------------------------------------------------
+
+  // A load removed by a flush must not return data from the next cycle on,
+  // because its LQ index and ROB tag can be given to a new load at once.
+  wire [GRF_ROB_TAG_W-1:0] flush_age = flush_rob - rob_head;
+
+  function automatic removed;
+    input [GRF_ROB_TAG_W-1:0] rob;
+    begin
+      removed = flush_valid && ((rob - rob_head) >= flush_age);
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
   // s1
   // --------------------------------------------------------------------------
 
@@ -276,11 +297,15 @@ module grf_dpipe_ld (
   reg [GRF_WAYS*GRF_WPRED_W-1:0] s1_hash_row;
   reg [            GRF_WAYS-1:0] s1_hash_valid;
 
+  reg                            s1_flushed;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid <= 1'b0;
+      s1_valid   <= 1'b0;
+      s1_flushed <= 1'b0;
     end else begin
-      s1_valid <= ld_valid_s0;
+      s1_valid   <= ld_valid_s0;
+      s1_flushed <= ld_valid_s0 && removed(ld_rob_s0);
     end
   end
 
@@ -362,11 +387,15 @@ module grf_dpipe_ld (
   reg s2_overtaken;
   reg s2_predicting;
 
+  reg s2_flushed;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid <= 1'b0;
+      s2_valid   <= 1'b0;
+      s2_flushed <= 1'b0;
     end else begin
-      s2_valid <= s1_valid;
+      s2_valid   <= s1_valid;
+      s2_flushed <= s1_valid && (s1_flushed || removed(s1_rob));
     end
   end
 
@@ -513,7 +542,7 @@ module grf_dpipe_ld (
       s3_line_hit   <= 1'b0;
     end else begin
       s3_valid <= s2_valid;
-      s3_data_valid <= (s2_valid && s2_done) || take_alt;
+      s3_data_valid <= (s2_valid && s2_done && !s2_flushed && !removed(s2_rob)) || take_alt;
       s3_miss <= s2_valid && s2_outcome == OUT_MISS;
       s3_train_hit <= use_valid && !use_fresh;
       s3_mispred    <= s2_valid && s2_outcome == OUT_REPLAY && s2_cause == GRF_RPL_WAY &&
