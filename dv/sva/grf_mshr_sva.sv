@@ -53,7 +53,15 @@ module grf_mshr_sva #(
     input logic [       ENTRIES-1:0] entry_alloc,
     input logic [               3:0] alloc_ok,
     input logic [       4*IDX_W-1:0] alloc_idx,
-    input logic [               2:0] wb_fifo_count
+    input logic [               2:0] wb_fifo_count,
+    input logic [     ENTRIES*4-1:0] entry_alloc_port,
+    input logic [     ENTRIES*4-1:0] entry_merge,
+    input logic                      dp_wbq_valid_m1,
+    input logic [           WBT-1:0] wb_snoop_match,
+    input logic [           WBT-1:0] wb_tracker_busy,
+    input logic [           WBB-1:0] wb_hit_slot,
+    input logic [         2*WBB-1:0] wb_beat_sel,
+    input logic [   $clog2(WBB)-1:0] wb_head_slot
 );
 
   localparam logic [1:0] REQ_WRITEBACK = 2'd2;
@@ -179,6 +187,34 @@ module grf_mshr_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !reserve_broken)
   else $error("grf_mshr: kept MSHR or prefetch reserve taken");
 
+  logic alloc_port_twice;
+  logic merge_lead_twice;
+  logic merge_free;
+
+  always_comb begin
+    alloc_port_twice = 1'b0;
+    merge_lead_twice = 1'b0;
+    merge_free = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (!$onehot0(entry_alloc_port[i*4+:4])) alloc_port_twice = 1'b1;
+      if (!$onehot0(entry_merge[i*4+:4])) merge_lead_twice = 1'b1;
+      if (!entry_busy[i] && entry_merge[i*4+:4] != '0) merge_free = 1'b1;
+      if (entry_alloc[i] != (entry_alloc_port[i*4+:4] != '0)) alloc_port_twice = 1'b1;
+    end
+  end
+
+  a_alloc_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !alloc_port_twice)
+  else $error("grf_mshr: MSHR allocated for no port or for two");
+
+  a_merge_one_lead :
+  assert property (@(posedge clk) disable iff (!rst_n) !merge_lead_twice)
+  else $error("grf_mshr: two lead ports merge into one MSHR");
+
+  a_merge_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) !merge_free)
+  else $error("grf_mshr: merge into a free MSHR");
+
   a_free_after_compack :
   assert property (@(posedge clk) disable iff (!rst_n) mshr_free_valid |-> $past(
       mshr_compack_valid && coh_compack_ready
@@ -269,6 +305,21 @@ module grf_mshr_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) wb_fifo_count <= WBB)
   else $error("grf_mshr: write-back beat queue overflow");
 
+  a_one_tracker_a_line :
+  assert property (@(posedge clk) disable iff (!rst_n) dp_wbq_valid_m1 |-> $onehot0(
+      wb_snoop_match & wb_tracker_busy
+  ))
+  else $error("grf_mshr: two tracker entries hold the snooped line");
+
+  a_one_queued_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wb_hit_slot))
+  else $error("grf_mshr: snoop line found in two buffer slots");
+
+  a_beat_select :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_wbdat_valid |-> wb_beat_sel == (2 * WBB)'(1) << (2 * wb_head_slot + mshr_wbdat_beat))
+  else $error("grf_mshr: write-back beat select is not the queue head");
+
   a_wbq_queued_hits :
   assert property (@(posedge clk) disable iff (!rst_n) mshr_wbq_queued |-> mshr_wbq_hit)
   else $error("grf_mshr: QUEUED answer without a hit");
@@ -300,5 +351,10 @@ bind grf_mshr grf_mshr_sva #(
     .PF_RESV(GRF_PF_RESERVED_MSHRS)
 ) u_grf_mshr_sva (
     .wb_fifo_count(u_wbb.fifo_count_q),
+    .wb_snoop_match(u_wbb.snoop_match),
+    .wb_tracker_busy(u_wbb.tracker_busy),
+    .wb_hit_slot(u_wbb.hit_slot),
+    .wb_beat_sel(u_wbb.beat_sel_q),
+    .wb_head_slot(u_wbb.head_slot),
     .*
 );

@@ -86,6 +86,7 @@ module grf_mshr (
   localparam integer PORTS = 4;
   localparam integer COUNT_W = GRF_MSHR_IDX_W + 1;
   localparam [GRF_MSHR_IDX_W-1:0] LAST_INDEX = GRF_MSHR_ENTRIES[GRF_MSHR_IDX_W-1:0] - 1'b1;
+  localparam [GRF_BEATS-1:0] ALL_BEATS = {GRF_BEATS{1'b1}};
 
   input clk;
   input rst_n;
@@ -236,8 +237,14 @@ module grf_mshr (
   wire [GRF_MSHR_ENTRIES-1:0] entry_ack_frees;
 
   wire [GRF_MSHR_ENTRIES-1:0] entry_alloc;
-  wire [GRF_MSHR_ENTRIES*PORTS-1:0] entry_attach;
+  wire [GRF_MSHR_ENTRIES*PORTS-1:0] entry_alloc_port;
+  wire [GRF_MSHR_ENTRIES*PORTS-1:0] entry_merge;
   wire [GRF_MSHR_ENTRIES*GRF_LINE_ADDR_W-1:0] entry_alloc_line;
+  wire [PORTS-1:0] group_store;
+  wire [PORTS-1:0] group_demand;
+  wire [PORTS-1:0] group_oldest;
+  wire [PORTS*GRF_SSN_W-1:0] group_ssn;
+  wire [PORTS*PORTS-1:0] group_win;
 
   reg [GRF_MSHR_ENTRIES-1:0] req_issue;
   reg [GRF_MSHR_ENTRIES-1:0] err_grant;
@@ -259,6 +266,7 @@ module grf_mshr (
       .req_line        (dp_mreq_line),
       .req_kind        (dp_mreq_kind),
       .req_oldest      (dp_mreq_oldest),
+      .req_ssn         (dp_mreq_ssn),
       .entry_busy      (entry_busy),
       .entry_open      (entry_open),
       .entry_line      (entry_line),
@@ -268,8 +276,14 @@ module grf_mshr (
       .rsp_hazard      (alloc_hazard),
       .rsp_full        (alloc_full),
       .entry_alloc     (entry_alloc),
-      .entry_attach    (entry_attach),
+      .entry_alloc_port(entry_alloc_port),
+      .entry_merge     (entry_merge),
       .entry_alloc_line(entry_alloc_line),
+      .group_store     (group_store),
+      .group_demand    (group_demand),
+      .group_oldest    (group_oldest),
+      .group_ssn       (group_ssn),
+      .group_win       (group_win),
       .alloc_count     (alloc_count)
   );
 
@@ -302,30 +316,36 @@ module grf_mshr (
   reg fill_ready_q;
 
   wire fill_beat = coh_fill_valid && fill_ready_q && !coh_fill_txn[GRF_TXN_W-1];
-  wire mpf_take_full = mshr_mpf_valid && dp_mpf_ready && (mshr_mpf_beat_mask == {GRF_BEATS{1'b1}});
+  wire mpf_taken = mpf_valid_q && dp_mpf_ready;
   wire ck_accept = ck_valid_q && coh_compack_ready;
 
   genvar e;
   generate
     for (e = 0; e < GRF_MSHR_ENTRIES; e = e + 1) begin : g_entry
       wire [GRF_MSHR_IDX_W-1:0] index = e;
+      wire take_full = mpf_taken && mpf_idx_q == index && entry_want_offer[e] &&
+          entry_arrived[e*GRF_BEATS+:GRF_BEATS] == ALL_BEATS;
 
       grf_mshr_entry u_entry (
           .clk           (clk),
           .rst_n         (rst_n),
           .alloc         (entry_alloc[e]),
-          .attach        (entry_attach[e*PORTS+:PORTS]),
+          .alloc_port    (entry_alloc_port[e*PORTS+:PORTS]),
+          .merge         (entry_merge[e*PORTS+:PORTS]),
           .alloc_line    (entry_alloc_line[e*GRF_LINE_ADDR_W+:GRF_LINE_ADDR_W]),
-          .port_kind     (dp_mreq_kind),
-          .port_oldest   (dp_mreq_oldest),
           .port_ssn      (dp_mreq_ssn),
+          .group_store   (group_store),
+          .group_demand  (group_demand),
+          .group_oldest  (group_oldest),
+          .group_ssn     (group_ssn),
+          .group_win     (group_win),
           .req_issue     (req_issue[e]),
           .beat_valid    (fill_beat && coh_fill_txn[GRF_MSHR_IDX_W-1:0] == index),
           .beat_num      (coh_fill_beat),
           .beat_grant    (coh_fill_grant),
           .beat_error    (coh_fill_error),
           .beat_data     (coh_fill_data),
-          .take_full     (mpf_take_full && mpf_idx_q == index),
+          .take_full     (take_full),
           .park          (coh_repl_park_valid && coh_repl_park_mshr == index),
           .park_ptr      (coh_repl_park_ptr),
           .drop          (dp_mpf_drop && dp_mpf_drop_idx == index),

@@ -6,11 +6,15 @@ module grf_mshr_entry (
     clk,
     rst_n,
     alloc,
-    attach,
+    alloc_port,
+    merge,
     alloc_line,
-    port_kind,
-    port_oldest,
     port_ssn,
+    group_store,
+    group_demand,
+    group_oldest,
+    group_ssn,
+    group_win,
     req_issue,
     beat_valid,
     beat_num,
@@ -70,11 +74,15 @@ module grf_mshr_entry (
   input clk;
   input rst_n;
   input alloc;
-  input [PORTS-1:0] attach;
+  input [PORTS-1:0] alloc_port;
+  input [PORTS-1:0] merge;
   input [GRF_LINE_ADDR_W-1:0] alloc_line;
-  input [PORTS*2-1:0] port_kind;
-  input [PORTS-1:0] port_oldest;
   input [PORTS*GRF_SSN_W-1:0] port_ssn;
+  input [PORTS-1:0] group_store;
+  input [PORTS-1:0] group_demand;
+  input [PORTS-1:0] group_oldest;
+  input [PORTS*GRF_SSN_W-1:0] group_ssn;
+  input [PORTS*PORTS-1:0] group_win;
   input req_issue;
   input beat_valid;
   input beat_num;
@@ -148,32 +156,41 @@ module grf_mshr_entry (
   // Requests attaching this cycle
   // --------------------------------------------------------------------------
 
+  // The attaching ports are one port group, chosen by the port that
+  // allocates this MSHR or by the group's lead port when it merges. The
+  // group's oldest store is compared with store_ssn_q through its winning
+  // port, whose compare does not wait for the choice.
+  reg     [    PORTS-1:0] group;
+  reg     [    PORTS-1:0] port_first;
+  reg     [    PORTS-1:0] group_first;
+  reg                     attach_any;
   reg                     attach_store;
   reg                     attach_demand;
   reg                     attach_oldest;
+  reg                     attach_first;
   reg     [GRF_SSN_W-1:0] attach_ssn;
-  reg     [    PORTS-1:0] port_store;
   integer                 p;
 
   always @(*) begin
-    attach_store  = 1'b0;
-    attach_demand = 1'b0;
-    attach_oldest = 1'b0;
+    for (p = 0; p < PORTS; p = p + 1) begin
+      port_first[p] = ssn_at_or_before(port_ssn[p*GRF_SSN_W+:GRF_SSN_W], store_ssn_q);
+    end
+    for (p = 0; p < PORTS; p = p + 1) begin
+      group_first[p] = |(group_win[p*PORTS+:PORTS] & port_first);
+    end
+  end
+
+  always @(*) begin
+    group         = alloc_port | merge;
+    attach_any    = |merge;
+    attach_store  = |(group & group_store);
+    attach_demand = |(group & group_demand);
+    attach_oldest = |(group & group_oldest);
+    attach_first  = |(group & group_first);
     attach_ssn    = {GRF_SSN_W{1'b0}};
     for (p = 0; p < PORTS; p = p + 1) begin
-      port_store[p] = (port_kind[p*2+:2] == GRF_MREQ_STORE) ||
-                      (port_kind[p*2+:2] == GRF_MREQ_ATOMIC);
-      if (attach[p] && port_store[p]) begin
-        if (!attach_store || ssn_at_or_before(port_ssn[p*GRF_SSN_W+:GRF_SSN_W], attach_ssn)) begin
-          attach_ssn = port_ssn[p*GRF_SSN_W+:GRF_SSN_W];
-        end
-        attach_store = 1'b1;
-      end
-      if (attach[p] && port_kind[p*2+:2] != GRF_MREQ_PREFETCH) begin
-        attach_demand = 1'b1;
-      end
-      if (attach[p] && port_oldest[p]) begin
-        attach_oldest = 1'b1;
+      if (group[p]) begin
+        attach_ssn = attach_ssn | group_ssn[p*GRF_SSN_W+:GRF_SSN_W];
       end
     end
   end
@@ -249,7 +266,7 @@ module grf_mshr_entry (
     end else begin
 
       // secondary misses
-      if (|attach) begin
+      if (attach_any) begin
         if (attach_demand) begin
           prefetch_q <= 1'b0;
         end
@@ -258,7 +275,7 @@ module grf_mshr_entry (
         end
         if (attach_store) begin
           has_store_q <= 1'b1;
-          if (!has_store_q || ssn_at_or_before(attach_ssn, store_ssn_q)) begin
+          if (!has_store_q || attach_first) begin
             store_ssn_q <= attach_ssn;
           end
           if (phase_q == PH_REQ && !req_issue) begin

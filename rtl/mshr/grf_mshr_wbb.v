@@ -78,24 +78,26 @@ module grf_mshr_wbb (
   // State
   // --------------------------------------------------------------------------
 
-  reg [        STATE_W-1:0] state_q      [0:GRF_WBT_ENTRIES-1];
-  reg [GRF_LINE_ADDR_W-1:0] line_q       [0:GRF_WBT_ENTRIES-1];
-  reg [  GRF_WBB_IDX_W-1:0] slot_q       [0:GRF_WBT_ENTRIES-1];
-  reg                       acked_q      [0:GRF_WBT_ENTRIES-1];
-  reg [GRF_WBB_ENTRIES-1:0] data_busy_q;
-  reg [     GRF_LINE_W-1:0] data_q       [0:GRF_WBB_ENTRIES-1];
-  reg                       m2_valid_q;
-  reg [GRF_LINE_ADDR_W-1:0] m2_line_q;
-  reg [  GRF_WBT_IDX_W-1:0] rr_q;
+  reg [                  STATE_W-1:0] state_q      [0:GRF_WBT_ENTRIES-1];
+  reg [          GRF_LINE_ADDR_W-1:0] line_q       [0:GRF_WBT_ENTRIES-1];
+  reg [            GRF_WBB_IDX_W-1:0] slot_q       [0:GRF_WBT_ENTRIES-1];
+  reg                                 acked_q      [0:GRF_WBT_ENTRIES-1];
+  reg [          GRF_WBB_ENTRIES-1:0] data_busy_q;
+  reg [               GRF_LINE_W-1:0] data_q       [0:GRF_WBB_ENTRIES-1];
+  reg                                 m2_valid_q;
+  reg [          GRF_LINE_ADDR_W-1:0] m2_line_q;
+  reg [            GRF_WBT_IDX_W-1:0] rr_q;
 
   // beats queue, in REQ order
-  reg [  GRF_WBT_IDX_W-1:0] fifo_q       [0:GRF_WBB_ENTRIES-1];
-  reg [  GRF_WBB_IDX_W-1:0] fifo_head_q;
-  reg [  GRF_WBB_IDX_W-1:0] fifo_tail_q;
-  reg [     FIFO_CNT_W-1:0] fifo_count_q;
-  reg                       beat_q;
+  reg [            GRF_WBT_IDX_W-1:0] fifo_q       [0:GRF_WBB_ENTRIES-1];
+  reg [            GRF_WBB_IDX_W-1:0] fifo_slot_q  [0:GRF_WBB_ENTRIES-1];
+  reg [GRF_WBB_ENTRIES*GRF_BEATS-1:0] beat_sel_q;
+  reg [            GRF_WBB_IDX_W-1:0] fifo_head_q;
+  reg [            GRF_WBB_IDX_W-1:0] fifo_tail_q;
+  reg [               FIFO_CNT_W-1:0] fifo_count_q;
+  reg                                 beat_q;
 
-  integer i, p, k;
+  integer i, p, k, b;
 
   function [GRF_WBB_IDX_W-1:0] next_slot;
     input [GRF_WBB_IDX_W-1:0] slot;
@@ -147,25 +149,40 @@ module grf_mshr_wbb (
   // Line checks
   // --------------------------------------------------------------------------
 
-  reg                       hit_any;
-  reg                       hit_queued;
-  reg [  GRF_WBB_IDX_W-1:0] hit_slot;
+  // Each buffer slot takes the line of its QUEUED owner from registers, so
+  // that the snoop line meets one compare a slot before it selects data.
+  // QUEUED entries own distinct slots and hold distinct lines.
+  reg [GRF_WBT_ENTRIES-1:0] tracker_busy;
+  reg [GRF_WBT_ENTRIES-1:0] snoop_match;
+  reg [GRF_WBB_ENTRIES-1:0] slot_queued;
+  reg [GRF_LINE_ADDR_W-1:0] slot_line    [0:GRF_WBB_ENTRIES-1];
+  reg [GRF_WBB_ENTRIES-1:0] hit_slot;
+  reg [     GRF_LINE_W-1:0] hit_data;
   reg [GRF_WBT_ENTRIES-1:0] cancel_hit;
 
   always @(*) begin
-    hit_any    = 1'b0;
-    hit_queued = 1'b0;
-    hit_slot   = {GRF_WBB_IDX_W{1'b0}};
+    for (k = 0; k < GRF_WBB_ENTRIES; k = k + 1) begin
+      slot_queued[k] = 1'b0;
+      slot_line[k]   = {GRF_LINE_ADDR_W{1'b0}};
+    end
     for (i = 0; i < GRF_WBT_ENTRIES; i = i + 1) begin
-      if (state_q[i] != WB_FREE && line_q[i] == wbq_line_m1) begin
-        hit_any = 1'b1;
-        if (state_q[i] == WB_QUEUED) begin
-          hit_queued = 1'b1;
-          hit_slot   = slot_q[i];
+      tracker_busy[i] = state_q[i] != WB_FREE;
+      snoop_match[i]  = line_q[i] == wbq_line_m1;
+      for (k = 0; k < GRF_WBB_ENTRIES; k = k + 1) begin
+        if (state_q[i] == WB_QUEUED && slot_q[i] == k[GRF_WBB_IDX_W-1:0]) begin
+          slot_queued[k] = 1'b1;
+          slot_line[k]   = slot_line[k] | line_q[i];
         end
       end
       cancel_hit[i] = wbq_cancel_m2 && m2_valid_q && (state_q[i] == WB_QUEUED) &&
                       (line_q[i] == m2_line_q);
+    end
+    hit_data = {GRF_LINE_W{1'b0}};
+    for (k = 0; k < GRF_WBB_ENTRIES; k = k + 1) begin
+      hit_slot[k] = slot_queued[k] && (slot_line[k] == wbq_line_m1);
+      if (hit_slot[k]) begin
+        hit_data = hit_data | data_q[k];
+      end
     end
     for (p = 0; p < PORTS; p = p + 1) begin
       port_hazard[p] = vic_valid && (vic_line == req_line[p*GRF_LINE_ADDR_W+:GRF_LINE_ADDR_W]);
@@ -178,9 +195,9 @@ module grf_mshr_wbb (
     end
   end
 
-  assign wbq_hit    = wbq_valid_m1 && hit_any;
-  assign wbq_queued = wbq_valid_m1 && hit_queued;
-  assign wbq_data   = data_q[hit_slot];
+  assign wbq_hit    = wbq_valid_m1 && (|(snoop_match & tracker_busy));
+  assign wbq_queued = wbq_valid_m1 && (|hit_slot);
+  assign wbq_data   = hit_data;
 
   // --------------------------------------------------------------------------
   // WriteBack request candidate
@@ -196,7 +213,7 @@ module grf_mshr_wbb (
   always @(*) begin
     for (i = 0; i < GRF_WBT_ENTRIES; i = i + 1) begin
       eligible[i] = (state_q[i] == WB_QUEUED) &&
-                    !(wbq_valid_m1 && line_q[i] == wbq_line_m1) &&
+                    !(wbq_valid_m1 && snoop_match[i]) &&
                     !(m2_valid_q && line_q[i] == m2_line_q);
     end
     upper_found = 1'b0;
@@ -226,10 +243,33 @@ module grf_mshr_wbb (
   wire beat_accept = wbdat_valid && wbdat_ready;
   wire line_sent = beat_accept && beat_q;
 
+  // The slot and beat of the next head are chosen a cycle ahead into a
+  // one-hot select, so that the beat data leaves through one AND-OR. A line
+  // queued into an empty queue is the next head at once.
+  wire [GRF_WBB_IDX_W-1:0] head_next = line_sent ? next_slot(fifo_head_q) : fifo_head_q;
+  wire [GRF_WBB_IDX_W-1:0] push_slot = slot_q[req_accept_idx];
+  wire [GRF_WBB_IDX_W-1:0] slot_next = (req_accept && fifo_tail_q == head_next) ?
+      push_slot : fifo_slot_q[head_next];
+  wire beat_next = beat_q ^ beat_accept;
+  reg [GRF_WBB_ENTRIES*GRF_BEATS-1:0] beat_sel_next;
+  reg [GRF_BEAT_W-1:0] beat_data;
+
+  always @(*) begin
+    beat_data = {GRF_BEAT_W{1'b0}};
+    for (k = 0; k < GRF_WBB_ENTRIES; k = k + 1) begin
+      for (b = 0; b < GRF_BEATS; b = b + 1) begin
+        beat_sel_next[k*GRF_BEATS+b] = (slot_next == k[GRF_WBB_IDX_W-1:0]) && (beat_next == b[0]);
+        if (beat_sel_q[k*GRF_BEATS+b]) begin
+          beat_data = beat_data | data_q[k][b*GRF_BEAT_W+:GRF_BEAT_W];
+        end
+      end
+    end
+  end
+
   assign wbdat_valid = (fifo_count_q != {FIFO_CNT_W{1'b0}});
   assign wbdat_txn   = {1'b1, head_entry};
   assign wbdat_beat  = beat_q;
-  assign wbdat_data  = data_q[head_slot][beat_q*GRF_BEAT_W+:GRF_BEAT_W];
+  assign wbdat_data  = beat_data;
 
   wire wback_hit = wback_valid && wback_txn[GRF_TXN_W-1];
   wire [GRF_WBT_IDX_W-1:0] wback_entry = wback_txn[GRF_WBT_IDX_W-1:0];
@@ -247,8 +287,10 @@ module grf_mshr_wbb (
         acked_q[i] <= 1'b0;
       end
       for (i = 0; i < GRF_WBB_ENTRIES; i = i + 1) begin
-        fifo_q[i] <= {GRF_WBT_IDX_W{1'b0}};
+        fifo_q[i]      <= {GRF_WBT_IDX_W{1'b0}};
+        fifo_slot_q[i] <= {GRF_WBB_IDX_W{1'b0}};
       end
+      beat_sel_q   <= {{(GRF_WBB_ENTRIES * GRF_BEATS - 1) {1'b0}}, 1'b1};
       data_busy_q  <= {GRF_WBB_ENTRIES{1'b0}};
       m2_valid_q   <= 1'b0;
       m2_line_q    <= {GRF_LINE_ADDR_W{1'b0}};
@@ -298,8 +340,10 @@ module grf_mshr_wbb (
       // beats out
       if (req_accept) begin
         fifo_q[fifo_tail_q] <= req_accept_idx;
+        fifo_slot_q[fifo_tail_q] <= push_slot;
         fifo_tail_q <= next_slot(fifo_tail_q);
       end
+      beat_sel_q <= beat_sel_next;
       if (beat_accept) begin
         beat_q <= !beat_q;
       end
