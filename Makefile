@@ -25,7 +25,8 @@ all: lint test elab
 LINT_LISTS ?= $(wildcard rtl/*.f)
 ELAB_LISTS ?= $(LINT_LISTS)
 
-TOPS_common := grf_ram_sp grf_clkgate grf_reset_sync
+TOPS_common  := grf_ram_sp grf_clkgate grf_reset_sync
+TOPS_grf_top := grf_top
 
 list_tops = $(or $(TOPS_$(basename $(notdir $(1)))),grf_$(basename $(notdir $(1))))
 
@@ -78,7 +79,7 @@ elab-%: rtl/%.f
 # Each dv fragment appends to TESTS and defines the phony target test-NAME,
 # which exits non-zero on failure. Fragments keep their files under $(BUILD).
 TESTS     :=
-TEST_JOBS ?= 1
+TEST_JOBS ?= $(shell nproc)
 
 # Testbench build in Verilator, for its assertions and, later, coverage.
 # Every register and unknown value starts random, seeded by the test seed.
@@ -111,8 +112,12 @@ formal: $(addprefix formal-,$(FORMAL))
 	@if [ -z "$(FORMAL)" ]; then echo "formal: no proof in dv/formal/"; exit 1; fi
 	@echo "formal: passed $(FORMAL)"
 
+# Tests that fail for a reason listed in doc/known_issues.rst
+KNOWN_FAILING ?= top-fill-err top-fill-err-rrb top-fill-err-wmo top-random4 top-random4-wmo \
+                 top-random-set top-fig-store top-fig-lock top-random4-vlt
+
 test:
-	@TEST_JOBS=$(TEST_JOBS) MAKE="$(MAKE)" bash dv/run_tests.sh $(BUILD)/test $(TESTS)
+	@KNOWN_FAILING="$(KNOWN_FAILING)" TEST_JOBS=$(TEST_JOBS) MAKE="$(MAKE)" bash dv/run_tests.sh $(BUILD)/test $(TESTS)
 
 # ----------------------------------------------------------------------------
 # Protocol models

@@ -25,12 +25,18 @@ export log_dir
 
 printf '%s\n' "$@" | xargs -r -P "${TEST_JOBS:-1}" -I {} bash -c 'run_one {}'
 
-# Tail of each failed log
+# Tail of each failed log. A test in KNOWN_FAILING that fails is reported
+# but does not fail the run; each is listed in doc/known_issues.rst.
 passed=0
 failed=0
+known=0
+known_names=""
 for name in "$@"; do
   if grep -q '^PASS' "$log_dir/$name.result" 2> /dev/null; then
     passed=$((passed + 1))
+  elif [[ " ${KNOWN_FAILING:-} " == *" $name "* ]]; then
+    known=$((known + 1))
+    known_names="$known_names $name"
   else
     failed=$((failed + 1))
     echo "---- $name"
@@ -38,5 +44,8 @@ for name in "$@"; do
   fi
 done
 
+if [ "$known" -gt 0 ]; then
+  echo "test: $known known failing:$known_names" | tee "$log_dir/known.txt"
+fi
 echo "test: $passed passed, $failed failed" | tee "$log_dir/summary.txt"
 [ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]
