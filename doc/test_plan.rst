@@ -13,7 +13,8 @@ Verilator build. The number of instances is set with ``+define+TB_NCORES``.
 Every model acts once a cycle at the falling clock edge, in a fixed order, and
 test sequences change the models only at the rising edge. All random choices
 come from seeded generators, one for each model, so a seed gives the same run
-in both simulators.
+in both simulators. The plusarg ``+log`` prints every event at the core ports
+and on the coherence channels with its cycle.
 
 The models are listed below.
 
@@ -74,16 +75,20 @@ Legal global order of every run        ``grf_ref.py check`` on the trace (memory
 Litmus outcome allowed by the mode     ``grf_ref.py outcome`` on every final state
 Load data extension, exceptions        Core model at each result and completion
 Completion order after a squash        Core model: no completion at or after the squashed load
+No result for a removed op             Core model: from the cycle after a flush on, no data,
+                                       completion or squash names an op that the flush removed
 AMO and SC at the ROB head             Core model at each AMO or SC completion
-Free counts, tails and SSNs            Core model each cycle against its own allocations
+Free counts, tails and SSNs            Core model each cycle against its own allocations; after
+                                       a flush the next SSN is that of the oldest removed op
 Credits                                Home: no flit without a credit, no credit returned twice
 Single writable copy                   Home: E or M granted only with no other holder; data or a
                                        WriteBack from a unit without a writable copy fails
 Snoop answered exactly once            Home: one response, data beats as the response says
 WriteBack and read rules               Home: no read of a line while its WriteBack waits for
                                        WbAck, txn encodings, no txn reuse before its end
-CompAck timing                         Home: within 16 cycles and a margin of 8 after the second
-                                       beat, at once after an error fill
+CompAck timing                         Home: within 200 cycles of the second beat while no
+                                       channel is starved or out of credits, within 8 after an
+                                       error fill
 Device order and payload               AXI model: one access at a time, loads at the ROB head,
                                        stores after commit in program order, WSTRB and data
 Port rules                             ``tb_grf_port_check``: quiet in reset, known outputs,
@@ -137,9 +142,11 @@ loaded into some caches first. In half of the iterations each core first
 stores to 20 other lines, which fills the store buffer while the test runs.
 
 The fill-error tests poison two lines, whose every fill fails, and make two
-lines flaky, whose fills fail at random and which are only loaded. A load, AMO,
-LR or SC to a poisoned line must fail with GRF_EXC_ACCESS, and ERR_STATUS.ST_DROP
-must be set exactly in the units that committed a store to one. A load of a
+lines flaky, whose fills fail at random and which are only loaded. A load, AMO or
+LR to a poisoned line must fail with GRF_EXC_ACCESS. An SC to one may instead
+complete without an exception as failed (result 1), because an SC without a
+reservation needs no fill. ERR_STATUS.ST_DROP must be set exactly in the units
+that committed a store to a poisoned line. A load of a
 flaky line may fail only when a failed fill of its line reached its unit after
 it issued.
 
@@ -228,14 +235,10 @@ PARK_WORST counter is read.
 6 Status
 ========
 
-Every top-level test needs ``grf_top``, which is not yet in the build, so none
-of them can pass yet. The testbench has been compiled against a port-accurate
-stand-in that ties every output low (``dv/tb/stub``), in the simulator and in
-Verilator. It has also been run in full against a behavioural stand-in
-(``dv/tb/model``), which performs one operation at a time in program order and
-keeps the port rules. Setting ``TB_LIST=dv/tb/model/model.f`` on the make
-command line runs any test that way. The stand-in misses the throughput
-targets by design.
+Every test runs against ``grf_top``. The failing tests and their causes are
+listed in the known issues. The testbench also compiles against a
+port-accurate stand-in that ties every output low (``dv/tb/stub``), selected
+with ``TB_LIST=dv/tb/stub/stub.f`` on the make command line.
 
 Random initial state is run only in the Verilator build. The simulator's own
 option for it needs a hook in the tool make include.

@@ -1,0 +1,126 @@
+# ============================================================================
+# tb.mk
+# Top-level tests of grf_top
+# ============================================================================
+
+TB_BUILD    := $(BUILD)/tb
+TB_LIST     ?= dv/tb/tb.f
+TB_SOURCES   = $(MACRO_MODELS) -f $(TB_LIST)
+TB_SOURCES4  = +define+TB_NCORES=4 $(TB_SOURCES)
+TB_LITMUS   := $(sort $(wildcard dv/cases/litmus/*.lit))
+TB_ITERS    ?= 20
+TB_OPS      ?= 1500
+TB_REF      := python3 dv/ref/grf_ref.py
+TB_LIT      := python3 dv/tb/tb_litmus.py
+
+TB_TESTS := top-litmus-tso top-litmus-rrb top-litmus-rvwmo \
+            top-random2 top-random4 top-random4-wmo top-random4-vlt top-random-set \
+            top-reset top-fill-err top-fill-err-rrb top-fill-err-wmo \
+            top-backpressure top-directed top-directed-wmo \
+            top-fig-store top-fig-lock top-fig-wayreads
+
+TESTS += $(TB_TESTS)
+
+.PHONY: $(addprefix test-,$(TB_TESTS))
+
+# $(call tb_check,NAME,MODEL): the trace of run NAME has a legal global order
+tb_check = $(TB_REF) check $(TB_BUILD)/$(1).trace --model $(2)
+
+# ----------------------------------------------------------------------------
+# Litmus tests, four units, every test in dv/cases/litmus
+# ----------------------------------------------------------------------------
+
+# Litmus values repeat, so every iteration leaves its own trace, NAME.trace.N.
+# $(call tb_litmus,NAME,MODE,MODEL,SEED)
+define tb_litmus
+	@mkdir -p $(TB_BUILD)
+	rm -f $(TB_BUILD)/$(1).trace.*
+	$(TB_LIT) pack $(TB_BUILD)/$(1).prog $(TB_LITMUS)
+	$(call sim_run,tb_grf_top,$(TB_SOURCES4),$(4)) +test=litmus +mode=$(2) +iters=$(TB_ITERS) \
+	  +prefix_stores=20 +prog=$(TB_BUILD)/$(1).prog +outcomes=$(TB_BUILD)/$(1).out \
+	  +trace=$(TB_BUILD)/$(1).trace
+	$(TB_LIT) judge $(TB_BUILD)/$(1).out --model $(3) $(TB_LITMUS)
+	$(TB_LIT) traces --model $(3) $(TB_BUILD)/$(1).trace.* > $(TB_BUILD)/$(1).traces.log \
+	  || { tail -n 20 $(TB_BUILD)/$(1).traces.log; exit 1; }
+	tail -n 1 $(TB_BUILD)/$(1).traces.log
+	$(call tb_check,$(1),$(3))
+endef
+
+test-top-litmus-tso:
+	$(call tb_litmus,litmus-tso,tso,tso,11)
+
+test-top-litmus-rrb:
+	$(call tb_litmus,litmus-rrb,rrb,tso,12)
+
+test-top-litmus-rvwmo:
+	$(call tb_litmus,litmus-rvwmo,rvwmo,rvwmo,13)
+
+# ----------------------------------------------------------------------------
+# Random runs
+# ----------------------------------------------------------------------------
+
+# $(call tb_run,NAME,SOURCES,SEED,MODEL,PLUSARGS)
+define tb_run
+	@mkdir -p $(TB_BUILD)
+	$(call sim_run,tb_grf_top,$(2),$(3)) $(5) +trace=$(TB_BUILD)/$(1).trace
+	$(call tb_check,$(1),$(4))
+endef
+
+test-top-random2:
+	$(call tb_run,random2,$(TB_SOURCES),21,tso,+test=random +ops=$(TB_OPS) +devices +flush=20 +recall=20)
+
+test-top-random4:
+	$(call tb_run,random4,$(TB_SOURCES4),22,tso,+test=random +ops=$(TB_OPS) +switch=tso +flush=10 +recall=10)
+
+test-top-random4-wmo:
+	$(call tb_run,random4-wmo,$(TB_SOURCES4),23,rvwmo,+test=random +mode=rvwmo +ops=$(TB_OPS) +switch=all +devices)
+
+# Every line in one set, so that ways are pinned and dirty lines evicted
+# under parked requests
+test-top-random-set:
+	$(call tb_run,random-set,$(TB_SOURCES),25,tso,+test=random +mode=rrb +same_set +ops=$(TB_OPS) +recall=20)
+
+# The Verilator build starts every register and unknown value at random.
+test-top-random4-vlt:
+	@mkdir -p $(TB_BUILD)
+	$(call vlt_run,tb_grf_top,$(TB_SOURCES4),$(TB_BUILD)/vlt4,24) +test=random +ops=$(TB_OPS) +switch=tso \
+	  +trace=$(TB_BUILD)/random4-vlt.trace
+	$(call tb_check,random4-vlt,tso)
+
+# ----------------------------------------------------------------------------
+# Reset, errors and backpressure
+# ----------------------------------------------------------------------------
+
+test-top-reset:
+	$(call tb_run,reset,$(TB_SOURCES),31,tso,+test=reset)
+
+test-top-fill-err:
+	$(call tb_run,fill-err,$(TB_SOURCES),32,tso,+test=fill_err +mode=tso)
+
+test-top-fill-err-rrb:
+	$(call tb_run,fill-err-rrb,$(TB_SOURCES),33,tso,+test=fill_err +mode=rrb)
+
+test-top-fill-err-wmo:
+	$(call tb_run,fill-err-wmo,$(TB_SOURCES),34,rvwmo,+test=fill_err +mode=rvwmo)
+
+test-top-backpressure:
+	$(call tb_run,backpressure,$(TB_SOURCES),35,tso,+test=backpressure +ops=3000 +flush=10)
+
+test-top-directed:
+	$(call tb_run,directed,$(TB_SOURCES),36,tso,+test=directed +mode=tso)
+
+test-top-directed-wmo:
+	$(call tb_run,directed-wmo,$(TB_SOURCES),37,rvwmo,+test=directed +mode=rvwmo)
+
+# ----------------------------------------------------------------------------
+# Measurements of the targets; each prints FIGURE and TARGET lines
+# ----------------------------------------------------------------------------
+
+test-top-fig-store:
+	$(call tb_run,fig-store,$(TB_SOURCES),41,tso,+test=fig_store)
+
+test-top-fig-lock:
+	$(call tb_run,fig-lock,$(TB_SOURCES4),42,tso,+test=fig_lock)
+
+test-top-fig-wayreads:
+	$(call tb_run,fig-wayreads,$(TB_SOURCES),43,tso,+test=fig_wayreads)

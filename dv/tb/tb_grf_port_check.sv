@@ -1,0 +1,228 @@
+// ============================================================================
+// tb_grf_port_check.sv
+// Port rules of one grf_top instance
+// ============================================================================
+
+module tb_grf_port_check (
+    tb_grf_if bus
+);
+
+  `include "grf_params.vh"
+  `include "grf_defs.vh"
+
+  logic clk;
+  logic rst_n;
+  logic out_of_reset;
+
+  assign clk   = bus.clk;
+  assign rst_n = bus.rst_n;
+
+  // High from the second cycle after reset release, so that checks of
+  // registered outputs never see the cycle of the release itself
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset <= 1'b0;
+    else out_of_reset <= 1'b1;
+  end
+
+  // --------------------------------------------------------------------------
+  // Reset
+  // --------------------------------------------------------------------------
+
+  wire [18:0] handshake_outputs = {
+    bus.lsu_core_ready,
+    bus.lsu_ld_data_valid,
+    bus.lsu_ld_cpl_valid,
+    bus.lsu_st_cpl_valid,
+    bus.lsu_squash_valid,
+    bus.lsu_req_valid,
+    bus.lsu_rsp_valid,
+    bus.lsu_dat_valid,
+    bus.lsu_snp_credit,
+    bus.lsu_rspin_credit,
+    bus.lsu_datin_credit,
+    bus.m_axi_awvalid,
+    bus.m_axi_wvalid,
+    bus.m_axi_arvalid,
+    bus.m_axi_bready,
+    bus.m_axi_rready,
+    bus.apb_pready
+  };
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> handshake_outputs == '0)
+  else
+    $error("grf_top %m: a valid, ready or credit output is high in reset: %b", handshake_outputs);
+
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (!out_of_reset) !$isunknown(
+      {handshake_outputs, bus.lsu_irq}
+  ))
+  else $error("grf_top %m: unknown control output %b", handshake_outputs);
+
+  a_ready_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && $past(
+      bus.lsu_core_ready
+  ) |-> bus.lsu_core_ready)
+  else $error("grf_top %m: lsu_core_ready fell outside reset");
+
+  // --------------------------------------------------------------------------
+  // Core port
+  // --------------------------------------------------------------------------
+
+  a_counts :
+  assert property (@(posedge clk) disable iff (!out_of_reset)
+    bus.lsu_lq_free <= GRF_LQ_ENTRIES && bus.lsu_sq_free <= GRF_SQ_ENTRIES &&
+    bus.lsu_lq_tail < GRF_LQ_ENTRIES && bus.lsu_sq_tail < GRF_SQ_ENTRIES)
+  else $error("grf_top %m: free count or tail out of range");
+
+  a_ld_data_known :
+  assert property (@(posedge clk) disable iff (!out_of_reset)
+    (bus.lsu_ld_data_valid[0] |-> !$isunknown(
+      {bus.lsu_ld_data_rob[7:0], bus.lsu_ld_data_lq_idx[4:0], bus.lsu_ld_data[63:0]}
+  )) and(bus.lsu_ld_data_valid[1] |-> !$isunknown(
+      {bus.lsu_ld_data_rob[15:8], bus.lsu_ld_data_lq_idx[9:5], bus.lsu_ld_data[127:64]}
+  )))
+  else $error("grf_top %m: unknown load data fields");
+
+  a_cpl_known :
+  assert property (@(posedge clk) disable iff (!out_of_reset)
+    (bus.lsu_ld_cpl_valid[0] |-> !$isunknown(
+      {bus.lsu_ld_cpl_rob[7:0], bus.lsu_ld_cpl_exc[1:0]}
+  )) and(bus.lsu_ld_cpl_valid[1] |-> !$isunknown(
+      {bus.lsu_ld_cpl_rob[15:8], bus.lsu_ld_cpl_exc[3:2]}
+  )) and(bus.lsu_st_cpl_valid |-> !$isunknown(
+      {bus.lsu_st_cpl_rob, bus.lsu_st_cpl_exc, bus.lsu_st_cpl_data}
+  )) and(bus.lsu_squash_valid |-> !$isunknown(
+      bus.lsu_squash_rob
+  )))
+  else $error("grf_top %m: unknown completion fields");
+
+  a_exc_code :
+  assert property (@(posedge clk) disable iff (!out_of_reset)
+    (bus.lsu_ld_cpl_valid[0] |-> bus.lsu_ld_cpl_exc[1:0] != 2'd3) and
+    (bus.lsu_ld_cpl_valid[1] |-> bus.lsu_ld_cpl_exc[3:2] != 2'd3) and
+    (bus.lsu_st_cpl_valid |-> bus.lsu_st_cpl_exc != 2'd3))
+  else $error("grf_top %m: exception code 3 is not defined");
+
+  // --------------------------------------------------------------------------
+  // Coherence channels
+  // --------------------------------------------------------------------------
+
+  a_req_flit :
+  assert property (@(posedge clk) disable iff (!out_of_reset) bus.lsu_req_valid |-> !$isunknown(
+      {bus.lsu_req_opcode, bus.lsu_req_txn, bus.lsu_req_addr}
+  ) && bus.lsu_req_opcode != 2'd3 &&
+      bus.lsu_req_txn[3] == (bus.lsu_req_opcode == GRF_REQ_WRITEBACK))
+  else $error("grf_top %m: bad REQ flit opcode %0d txn %0d", bus.lsu_req_opcode, bus.lsu_req_txn);
+
+  a_rsp_flit :
+  assert property (@(posedge clk) disable iff (!out_of_reset) bus.lsu_rsp_valid |-> !$isunknown(
+      {bus.lsu_rsp_opcode, bus.lsu_rsp_resp, bus.lsu_rsp_id}
+  ) && (bus.lsu_rsp_opcode == GRF_RSP_COMPACK || bus.lsu_rsp_resp <= GRF_SNPRESP_I_WB))
+  else $error("grf_top %m: bad RSP flit");
+
+  a_dat_flit :
+  assert property (@(posedge clk) disable iff (!out_of_reset) bus.lsu_dat_valid |-> !$isunknown(
+      {bus.lsu_dat_kind, bus.lsu_dat_id, bus.lsu_dat_beat, bus.lsu_dat_data}
+  ))
+  else $error("grf_top %m: unknown DAT beat fields");
+
+  // --------------------------------------------------------------------------
+  // AXI4 master
+  // --------------------------------------------------------------------------
+
+  wire [68:0] aw_payload = {
+    bus.m_axi_awid,
+    bus.m_axi_awaddr,
+    bus.m_axi_awlen,
+    bus.m_axi_awsize,
+    bus.m_axi_awburst,
+    bus.m_axi_awlock,
+    bus.m_axi_awcache,
+    bus.m_axi_awprot
+  };
+  wire [68:0] ar_payload = {
+    bus.m_axi_arid,
+    bus.m_axi_araddr,
+    bus.m_axi_arlen,
+    bus.m_axi_arsize,
+    bus.m_axi_arburst,
+    bus.m_axi_arlock,
+    bus.m_axi_arcache,
+    bus.m_axi_arprot
+  };
+  wire [72:0] w_payload = {bus.m_axi_wdata, bus.m_axi_wstrb, bus.m_axi_wlast};
+
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!out_of_reset)
+    bus.m_axi_awvalid && !bus.m_axi_awready |=> bus.m_axi_awvalid && $stable(
+      aw_payload
+  ))
+  else $error("grf_top %m: AW valid or payload changed before AWREADY");
+
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!out_of_reset)
+    bus.m_axi_wvalid && !bus.m_axi_wready |=> bus.m_axi_wvalid && $stable(
+      w_payload
+  ))
+  else $error("grf_top %m: W valid or payload changed before WREADY");
+
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!out_of_reset)
+    bus.m_axi_arvalid && !bus.m_axi_arready |=> bus.m_axi_arvalid && $stable(
+      ar_payload
+  ))
+  else $error("grf_top %m: AR valid or payload changed before ARREADY");
+
+  a_aw_single :
+  assert property (@(posedge clk) disable iff (!out_of_reset) bus.m_axi_awvalid |-> !$isunknown(
+      aw_payload
+  ) && bus.m_axi_awlen == 0 && bus.m_axi_awsize <= 3)
+  else $error("grf_top %m: AW burst is not a single beat of at most 8 bytes");
+
+  a_ar_single :
+  assert property (@(posedge clk) disable iff (!out_of_reset) bus.m_axi_arvalid |-> !$isunknown(
+      ar_payload
+  ) && bus.m_axi_arlen == 0 && bus.m_axi_arsize <= 3)
+  else $error("grf_top %m: AR burst is not a single beat of at most 8 bytes");
+
+  a_w_last :
+  assert property (@(posedge clk) disable iff (!out_of_reset) bus.m_axi_wvalid |-> !$isunknown(
+      w_payload
+  ) && bus.m_axi_wlast)
+  else $error("grf_top %m: W beat without WLAST");
+
+  // --------------------------------------------------------------------------
+  // APB
+  // --------------------------------------------------------------------------
+
+  a_apb_no_wait :
+  assert property (@(posedge clk) disable iff (!out_of_reset)
+    bus.apb_psel && bus.apb_penable |-> bus.apb_pready && !$isunknown(
+      {bus.apb_prdata, bus.apb_pslverr}
+  ))
+  else $error("grf_top %m: APB access phase with wait state or unknown read data");
+
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+
+  c_squash :
+  cover property (@(posedge clk) disable iff (!out_of_reset) bus.lsu_squash_valid);
+  c_writeback :
+  cover property (@(posedge clk) disable iff (!out_of_reset)
+    bus.lsu_req_valid && bus.lsu_req_opcode == GRF_REQ_WRITEBACK);
+  c_resp_i_wb :
+  cover property (@(posedge clk) disable iff (!out_of_reset)
+    bus.lsu_rsp_valid && bus.lsu_rsp_opcode == GRF_RSP_SNPRESP && bus.lsu_rsp_resp == GRF_SNPRESP_I_WB);
+  c_resp_s_d :
+  cover property (@(posedge clk) disable iff (!out_of_reset)
+    bus.lsu_rsp_valid && bus.lsu_rsp_opcode == GRF_RSP_SNPRESP && bus.lsu_rsp_resp == GRF_SNPRESP_S_D);
+  c_fill_error :
+  cover property (@(posedge clk) disable iff (!out_of_reset) bus.home_dat_valid && bus.home_dat_error);
+  c_both_loads :
+  cover property (@(posedge clk) disable iff (!out_of_reset) bus.lsu_ld_data_valid == 2'b11);
+  c_irq :
+  cover property (@(posedge clk) disable iff (!out_of_reset) bus.lsu_irq);
+
+endmodule

@@ -1,0 +1,898 @@
+// ============================================================================
+// tb_tests.svh
+// Test sequences selected by +test
+// ============================================================================
+
+class tb_tests extends tb_env;
+
+  int unsigned       iterations;
+  int                litmus_runs;
+  int                prefix_stores;
+  string             prog_path;
+  bit          [7:0] all_units;
+
+  function new(int ncores, longint unsigned seed);
+    super.new(ncores, seed);
+    all_units = 8'((1 << ncores) - 1);
+  endfunction
+
+  static function int mode_of(string name);
+    case (name)
+      "rvwmo": return GRF_MODE_RVWMO;
+      "rrb":   return GRF_MODE_TSO_RRB;
+      default: return GRF_MODE_TSO;
+    endcase
+  endfunction
+
+  function void print_figure(string name, real value);
+    $display("FIGURE %s %0.3f", name, value);
+  endfunction
+
+  // A target is compared with the figure here; a miss fails the test.
+  function void target(string name, real value, real limit, bit at_most);
+    bit met;
+    met = at_most ? value <= limit : value >= limit;
+    $display("TARGET %s %0.3f %s %0.3f %s", name, value, at_most ? "<=" : ">=", limit,
+             met ? "met" : "MISSED");
+    if (!met) fail($sformatf("target %s missed: %0.3f", name, value));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Main
+  // --------------------------------------------------------------------------
+
+  task main();
+    int value;
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    if (!$value$plusargs("trace=%s", trace_path)) trace_path = "";
+    if (!$value$plusargs("outcomes=%s", outcome_path)) outcome_path = "";
+    if (!$value$plusargs("prog=%s", prog_path)) prog_path = "";
+    if (!$value$plusargs("iters=%d", iterations)) iterations = 20;
+    if (!$value$plusargs("prefix_stores=%d", prefix_stores)) prefix_stores = 0;
+    if ($test$plusargs("same_set")) gen.knobs.same_set = 1'b1;
+    if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
+    begin
+      string name;
+      if ($value$plusargs("mode=%s", name)) mode = mode_of(name);
+    end
+    if ($value$plusargs("ops=%d", value)) gen.knobs.ops = value;
+    if ($value$plusargs("flush=%d", value)) foreach (cores[c]) cores[c].knobs.flush_rate = value;
+    if ($value$plusargs("recall=%d", value)) home.knobs.recall_rate = value;
+    $display("tb: test %s, %0d units, seed %0d", test, ncores, seed);
+
+    foreach (vifs[c]) vifs[c].rst_n = 1'b0;
+    foreach (apbs[c]) apbs[c].idle();
+    fork
+      clock_loop();
+    join_none
+    reset_units(all_units, 8);
+    wait_ready(all_units);
+
+    case (test)
+      "litmus":       test_litmus();
+      "random":       test_random();
+      "reset":        test_reset();
+      "fill_err":     test_fill_err();
+      "backpressure": test_backpressure();
+      "directed":     test_directed();
+      "fig_store":    test_fig_store();
+      "fig_lock":     test_fig_lock();
+      "fig_wayreads": test_fig_wayreads();
+      default:        fail($sformatf("unknown test %s", test));
+    endcase
+
+    write_trace();
+    report();
+    if (total_errors() > 0) $fatal(1, "tb: TEST FAILED %s, %0d errors", test, total_errors());
+    $display("tb: TEST PASSED %s", test);
+    $finish;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Litmus tests
+  // --------------------------------------------------------------------------
+
+  task test_litmus();
+    tb_program programs[$];
+    if (prog_path == "" || !tb_prog_file::read(prog_path, programs)) begin
+      fail("litmus test needs +prog with a readable program file");
+      return;
+    end
+    if (outcome_path == "") begin
+      fail("litmus test needs +outcomes");
+      return;
+    end
+    outcome_fd = $fopen(outcome_path, "w");
+    set_mode_all(mode);
+    foreach (programs[p]) begin
+      if (programs[p].ncores > ncores) begin
+        fail($sformatf(
+             "litmus %s needs %0d units, the testbench has %0d",
+             programs[p].name,
+             programs[p].ncores,
+             ncores
+             ));
+        continue;
+      end
+      for (int unsigned iteration = 0; iteration < iterations; iteration++) begin
+        litmus_iteration(programs[p], iteration);
+        if (total_errors() > 0) break;
+      end
+    end
+    $fclose(outcome_fd);
+    check_error_status('0);
+  endtask
+
+  task litmus_iteration(tb_program litmus, int unsigned iteration);
+    tb_program       run;
+    tb_program       touch;
+    longint unsigned saved [][TB_REGS];
+    string           line;
+
+    // Fresh lines on fresh pages every time, so the address order changes
+    run   = new(litmus.name, litmus.ncores);
+    touch = new(litmus.name, litmus.ncores);
+    foreach (litmus.locs[k]) begin
+      litmus.locs[k].va = gen.fresh_line();
+      run.locs.push_back(litmus.locs[k]);
+    end
+    gen.add_drain(run);
+    touch.locs = run.locs;
+
+    // Some lines start shared or exclusive in some caches
+    for (int c = 0; c < litmus.ncores; c++) begin
+      foreach (litmus.locs[k]) if (rng.chance(2, 5)) touch.code[c].push_back(gen.load(30, k, 1'b0));
+    end
+
+    // In half the iterations stores to other lines run first and fill the
+    // store buffer, so the test's own stores wait in the SQ.
+    for (int c = 0; c < litmus.ncores; c++) begin
+      int prefix;
+      prefix = rng.chance(1, 2) ? prefix_stores : 0;
+      for (int k = 0; k < prefix; k++) begin
+        int loc;
+        loc = gen.add(run, $sformatf("fill%0d_%0d", c, k), GRF_SIZE_D, gen.fresh_line());
+        run.code[c].push_back(gen.store(loc, gen.unique_value(run.locs[loc])));
+      end
+      for (int i = 0; i < litmus.code[c].size(); i++) begin
+        tb_instr instr;
+        instr = litmus.code[c][i].clone();
+        if (instr.target != TB_NONE) instr.target += prefix;
+        run.code[c].push_back(instr);
+      end
+      gen.add_epilogue(run, c);
+    end
+    place(run);
+    run_program(touch, "litmus warm-up", 0);
+    run_program(run, $sformatf("litmus %s iteration %0d", litmus.name, iteration), 24);
+    saved = new[litmus.ncores];
+    for (int c = 0; c < litmus.ncores; c++) saved[c] = cores[c].regs;
+    settle("litmus");
+
+    line = $sformatf("outcome %s %0d", litmus.name, iteration);
+    foreach (litmus.keys[k]) begin
+      int              core;
+      int              reg_index;
+      longint unsigned value;
+      int              loc;
+      if ($sscanf(litmus.keys[k], "%d:r%d", core, reg_index) == 2) begin
+        value = saved[core][reg_index];
+      end else begin
+        loc   = litmus.find_location(litmus.keys[k]);
+        value = home.mem.read(dtlb.translate(litmus.locs[loc].va), litmus.locs[loc].size);
+      end
+      line = {line, $sformatf(" %s=%0d", litmus.keys[k], value)};
+    end
+    $fdisplay(outcome_fd, "%s", line);
+
+    // Litmus values repeat across a run, so every iteration is checked alone.
+    if (trace_path != "") begin
+      trace.model = (mode == GRF_MODE_RVWMO) ? "rvwmo" : "tso";
+      if (!trace.write($sformatf("%s.%0d", trace_path, litmus_runs))) errors++;
+      trace.restart();
+    end
+    litmus_runs++;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Random runs
+  // --------------------------------------------------------------------------
+
+  task test_random();
+    tb_program prog;
+    string     switching;
+    int        allowed   [$];
+    if ($test$plusargs("devices")) begin
+      gen.knobs.w_device = 4;
+      foreach (axis[c]) axis[c].knobs.error_pct = 5;
+    end
+    if (mode != GRF_MODE_TSO) set_mode_all(mode);
+    prog = gen.random_program("random", ncores, gen.knobs.w_device > 0);
+    if ($value$plusargs("switch=%s", switching)) begin
+      allowed = '{GRF_MODE_TSO, GRF_MODE_TSO_RRB};
+      if (switching == "all") allowed.push_back(GRF_MODE_RVWMO);
+      mode_switching = 1'b1;
+      fork
+        switch_modes(allowed);
+      join_none
+    end
+    run_program(prog, "random run");
+    mode_switching = 1'b0;
+    wait_cycles(50);
+    settle("random run");
+    check_error_status('0);
+    report_counters();
+    if (mode == GRF_MODE_TSO_RRB || modes_seen[GRF_MODE_TSO_RRB] > 0) begin
+      longint unsigned worst;
+      counter_max(GRF_EV_PARK_WORST, worst);
+      print_figure("park_worst", real'(worst));
+      target("park_worst", real'(worst), real'(GRF_PARK_ANSWER_BOUND), 1'b1);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Reset
+  // --------------------------------------------------------------------------
+
+  task check_reset_registers();
+    bit [11:0] addr[] = '{
+        GRF_REG_ID,
+        GRF_REG_MODE,
+        GRF_REG_MODE_STAT,
+        GRF_REG_ENABLE,
+        GRF_REG_POWER,
+        GRF_REG_ERR_STAT,
+        GRF_REG_ERR_ADDR_L,
+        GRF_REG_ERR_ADDR_H,
+        GRF_REG_IRQ_EN,
+        GRF_REG_CNT_CTRL
+    };
+    bit [31:0] reset[] = '{
+        GRF_ID_VALUE,
+        32'h1,
+        32'h1,
+        32'hF,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h1
+    };
+    bit [31:0] mask[] = '{
+        32'hFFFF_FFFF,
+        32'h3,
+        32'h13,
+        32'hF,
+        32'h1,
+        32'h3,
+        32'hFFFF_FFFF,
+        32'hFFF,
+        32'h3,
+        32'h1
+    };
+    bit [11:0] unmapped[] = '{12'h02C, 12'h0FC, 12'h400, 12'hFFC};
+    foreach (apbs[c]) begin
+      bit [31:0] value;
+      foreach (addr[i]) begin
+        apbs[c].read(addr[i], value);
+        if ((value & mask[i]) != reset[i]) begin
+          fail($sformatf(
+               "unit %0d register %h reads %h after reset, expected %h", c, addr[i], value, reset[i]
+               ));
+        end
+      end
+      foreach (unmapped[i]) begin
+        apbs[c].read(unmapped[i], value, 1'b1);
+        if (value != 0)
+          fail($sformatf("unit %0d unmapped register %h reads %h", c, unmapped[i], value));
+      end
+      if (vifs[c].lsu_irq !== 1'b0) fail($sformatf("unit %0d lsu_irq high after reset", c));
+    end
+  endtask
+
+  // The port's first ready cycle gets an allocation, a snoop and an APB
+  // setup phase. The units are in reset when this is called.
+  task first_cycle_access(bit [7:0] which, tb_program prog);
+    int unit;
+    unit = 0;
+    while (!which[unit]) unit++;
+    foreach (cores[c]) begin
+      if (which[c]) begin
+        cores[c].knobs.alloc_stop = 0;
+        cores[c].load(prog, c);
+        home.probe(c, dtlb.translate(gen.fresh_line()) >> 6, rng.chance(1, 2));
+      end
+    end
+    @(negedge vifs[0].clk);
+    foreach (vifs[c]) if (which[c]) vifs[c].rst_n = 1'b1;
+    fork
+      begin
+        bit [31:0] value;
+        bit        slverr;
+        @(posedge vifs[unit].lsu_core_ready);
+        #0.2;
+        hit("first_cycle_apb");
+        apbs[unit].access_now(1'b0, GRF_REG_ID, '0, value, slverr);
+        if (value != GRF_ID_VALUE || slverr)
+          fail($sformatf("ID read in the first cycle gave %h", value));
+      end
+    join_none
+    wait_ready(which);
+    hit("first_cycle_alloc");
+    wait_cycles(2);
+    foreach (cores[c]) cores[c].knobs.alloc_stop = 10;
+    wait_finished("first-cycle program");
+  endtask
+
+  task hold_reset(bit [7:0] which, int hold);
+    @(posedge vifs[0].clk);
+    #0.3;
+    foreach (vifs[c]) if (which[c]) vifs[c].rst_n = 1'b0;
+    foreach (cores[c]) if (which[c]) cores[c].discard();
+    repeat (hold) @(posedge vifs[0].clk);
+  endtask
+
+  task test_reset();
+    tb_program prog;
+    tb_program later;
+
+    // Reset alone: values of every register
+    check_reset_registers();
+    reset_units(all_units, 30);
+    wait_ready(all_units);
+    check_reset_registers();
+
+    // Access in the first cycle after reset
+    gen.knobs.ops = 40;
+    prog = gen.random_program("first", ncores, 1'b0);
+    place(prog);
+    hold_reset(all_units, 5);
+    first_cycle_access(all_units, prog);
+    settle("first cycle");
+
+    // Reset of every unit in mid-traffic: the run is checked from here on
+    gen.knobs.ops = 600;
+    prog = gen.random_program("before", ncores, 1'b1);
+    place(prog);
+    start_program(prog, 10);
+    wait_cycles(rng.range(300, 1500));
+    reset_units(all_units, rng.range(1, 12));
+    trace.restart();
+    wait_ready(all_units);
+    gen.knobs.ops = 300;
+    later = gen.random_program("after", ncores, 1'b0);
+    run_program(later, "after reset");
+    settle("after reset");
+
+    // Reset of one unit alone while the others run; its lines are its own.
+    if (ncores > 1) begin
+      gen.knobs.private_only = new[ncores];
+      gen.knobs.private_only[ncores-1] = 1'b1;
+      gen.knobs.ops = 800;
+      trace.set_mark();
+      prog = gen.random_program("alone", ncores, 1'b0);
+      place(prog);
+      start_program(prog, 0);
+      wait_cycles(rng.range(200, 1200));
+      reset_units(8'(1 << (ncores - 1)), rng.range(1, 12));
+      trace.drop_core(ncores - 1);
+      gen.knobs.ops = 200;
+      later = gen.random_program("alone after", ncores, 1'b0);
+      place(later);
+      @(posedge vifs[0].clk);
+      cores[ncores-1].load(later, ncores - 1);
+      wait_finished("one unit reset");
+      gen.knobs.private_only = new[0];
+      settle("one unit reset");
+    end
+    check_reset_registers_after_traffic();
+  endtask
+
+  task check_reset_registers_after_traffic();
+    foreach (apbs[c]) begin
+      bit [31:0] value;
+      apbs[c].read(GRF_REG_ID, value);
+      if (value != GRF_ID_VALUE) fail($sformatf("unit %0d ID reads %h", c, value));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Fill errors
+  // --------------------------------------------------------------------------
+
+  task test_fill_err();
+    tb_program prog;
+    bit [7:0] expect_drop;
+    foreach (apbs[c]) apbs[c].write(GRF_REG_IRQ_EN, 32'h1);
+    if (mode != GRF_MODE_TSO) set_mode_all(mode);
+    gen.knobs.poison_lines = 2;
+    gen.knobs.flaky_lines = 2;
+    prog = gen.random_program("fill errors", ncores, 1'b0);
+    run_program(prog, "fill errors");
+    settle("fill errors");
+    expect_drop = '0;
+    foreach (cores[c]) expect_drop[c] = cores[c].poisoned_stores > 0;
+    check_error_status(expect_drop);
+    foreach (apbs[c]) begin
+      bit [31:0] low;
+      bit [31:0] high;
+      bit [43:0] addr;
+      apbs[c].read(GRF_REG_ERR_ADDR_L, low);
+      apbs[c].read(GRF_REG_ERR_ADDR_H, high);
+      addr = {high[11:0], low};
+      if (expect_drop[c] && !home.poisoned(addr[43:6])) begin
+        fail($sformatf("unit %0d ERR_ADDR %h is not a line whose fill failed", c, addr));
+      end
+      if (vifs[c].lsu_irq !== expect_drop[c])
+        fail($sformatf(
+             "unit %0d lsu_irq %b with ST_DROP expected %0d", c, vifs[c].lsu_irq, expect_drop[c]));
+      apbs[c].write(GRF_REG_ERR_STAT, 32'h3);
+      apbs[c].read(GRF_REG_ERR_STAT, low);
+      if (low[1:0] != 0) fail($sformatf("unit %0d ERR_STATUS %h after clearing", c, low));
+      wait_cycles(2);
+      if (vifs[c].lsu_irq !== 1'b0)
+        fail($sformatf("unit %0d lsu_irq high after ERR_STATUS cleared", c));
+    end
+    report_counters();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Backpressure
+  // --------------------------------------------------------------------------
+
+  task rotate_starvation(ref bit running);
+    int channel;
+    channel = 0;
+    while (running) begin
+      home.knobs.starve = 6'b1 << channel;
+      $display("tb: cycle %0d starving channel %0d", cycle, channel);
+      hit($sformatf("starve_channel_%0d", channel));
+      wait_cycles(2500);
+      channel = (channel + 1) % (TB_CHANNELS + 1);
+      if (channel == TB_CHANNELS) begin
+        home.knobs.starve = 6'b11_1111;
+        hit("starve_all");
+        wait_cycles(2500);
+        channel = 0;
+      end
+    end
+    home.knobs.starve = '0;
+  endtask
+
+  task test_backpressure();
+    tb_program prog;
+    bit        running;
+    home.knobs.starve_on  = 300;
+    home.knobs.starve_off = 100;
+    foreach (axis[c]) axis[c].knobs.ready_pct = 15;
+    foreach (cores[c]) cores[c].knobs.window = 120;
+    gen.knobs.w_device = 3;
+    if (mode != GRF_MODE_TSO) set_mode_all(mode);
+    prog = gen.random_program("backpressure", ncores, 1'b1);
+    running = 1'b1;
+    fork
+      rotate_starvation(running);
+    join_none
+    run_program(prog, "backpressure");
+    running = 1'b0;
+    wait_cycles(2600);
+    settle("backpressure");
+    check_error_status('0);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Directed cases: AMO results, alignment, device errors, registers
+  // --------------------------------------------------------------------------
+
+  function void directed_core(tb_program prog, int core);
+    longint unsigned line;
+    int              loc;
+    gen.amo_sequence(prog, core);
+
+    // Misaligned within a dword is performed; across a dword it faults.
+    line = gen.fresh_line();
+    loc  = gen.add(prog, $sformatf("mis_h%0d", core), GRF_SIZE_H, line + 1);
+    prog.code[core].push_back(gen.store(loc, 16'hBEEF));
+    prog.code[core].push_back(gen.load(7, loc, 1'b1));
+    prog.code[core][$].check = 1'b1;
+    prog.code[core][$].expected_value = tb_extend(16'hBEEF, GRF_SIZE_H, 1'b1);
+    loc = gen.add(prog, $sformatf("mis_w%0d", core), GRF_SIZE_W, line + 8 + 2);
+    prog.code[core].push_back(gen.store(loc, 32'h8765_4321));
+    prog.code[core].push_back(gen.load(8, loc, 1'b0));
+    prog.code[core][$].check = 1'b1;
+    prog.code[core][$].expected_value = 32'h8765_4321;
+    loc = gen.add(prog, $sformatf("cross_w%0d", core), GRF_SIZE_W, line + 16 + 6);
+    prog.code[core].push_back(gen.store(loc, 32'h1111_2222));
+    prog.code[core].push_back(gen.load(9, loc, 1'b0));
+    loc = gen.add(prog, $sformatf("cross_d%0d", core), GRF_SIZE_D, line + 32 + 4);
+    prog.code[core].push_back(gen.load(9, loc, 1'b0));
+
+    // Atomics the port refuses
+    loc = gen.add(prog, $sformatf("amo_h%0d", core), GRF_SIZE_H, line + 48);
+    prog.code[core].push_back(gen.atomic(OP_AMO, GRF_AMO_ADD, 10, loc, 1));
+    loc = gen.add(prog, $sformatf("amo_mis%0d", core), GRF_SIZE_W, line + 56 + 2);
+    prog.code[core].push_back(gen.atomic(OP_AMO, GRF_AMO_SWAP, 10, loc, 5));
+    prog.code[core].push_back(gen.atomic(OP_LR, 0, 10, loc, 0));
+    loc = gen.add(prog, $sformatf("lr_b%0d", core), GRF_SIZE_B, gen.fresh_line());
+    prog.code[core].push_back(gen.atomic(OP_LR, 0, 10, loc, 0));
+    prog.code[core].push_back(gen.atomic(OP_SC, 0, 10, loc, 3));
+
+    // Device accesses, some answered with errors, and atomics to a device
+    for (int k = 0; k < 24; k++) begin
+      int size;
+      size = k % 4;
+      loc = gen.add(
+          prog,
+          $sformatf(
+              "dev%0d_%0d", core, k
+          ),
+          size,
+          TB_DEVICE_VA_BASE + 64'h1_0000 * core + 8 * k + tb_size_bytes(
+              size) * (k % (8 >> size))
+      );
+      prog.locs[loc].device = 1'b1;
+      if (k % 3 == 0) prog.code[core].push_back(gen.store(loc, rng.next()));
+      else prog.code[core].push_back(gen.load(11, loc, k % 2));
+      if (k % 8 == 5) prog.code[core].push_back(gen.fence(4'b1111, 4'b1111));
+    end
+    loc = gen.add(
+        prog,
+        $sformatf(
+            "dev_amo%0d", core
+        ),
+        GRF_SIZE_D,
+        TB_DEVICE_VA_BASE + 64'h1_0000 * core + 64'h800
+    );
+    prog.locs[loc].device = 1'b1;
+    prog.code[core].push_back(gen.atomic(OP_AMO, GRF_AMO_ADD, 12, loc, 1));
+    prog.code[core].push_back(gen.atomic(OP_LR, 0, 12, loc, 0));
+    gen.add_epilogue(prog, core);
+  endfunction
+
+  task test_directed();
+    tb_program prog;
+    bit [31:0] value;
+    foreach (axis[c]) axis[c].knobs.error_pct = 30;
+    foreach (apbs[c]) apbs[c].write(GRF_REG_IRQ_EN, 32'h2);
+    if (mode != GRF_MODE_TSO) set_mode_all(mode);
+    prog = new("directed", ncores);
+    gen.add_drain(prog);
+    foreach (cores[c]) directed_core(prog, c);
+    run_program(prog, "directed");
+    settle("directed");
+    check_error_status('0);
+    foreach (apbs[c]) begin
+      if (vifs[c].lsu_irq !== (axis[c].write_errors > 0)) begin
+        fail($sformatf(
+             "unit %0d lsu_irq %b after %0d device store errors",
+             c,
+             vifs[c].lsu_irq,
+             axis[c].write_errors
+             ));
+      end
+      apbs[c].write(GRF_REG_ERR_STAT, 32'h3);
+      wait_cycles(2);
+      if (vifs[c].lsu_irq !== 1'b0)
+        fail($sformatf("unit %0d lsu_irq high after ERR_STATUS cleared", c));
+
+      // Read-write registers hold what is written
+      apbs[c].write(GRF_REG_IRQ_EN, 32'h3);
+      apbs[c].read(GRF_REG_IRQ_EN, value);
+      if (value[1:0] != 2'h3) fail($sformatf("unit %0d IRQ_EN reads %h", c, value));
+      apbs[c].write(GRF_REG_IRQ_EN, 32'h0);
+      apbs[c].write(GRF_REG_POWER, 32'h1);
+      apbs[c].read(GRF_REG_POWER, value);
+      if (value[0] != 1'b1) fail($sformatf("unit %0d POWER reads %h", c, value));
+      apbs[c].write(GRF_REG_POWER, 32'h0);
+      apbs[c].write(GRF_REG_ENABLE, 32'h5);
+      apbs[c].read(GRF_REG_ENABLE, value);
+      if (value[3:0] != 4'h5) fail($sformatf("unit %0d ENABLE reads %h", c, value));
+      apbs[c].write(GRF_REG_ENABLE, 32'hF);
+      apbs[c].write(12'h030, 32'h1, 1'b1);
+    end
+    report_counters();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Measurements of the targets
+  // --------------------------------------------------------------------------
+
+  // Eight dword stores to each line, lines ascending, past 512 lines, with a
+  // home latency of 100 cycles, in TSO with the RRB.
+  task test_fig_store();
+    tb_program       prog;
+    longint unsigned base;
+    longint unsigned stores;
+    longint unsigned drained;
+    longint unsigned cycles;
+    longint unsigned miss_max;
+    longint unsigned miss_cycles;
+    longint          start;
+    int              lines;
+    if (!$value$plusargs("lines=%d", lines)) lines = 600;
+    dtlb.linear                    = 1'b1;
+    home.knobs.fixed_latency       = 100;
+    home.knobs.beat_gap_max        = 0;
+    home.knobs.credit_lat_max      = 0;
+    cores[0].knobs.window          = 120;
+    cores[0].knobs.alloc_stop      = 0;
+    cores[0].knobs.issue_delay_max = 0;
+    cores[0].knobs.issue_skip      = 0;
+    cores[0].knobs.retire_stop     = 0;
+    cores[0].knobs.junk_data       = 0;
+    set_mode(0, GRF_MODE_TSO_RRB);
+    mode = GRF_MODE_TSO_RRB;
+
+    prog = new("store stream", 1);
+    base = dtlb.fresh_page();
+    for (int page = 1; page < (lines + 63) / 64 + 1; page++) void'(dtlb.fresh_page());
+    for (int line = 0; line < lines; line++) begin
+      for (int k = 0; k < 8; k++) begin
+        int loc;
+        loc = gen.add(prog, $sformatf("s%0d_%0d", line, k), GRF_SIZE_D, base + 64 * line + 8 * k);
+        prog.code[0].push_back(gen.store(loc, {32'(line), 32'(k + 1)}));
+      end
+    end
+    gen.add_drain(prog);
+    gen.add_epilogue(prog, 0);
+    place(prog);
+
+    apbs[0].write(GRF_REG_CNT_CTRL, 32'h3);
+    home.ports[0].reads_max = 0;
+    home.ports[0].reads_sum = 0;
+    start = cycle;
+    start_program(prog, 0);
+    wait_finished("store stream", 200_000);
+
+    // The counters stop before they are read, so the window ends here.
+    apbs[0].write(GRF_REG_CNT_CTRL, 32'h0);
+    read_counter(0, GRF_EV_STORES, stores);
+    read_counter(0, GRF_EV_STORES_DRAIN, drained);
+    read_counter(0, GRF_EV_CYCLES, cycles);
+    read_counter(0, GRF_EV_MISS_MAX, miss_max);
+    read_counter(0, GRF_EV_MISS_CYCLES, miss_cycles);
+    if (cycles == 0) begin
+      fail("CYCLES counter reads 0");
+      cycles = 1;
+    end
+    if (stores != lines * 8)
+      fail($sformatf("STORES counter reads %0d after %0d stores", stores, lines * 8));
+
+    // The program ends once the store buffer is empty, so every store
+    // committed in the window has also drained.
+    print_figure("store_drain_per_cycle", real'(stores) / real'(cycles));
+    print_figure("sb_drains_per_cycle", real'(drained) / real'(cycles));
+    print_figure("misses_in_flight_max", real'(miss_max));
+    print_figure("misses_in_flight_mean", real'(miss_cycles) / real'(cycles));
+    print_figure("reads_in_flight_max_at_port", real'(home.ports[0].reads_max));
+    print_figure("reads_in_flight_mean_at_port",
+                 real'(home.ports[0].reads_sum) / real'(cycle - start));
+    print_figure("stores_per_cycle_at_port", real'(lines * 8) / real'(cycle - start));
+    target("store_drain_per_cycle", real'(stores) / real'(cycles), 0.45, 1'b0);
+    target("misses_in_flight_max", real'(miss_max), 6.0, 1'b0);
+    settle("store stream");
+
+    // Stores that hit, alternating between two lines or all to one line
+    set_mode(0, GRF_MODE_TSO);
+    mode = GRF_MODE_TSO;
+    store_hits("alternating", 2);
+    store_hits("coalescing", 1);
+  endtask
+
+  // Both lines are owned first; the figure counts from clearing the counters
+  // until the store buffer is empty.
+  task store_hits(string name, int nlines);
+    tb_program       prog;
+    int              loc    [2][8];
+    longint unsigned stores;
+    longint unsigned cycles;
+    prog = new({"store hits ", name}, 1);
+    for (int l = 0; l < nlines; l++) begin
+      longint unsigned line;
+      line = gen.fresh_line();
+      for (int k = 0; k < 8; k++)
+      loc[l][k] = gen.add(prog, $sformatf("h%0d_%0d", l, k), GRF_SIZE_D, line + 8 * k);
+    end
+    gen.add_drain(prog);
+    for (int l = 0; l < nlines; l++)
+      prog.code[0].push_back(gen.store(loc[l][0], gen.unique_value(prog.locs[loc[l][0]])));
+    gen.add_epilogue(prog, 0);
+    run_program(prog, "store hits warm-up");
+    prog.code[0].delete();
+    for (int n = 0; n < 2000; n++) begin
+      int l;
+      int k;
+      l = n % nlines;
+      k = (n / nlines) % 8;
+      prog.code[0].push_back(gen.store(loc[l][k], gen.unique_value(prog.locs[loc[l][k]])));
+    end
+    gen.add_epilogue(prog, 0);
+    apbs[0].write(GRF_REG_CNT_CTRL, 32'h3);
+    start_program(prog, 0);
+    wait_finished("store hits");
+    apbs[0].write(GRF_REG_CNT_CTRL, 32'h0);
+    read_counter(0, GRF_EV_STORES, stores);
+    read_counter(0, GRF_EV_CYCLES, cycles);
+    if (cycles == 0) cycles = 1;
+    print_figure({"store_hits_per_cycle_", name}, real'(stores) / real'(cycles));
+    target({"store_hits_per_cycle_", name}, real'(stores) / real'(cycles), 0.95, 1'b0);
+  endtask
+
+  // Spin-lock hand-off on every unit. The lock takes odd values when held and
+  // even values when free, each value used once, so the checker can follow
+  // it; the counter inside the critical section ends at the number of entries.
+  function tb_program lock_program(int rounds, ref int entries_loc);
+    tb_program       prog;
+    int              lock;
+    int              count;
+    int              shared[ 4];
+    int              own   [];
+    longint unsigned token;
+    prog  = new("lock hand-off", ncores);
+    lock  = gen.add(prog, "lock", GRF_SIZE_D, gen.fresh_line());
+    count = gen.add(prog, "count", GRF_SIZE_D, gen.fresh_line());
+    foreach (shared[k])
+    shared[k] = gen.add(prog, $sformatf("shared%0d", k), GRF_SIZE_D, gen.fresh_line());
+    own = new[ncores];
+    foreach (own[c]) own[c] = gen.add(prog, $sformatf("own%0d", c), GRF_SIZE_D, gen.fresh_line());
+    token = 1;
+    for (int c = 0; c < ncores; c++) begin
+      for (int r = 0; r < rounds; r++) begin
+        tb_instr instr;
+        int      skip;
+        skip = prog.code[c].size() + 11;
+        instr = gen.atomic(OP_AMO, GRF_AMO_SWAP, 1, lock, 2 * (token++) + 1);
+        instr.aq = 1'b1;
+        instr.rl = 1'b0;
+        prog.code[c].push_back(instr);
+        instr = gen.make(OP_ALU, 4, TB_NONE);
+        instr.alu = ALU_AND;
+        instr.a_reg = 1;
+        instr.b_imm = 1;
+        prog.code[c].push_back(instr);
+        instr = gen.make(OP_BNE, TB_NONE, TB_NONE);
+        instr.a_reg = 4;
+        instr.b_imm = 0;
+        instr.target = skip;
+        prog.code[c].push_back(instr);
+        prog.code[c].push_back(gen.load(2, count, 1'b0));
+        instr = gen.make(OP_ALU, 2, TB_NONE);
+        instr.alu = ALU_ADD;
+        instr.a_reg = 2;
+        instr.b_imm = 1;
+        prog.code[c].push_back(instr);
+        instr = gen.store(count, 0);
+        instr.src_reg = 2;
+        prog.code[c].push_back(instr);
+        prog.code[c].push_back(gen.store(shared[r%4], gen.unique_value(prog.locs[shared[r%4]])));
+        prog.code[c].push_back(gen.load(3, shared[(r+1)%4], 1'b0));
+        prog.code[c].push_back(gen.store(own[c], 64'(1000 * c + r + 1)));
+        prog.code[c].push_back(gen.fence(4'b0011, 4'b0001));
+        prog.code[c].push_back(gen.store(lock, 2 * (token++)));
+        for (int k = 0; k < 4; k++) prog.code[c].push_back(gen.load(5, shared[(r+k)%4], 1'b0));
+      end
+    end
+    gen.add_drain(prog);
+    for (int c = 0; c < ncores; c++) gen.add_epilogue(prog, c);
+    entries_loc = count;
+    return prog;
+  endfunction
+
+  task lock_run(int run_mode, int rounds, output longint unsigned squashes,
+                output longint unsigned worst);
+    tb_program       prog;
+    int              count;
+    int              entries;
+    longint unsigned value;
+    set_mode_all(run_mode);
+    clear_counters();
+    prog = lock_program(rounds, count);
+    foreach (cores[c]) cores[c].count_stores_to = count;
+    foreach (cores[c]) cores[c].counted_stores = 0;
+    run_program(prog, "lock hand-off", 8);
+    settle("lock hand-off");
+    counter_sum(GRF_EV_SNP_SQUASH, squashes);
+    counter_max(GRF_EV_PARK_WORST, worst);
+    entries = 0;
+    foreach (cores[c]) entries += cores[c].counted_stores;
+    value = home.mem.read(dtlb.translate(prog.locs[count].va), GRF_SIZE_D);
+    if (value != entries)
+      fail($sformatf("lock counter ends at %0d after %0d entries", value, entries));
+    $display("tb: lock hand-off in mode %0d: %0d entries, %0d snoop squashes", run_mode, entries,
+             squashes);
+  endtask
+
+  task test_fig_lock();
+    longint unsigned squash_tso;
+    longint unsigned squash_rrb;
+    longint unsigned worst_tso;
+    longint unsigned worst_rrb;
+    int              rounds;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 12;
+    lock_run(GRF_MODE_TSO, rounds, squash_tso, worst_tso);
+    lock_run(GRF_MODE_TSO_RRB, rounds, squash_rrb, worst_rrb);
+    mode = GRF_MODE_TSO_RRB;
+    print_figure("snoop_squashes_tso", real'(squash_tso));
+    print_figure("snoop_squashes_rrb", real'(squash_rrb));
+    print_figure("park_worst", real'(worst_rrb));
+    // The target is squashes with the RRB at most half those without
+    if (squash_tso > 0) print_figure("snoop_squash_ratio", real'(squash_rrb) / real'(squash_tso));
+    target("snoop_squashes_rrb", real'(squash_rrb), 0.5 * real'(squash_tso), 1'b1);
+    target("park_worst", real'(worst_rrb), real'(GRF_PARK_ANSWER_BOUND), 1'b1);
+  endtask
+
+  // Strided, pointer-chasing and random loads inside 32 KiB after a warm-up
+  task test_fig_wayreads();
+    tb_program       prog;
+    longint unsigned base;
+    int              node      [      $];
+    int              dword     [512 * 8];
+    int              chain;
+    longint unsigned loads;
+    longint unsigned reads;
+    longint unsigned all_loads;
+    longint unsigned all_reads;
+    string           names     [      3] = '{"strided", "pointer", "random"};
+    base = dtlb.fresh_page();
+    for (int page = 1; page < 8; page++) void'(dtlb.fresh_page());
+
+    // Every dword of the 32 KiB is a location; dword 0 of each line holds a
+    // pointer to the next line of a random cycle.
+    prog = new("way reads", 1);
+    for (int i = 0; i < 512 * 8; i++)
+      dword[i] = gen.add(prog, $sformatf("m%0d", i), GRF_SIZE_D, base + 8 * i);
+    for (int i = 0; i < 512; i++) node.push_back(i);
+    node.shuffle();
+    for (int i = 0; i < 512; i++) begin
+      prog.locs[dword[8*node[i]]].init = base + 64 * node[(i+1)%512];
+    end
+    gen.add_drain(prog);
+
+    // Warm-up
+    for (int i = 0; i < 512; i++) prog.code[0].push_back(gen.load(1, dword[8*i], 1'b0));
+    gen.add_epilogue(prog, 0);
+    run_program(prog, "way reads warm-up");
+    all_loads = 0;
+    all_reads = 0;
+
+    for (int pattern = 0; pattern < 3; pattern++) begin
+      prog.code[0].delete();
+      case (pattern)
+        0: for (int i = 0; i < 512 * 8; i += 3) prog.code[0].push_back(gen.load(1, dword[i], 1'b0));
+        1: begin
+          tb_instr instr;
+          instr       = gen.make(OP_LI, 1, TB_NONE);
+          instr.a_imm = base + 64 * node[0];
+          prog.code[0].push_back(instr);
+          for (int i = 0; i < 1024; i++) begin
+            instr         = gen.load(1, dword[0], 1'b0);
+            instr.areg    = 1;
+            instr.pointer = 1'b1;
+            prog.code[0].push_back(instr);
+          end
+        end
+        default:
+        for (int i = 0; i < 1500; i++)
+        prog.code[0].push_back(gen.load(1, dword[rng.below(512*8)], 1'b0));
+      endcase
+      gen.add_epilogue(prog, 0);
+      apbs[0].write(GRF_REG_CNT_CTRL, 32'h3);
+      start_program(prog, 0);
+      wait_finished("way reads");
+      read_counter(0, GRF_EV_LOADS, loads);
+      read_counter(0, GRF_EV_WAY_READS, reads);
+      if (loads == 0) begin
+        fail("LOADS counter reads 0");
+        loads = 1;
+      end
+      print_figure({"way_reads_per_load_", names[pattern]}, real'(reads) / real'(loads));
+      all_loads += loads;
+      all_reads += reads;
+    end
+    print_figure("way_reads_per_load", real'(all_reads) / real'(all_loads));
+    target("way_reads_per_load", real'(all_reads) / real'(all_loads), 1.25, 1'b1);
+    settle("way reads");
+  endtask
+
+endclass
