@@ -151,6 +151,9 @@ lsu_squash_rob            8          out   its ROB tag
 Retirement of a store-type op commits it. A flush removes every allocated,
 unretired LQ and SQ entry whose ROB tag is at or younger than
 ``core_flush_rob``; ages are compared against ``core_rob_head`` modulo 256.
+An AMO, LR or SC that the unit has already started to perform is not removed;
+it finishes and its SSN is not reused. After a flush ``lsu_sq_tail`` and
+``lsu_ssn_next`` point one past the youngest store-type op left.
 The core allocates nothing in a flush cycle. From the cycle after a flush on,
 no data, completion or squash request names an op that the flush removed;
 outputs in the flush cycle itself may still name such ops and are ignored by
@@ -299,8 +302,9 @@ Device loads are performed when they reach the ROB head and device stores
 after they are committed, one at a time in program order, with AXI ID 0.
 The master drives the standard AXI4 write-address, write-data, write-response,
 read-address and read-data channels (``m_axi_*``) with a 44-bit address,
-64-bit data, single-beat bursts (AxLEN 0), AxSIZE from the access size and
-WSTRB from its bytes. SLVERR or DECERR on a load completes it with
+64-bit data, single-beat INCR bursts (AxLEN 0), AxSIZE from the access size
+and WSTRB from its bytes. Every access is device non-bufferable (AxCACHE 0),
+unprivileged, secure and data (AxPROT 0), normal (AxLOCK 0) with AxQOS 0. SLVERR or DECERR on a load completes it with
 GRF_EXC_ACCESS; on a store it sets ERR_STATUS.DEV_ST.
 
 7 Registers

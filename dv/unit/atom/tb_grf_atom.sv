@@ -1151,6 +1151,9 @@ module tb_grf_atom;
              ));
       if (m_axi_awlen !== 8'd0 || m_axi_awid !== 4'd0 || m_axi_awburst !== 2'b01)
         fail("AW is not a single INCR beat with ID 0");
+      if (m_axi_awcache !== 4'b0000 || m_axi_awprot !== 3'b000 || m_axi_awlock !== 1'b0 ||
+          m_axi_awqos !== 4'd0)
+        fail("AW is not a device non-bufferable, unprivileged, normal access");
     end
     if (w) begin
       logic [7:0] strb = size_strobe(ops[i].size, ops[i].addr[2:0]);
@@ -1187,6 +1190,9 @@ module tb_grf_atom;
       fail($sformatf("AXI read, oldest device op %0d is a store", i));
       return;
     end
+    if (m_axi_arcache !== 4'b0000 || m_axi_arprot !== 3'b000 || m_axi_arlock !== 1'b0 ||
+        m_axi_arqos !== 4'd0 || m_axi_arburst !== 2'b01)
+      fail("AR is not a single device non-bufferable, unprivileged, normal access");
     if (m_axi_araddr !== ops[i].addr || m_axi_arsize !== {1'b0, ops[i].size} || m_axi_arlen !== 8'd0 ||
         m_axi_arid !== 4'd0)
       fail($sformatf(
