@@ -97,7 +97,7 @@ vlt_run = mkdir -p $(3) && \
 FORMAL :=
 
 # Units whose planted test bugs run in CI
-MUTANT_UNITS := mshr coh sb
+MUTANT_UNITS := lq sq sb rrb dpipe mshr coh atom pf regs
 
 -include dv/unit/*/unit.mk dv/tb/tb.mk dv/ref/ref.mk dv/mutants/mutants.mk
 -include dv/formal/*/formal.mk
@@ -113,7 +113,7 @@ formal: $(addprefix formal-,$(FORMAL))
 	@echo "formal: passed $(FORMAL)"
 
 # Tests that fail for a reason listed in doc/known_issues.rst
-KNOWN_FAILING ?= top-fill-err top-fill-err-rrb top-fill-err-wmo top-random4 top-random4-wmo \
+KNOWN_FAILING ?= top-random4 top-random4-wmo \
                  top-random-set top-fig-store top-fig-lock top-random4-vlt
 
 test:

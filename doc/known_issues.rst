@@ -19,14 +19,10 @@ does not fail ``make test``.
 
    * - Test
      - Reason
-   * - top-fill-err, top-fill-err-rrb, top-fill-err-wmo
-     - The testbench expects the SSN of an AMO that faulted and was then
-       flushed to be reused. The interface specification (section 3.4) now
-       says that an AMO, LR or SC already being performed keeps its SSN, so
-       the check must change.
    * - top-random4
-     - An LR at the ROB head of one core never completes in a four-core run
-       (no retirement for 20,000 cycles). Under investigation.
+     - One core stops retiring: an LR at the ROB head waits behind committed
+       stores whose lines are requested about 110 times each and lost to the
+       other cores' snoops (case tb_bug_7).
    * - top-random4-wmo
      - PARK_WORST reads 9 cycles against the bound of 8 (case tb_bug_2).
    * - top-random-set
@@ -38,11 +34,11 @@ does not fail ``make test``.
      - Measures 0.447 stores drained per cycle against the target of 0.45
        (see 1.2).
    * - top-fig-lock
-     - The unit raises a squash for a load whose completion it has already
-       reported.
+     - The unit raises a squash for a load whose completion it reported in
+       the cycle before (case tb_bug_4).
    * - top-random4-vlt
-     - The Verilator build of the four-core random run; it fails with
-       top-random4.
+     - The Verilator build of the four-core random run takes over 10 minutes
+       on two cores and has not completed a run yet.
    * - mshr unit test, seed 8
      - Not a registered seed. The model reports a read passing a queued
        WriteBack of the same line; seen on the committed RTL by a probe run.

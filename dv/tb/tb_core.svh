@@ -382,7 +382,8 @@ class tb_core;
     tag   = vif.lsu_ld_data_rob[8*port+:8];
     data  = vif.lsu_ld_data[64*port+:64];
     index = find(tag);
-    note($sformatf("data port %0d rob %0d lq %0d %h", port, tag, vif.lsu_ld_data_lq_idx[5*port+:5], data));
+    note($sformatf("data port %0d rob %0d lq %0d %h", port, tag, vif.lsu_ld_data_lq_idx[5*port+:5],
+                   data));
     if (index == TB_NONE) begin
       fail($sformatf("load data on port %0d for rob %0d, %s", port, tag, absent(tag)));
       return;
@@ -633,13 +634,20 @@ class tb_core;
   function void flush_at(int index, int restart_pc, string reason);
     tb_uop target;
     target = rob[index];
-    note($sformatf("flush (%s) at %s, %0d ops removed", reason, target.describe(), rob.size() - index));
+    note($sformatf("flush (%s) at %s, %0d ops removed", reason, target.describe(),
+                   rob.size() - index));
     vif.core_flush_valid = 1'b1;
     vif.core_flush_rob = target.rob;
     if (squash_uop != null && index_of(squash_uop) >= index) squash_uop = null;
+    // An AMO, LR or SC that has completed was performed (or refused) by the
+    // unit and keeps its SSN (interface 3.4), so numbering restarts behind it.
     flush_ssn = TB_NONE;
     for (int i = index; i < rob.size(); i++) begin
       if (rob[i].is_stype) begin
+        if (rob[i].done && rob[i].sop inside {GRF_SOP_AMO, GRF_SOP_LR, GRF_SOP_SC}) begin
+          flush_ssn = int'(rob[i].ssn) + 1;
+          continue;
+        end
         flush_ssn = rob[i].ssn;
         break;
       end

@@ -987,8 +987,8 @@ class tb_home;
       vif.home_dat_grant = 2'(flit.grant);
       vif.home_dat_error = flit.error;
       vif.home_dat_data  = flit.data;
-      note(port.core, $sformatf("fill txn %0d beat %0d grant %0d error %0d line %h", flit.txn, flit.beat,
-                                flit.grant, flit.error, flit.owner.line));
+      note(port.core, $sformatf("fill txn %0d beat %0d grant %0d error %0d line %h", flit.txn,
+                                flit.beat, flit.grant, flit.error, flit.owner.line));
       flit.owner.beats_sent++;
       if (flit.owner.beats_sent == 2) begin
         flit.owner.last_beat_cycle = cycle;
