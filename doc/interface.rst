@@ -1,6 +1,6 @@
-=============================
+===================================
 Griffin-LSU Interface Specification
-=============================
+===================================
 
 1 Overview
 ==========

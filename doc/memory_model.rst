@@ -1,6 +1,6 @@
-===========================================
+===============================================
 Griffin-LSU Memory Model and Request Reordering
-===========================================
+===============================================
 
 1 Modes
 =======

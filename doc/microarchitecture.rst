@@ -1,6 +1,6 @@
-==========================
+=============================
 Griffin-LSU Microarchitecture
-==========================
+=============================
 
 1 Units
 =======
