@@ -152,20 +152,20 @@ every unit that needs them and are not repeated here.
 
 These signals are driven for each pipe in s0.
 
-=====================  ==============  ==================================================
-Signal                 Width           Meaning
-=====================  ==============  ==================================================
-lq_ld_valid_s0         2               load in s0 of the pipe
-lq_ld_idx_s0           2 x LQ_IDX_W    LQ entry
-lq_ld_rob_s0           2 x ROB_TAG_W   ROB tag, returned with the data
-lq_ld_addr_s0          2 x PA_W        physical address
-lq_ld_size_s0          2 x 2           size
-lq_ld_signed_s0        2               sign-extend
-lq_ld_ptr_s0           2 x SSN_W       SSN of the youngest older store-type op
-lq_ld_way_known_s0     2               way from an earlier pass, no prediction
-lq_ld_way_s0           2 x WAY_W       that way
-lq_ld_oldest_s0        2               oldest operation (may use the kept MSHR)
-=====================  ==============  ==================================================
+======================  ================  ==================================================
+Signal                  Width             Meaning
+======================  ================  ==================================================
+lq_ld_valid_s0          2                 load in s0 of the pipe
+lq_ld_idx_s0            2 x LQ_IDX_W      LQ entry
+lq_ld_rob_s0            2 x ROB_TAG_W     ROB tag, returned with the data
+lq_ld_addr_s0           2 x PA_W          physical address
+lq_ld_size_s0           2 x 2             size
+lq_ld_signed_s0         2                 sign-extend
+lq_ld_ptr_s0            2 x SSN_W         SSN of the youngest older store-type op
+lq_ld_way_known_s0      2                 way from an earlier pass, no prediction
+lq_ld_way_s0            2 x WAY_W         that way
+lq_ld_oldest_s0         2                 oldest operation (may use the kept MSHR)
+======================  ================  ==================================================
 
 4.2 Load result (grf_dpipe to grf_lq, grf_pf and the core port)
 ---------------------------------------------------------------
@@ -173,24 +173,24 @@ lq_ld_oldest_s0        2               oldest operation (may use the kept MSHR)
 These signals are driven for each pipe in s3. The data itself leaves on the
 core port (``lsu_ld_data_*``) from the same register.
 
-=====================  ==============  ==================================================
-Signal                 Width           Meaning
-=====================  ==============  ==================================================
-dp_ld_res_valid_s3     2               result for the load in s3
-dp_ld_res_idx_s3       2 x LQ_IDX_W    LQ entry
-dp_ld_res_kind_s3      2 x 2           GRF_LDRES_DONE, _REPLAY or _FAULT
-dp_ld_res_cause_s3     2 x 3           replay cause (GRF_RPL_*)
-dp_ld_res_exc_s3       2 x 2           exception for _FAULT
-dp_ld_res_way_s3       2 x WAY_W       hit way (DONE) or known way (GRF_RPL_WAY)
-dp_ld_res_mshr_s3      2 x MSHR_IDX_W  MSHR to wait on (GRF_RPL_FILL)
-dp_ld_res_sq_idx_s3    2 x SQ_IDX_W    SQ entry to wait on (_PARTIAL, _STDATA)
-dp_ld_res_fwd_s3       2               some byte came from an SQ store
-dp_ld_res_fwd_ssn_s3   2 x SSN_W       oldest SQ store that supplied a byte
-dp_ld_res_hit_s3       2               DONE load found its line in the cache (way valid)
-dp_pf_train_valid_s3   2               training event for the prefetcher
-dp_pf_train_addr_s3    2 x PA_W        its address
-dp_pf_train_miss_s3    2               it missed
-=====================  ==============  ==================================================
+======================  ================  ==================================================
+Signal                  Width             Meaning
+======================  ================  ==================================================
+dp_ld_res_valid_s3      2                 result for the load in s3
+dp_ld_res_idx_s3        2 x LQ_IDX_W      LQ entry
+dp_ld_res_kind_s3       2 x 2             GRF_LDRES_DONE, _REPLAY or _FAULT
+dp_ld_res_cause_s3      2 x 3             replay cause (GRF_RPL_*)
+dp_ld_res_exc_s3        2 x 2             exception for _FAULT
+dp_ld_res_way_s3        2 x WAY_W         hit way (DONE) or known way (GRF_RPL_WAY)
+dp_ld_res_mshr_s3       2 x MSHR_IDX_W    MSHR to wait on (GRF_RPL_FILL)
+dp_ld_res_sq_idx_s3     2 x SQ_IDX_W      SQ entry to wait on (_PARTIAL, _STDATA)
+dp_ld_res_fwd_s3        2                 some byte came from an SQ store
+dp_ld_res_fwd_ssn_s3    2 x SSN_W         oldest SQ store that supplied a byte
+dp_ld_res_hit_s3        2                 DONE load found its line in the cache (way valid)
+dp_pf_train_valid_s3    2                 training event for the prefetcher
+dp_pf_train_addr_s3     2 x PA_W          its address
+dp_pf_train_miss_s3     2                 it missed
+======================  ================  ==================================================
 
 4.3 Forwarding (grf_dpipe to grf_sq and grf_sb, and back)
 ---------------------------------------------------------
@@ -200,22 +200,22 @@ youngest older SQ store for each byte. The SB supplies the youngest SB entry
 for each byte; every SB store is older than every load in the pipes. SQ bytes
 take precedence over SB bytes, which take precedence over the cache.
 
-=====================  ==============  ==================================================
-Signal                 Width           Meaning
-=====================  ==============  ==================================================
-dp_fwd_valid_s1        2               forwarding lookup for the load in s1
-dp_fwd_dw_addr_s1      2 x DW_ADDR_W   dword address PA[43:3]
-dp_fwd_mask_s1         2 x 8           bytes read
-dp_fwd_ptr_s1          2 x SSN_W       load's pointer; SQ stores at or before it are older
-sq_fwd_mask_s2         2 x 8           bytes supplied by the SQ
-sq_fwd_data_s2         2 x 64          their data, in dword lanes
-sq_fwd_partial_s2      2               some bytes covered by an older SQ store, some not
-sq_fwd_nodata_s2       2               a covering older store has no data yet
-sq_fwd_wait_idx_s2     2 x SQ_IDX_W    entry to wait on for either case
-sq_fwd_ssn_s2          2 x SSN_W       oldest store that supplied a byte
-sb_fwd_mask_s2         2 x 8           bytes supplied by the SB
-sb_fwd_data_s2         2 x 64          their data
-=====================  ==============  ==================================================
+======================  ================  ===================================================
+Signal                  Width             Meaning
+======================  ================  ===================================================
+dp_fwd_valid_s1         2                 forwarding lookup for the load in s1
+dp_fwd_dw_addr_s1       2 x DW_ADDR_W     dword address PA[43:3]
+dp_fwd_mask_s1          2 x 8             bytes read
+dp_fwd_ptr_s1           2 x SSN_W         load's pointer; SQ stores at or before it are older
+sq_fwd_mask_s2          2 x 8             bytes supplied by the SQ
+sq_fwd_data_s2          2 x 64            their data, in dword lanes
+sq_fwd_partial_s2       2                 some bytes covered by an older SQ store, some not
+sq_fwd_nodata_s2        2                 a covering older store has no data yet
+sq_fwd_wait_idx_s2      2 x SQ_IDX_W      entry to wait on for either case
+sq_fwd_ssn_s2           2 x SSN_W         oldest store that supplied a byte
+sb_fwd_mask_s2          2 x 8             bytes supplied by the SB
+sb_fwd_data_s2          2 x 64            their data
+======================  ================  ===================================================
 
 4.4 Store lookup and hints (grf_sq, grf_dpipe)
 ----------------------------------------------
@@ -225,20 +225,20 @@ the state at the start of the cycle in which it is delivered. A lookup that
 finds the line missing or shared requests ownership (ReadUnique) itself on
 the store pipe's MSHR port; if no MSHR is free the SB asks again later.
 
-=====================  ==============  ==================================================
-Signal                 Width           Meaning
-=====================  ==============  ==================================================
-sq_lkp_valid_t0        1               lookup request
-sq_lkp_idx_t0          SQ_IDX_W        SQ entry
-sq_lkp_line_t0         LINE_ADDR_W     line address PA[43:6]
-dp_lkp_ready_t0        1               request taken
-sq_lkp_ssn_t0          SSN_W           SSN of the entry (for the MSHR request)
-dp_hint_valid_t2       1               hint for an SQ entry
-dp_hint_idx_t2         SQ_IDX_W        SQ entry
-dp_hint_hit_t2         1               line present
-dp_hint_way_t2         WAY_W           its way
-dp_hint_owned_t2       1               held in M or E
-=====================  ==============  ==================================================
+======================  ================  ==================================================
+Signal                  Width             Meaning
+======================  ================  ==================================================
+sq_lkp_valid_t0         1                 lookup request
+sq_lkp_idx_t0           SQ_IDX_W          SQ entry
+sq_lkp_line_t0          LINE_ADDR_W       line address PA[43:6]
+dp_lkp_ready_t0         1                 request taken
+sq_lkp_ssn_t0           SSN_W             SSN of the entry (for the MSHR request)
+dp_hint_valid_t2        1                 hint for an SQ entry
+dp_hint_idx_t2          SQ_IDX_W          SQ entry
+dp_hint_hit_t2          1                 line present
+dp_hint_way_t2          WAY_W             its way
+dp_hint_owned_t2        1                 held in M or E
+======================  ================  ==================================================
 
 Hints also change on the broadcasts of 4.9: a fill sets the hint of every SQ
 and SB entry of its line when it grants E or M; a lost or downgraded line
@@ -250,47 +250,47 @@ clears them.
 One committed store, or a fence marker, moves per cycle. AMO, LR, SC and device
 stores never enter the SB.
 
-=====================  ==============  ==================================================
-Signal                 Width           Meaning
-=====================  ==============  ==================================================
-sq_cmt_valid           1               entry offered
-sq_cmt_fence           1               fence marker (orders W-W for RVWMO coalescing)
-sq_cmt_dw_addr         DW_ADDR_W       dword address
-sq_cmt_mask            8               byte mask
-sq_cmt_data            64              data
-sq_cmt_ssn             SSN_W           store sequence number
-sq_cmt_hint_valid      1               hint present
-sq_cmt_way             WAY_W           hinted way
-sq_cmt_owned           1               line held in M or E
-sb_cmt_ready           1               SB takes it this cycle
-=====================  ==============  ==================================================
+======================  ================  ==================================================
+Signal                  Width             Meaning
+======================  ================  ==================================================
+sq_cmt_valid            1                 entry offered
+sq_cmt_fence            1                 fence marker (orders W-W for RVWMO coalescing)
+sq_cmt_dw_addr          DW_ADDR_W         dword address
+sq_cmt_mask             8                 byte mask
+sq_cmt_data             64                data
+sq_cmt_ssn              SSN_W             store sequence number
+sq_cmt_hint_valid       1                 hint present
+sq_cmt_way              WAY_W             hinted way
+sq_cmt_owned            1                 line held in M or E
+sb_cmt_ready            1                 SB takes it this cycle
+======================  ================  ==================================================
 
 4.6 Drain (grf_sb, grf_rrb, grf_dpipe)
 --------------------------------------
 
-=====================  ==============  ==================================================
-Signal                 Width           Meaning
-=====================  ==============  ==================================================
-sb_drn_valid_d0        1               drain request
-sb_drn_idx_d0          SB_IDX_W        SB entry
-sb_drn_line_d0         LINE_ADDR_W     line
-sb_drn_way_d0          WAY_W           hinted way
-sb_drn_data_d0         512             line data
-sb_drn_mask_d0         64              byte mask
-sb_drn_ooo_d0          1               drains past an older incomplete store
-sb_drn_chain_d0        1               in-order drain behind older drains still in the pipe
-dp_drn_ready_d0        1               store pipe takes it
-sb_rrb_valid_d0        1               out-of-order drain makes or updates an entry
-sb_rrb_line_d0         LINE_ADDR_W     its line
-sb_rrb_way_d0          WAY_W           its way
-sb_rrb_ptr_d0          SSN_W           SSN of the youngest store older than the entry
-rrb_sb_grant_d0        1               entry made or updated (combinational)
-sb_boundary_valid      1               the SB made a release-group boundary (pulse)
-dp_drn_done_valid_d2   1               drain finished
-dp_drn_done_idx_d2     SB_IDX_W        SB entry
-dp_drn_done_ok_d2      1               written; otherwise cancelled
-dp_drn_done_lost_d2    1               cancelled because the line is no longer owned
-=====================  ==============  ==================================================
+======================  ================  ====================================================
+Signal                  Width             Meaning
+======================  ================  ====================================================
+sb_drn_valid_d0         1                 drain request
+sb_drn_idx_d0           SB_IDX_W          SB entry
+sb_drn_line_d0          LINE_ADDR_W       line
+sb_drn_way_d0           WAY_W             hinted way
+sb_drn_data_d0          512               line data
+sb_drn_mask_d0          64                byte mask
+sb_drn_ooo_d0           1                 drains past an older incomplete store
+sb_drn_chain_d0         1                 in-order drain behind older drains still in the pipe
+dp_drn_ready_d0         1                 store pipe takes it
+sb_rrb_valid_d0         1                 out-of-order drain makes or updates an entry
+sb_rrb_line_d0          LINE_ADDR_W       its line
+sb_rrb_way_d0           WAY_W             its way
+sb_rrb_ptr_d0           SSN_W             SSN of the youngest store older than the entry
+rrb_sb_grant_d0         1                 entry made or updated (combinational)
+sb_boundary_valid       1                 the SB made a release-group boundary (pulse)
+dp_drn_done_valid_d2    1                 drain finished
+dp_drn_done_idx_d2      SB_IDX_W          SB entry
+dp_drn_done_ok_d2       1                 written; otherwise cancelled
+dp_drn_done_lost_d2     1                 cancelled because the line is no longer owned
+======================  ================  ====================================================
 
 ``dp_drn_ready_d0`` depends on the offered line and mask but never on either
 valid. ``sb_rrb_valid_d0`` already includes ``dp_drn_ready_d0``, and
@@ -304,60 +304,59 @@ The SB never offers a drain whose line is in ``dp_snp_line_m1`` or
 4.7 RRB queries, parking and release
 ------------------------------------
 
-=====================  ==============  ==================================================
-Signal                 Width           Meaning
-=====================  ==============  ==================================================
-lq_rrb_valid           1               load completes past older stores
-lq_rrb_line            LINE_ADDR_W     its line
-lq_rrb_way             WAY_W           its way
-lq_rrb_ptr             SSN_W           its pointer
-rrb_lq_grant           1               entry made or updated (combinational)
-lq_rrbq_valid          1               address-rule query for a load (from a flop)
-lq_rrbq_line           LINE_ADDR_W     the load's line
-lq_rrbq_ptr            SSN_W           the load's pointer
-sq_rrbq_ok             1               next cycle: every incomplete SQ op at or before the
-                                       pointer has a smaller line
-sb_rrbq_ok             1               next cycle: every undrained SB entry has a smaller line
-dp_snp_line_valid_m1   1               snoop in m1
-dp_snp_line_m1         LINE_ADDR_W     its line
-dp_snp_unique_m1       1               SnpUnique
-dp_snp_line_valid_m2   1               snoop in m2
-dp_snp_line_m2         LINE_ADDR_W     its line
-rrb_snp_park_m1        1               snoop must park (combinational)
-rrb_snp_idx_m1         RRB_IDX_W       entry it parks in
-dp_park_valid_m1       1               snoop parked this cycle
-dp_park_idx_m1         RRB_IDX_W       entry
-dp_park_snp_id_m1      SNP_ID_W        snoop id
-dp_park_unique_m1      1               SnpUnique
-rrb_rel_valid          1               released snoop for the maintenance pipe
-rrb_rel_idx            RRB_IDX_W       entry
-rrb_rel_line           LINE_ADDR_W     line
-rrb_rel_way            WAY_W           kept way
-rrb_rel_snp_id         SNP_ID_W        snoop id
-rrb_rel_unique         1               SnpUnique
-rrb_rel_age            4               cycles since the releasing store was written
-dp_rel_ready           1               maintenance pipe takes it
-rrb_pin_set            (input)         see coh_pin_q_set
-rrb_pin_mask           WAYS            ways of the queried set pinned by an entry
-rrb_pin_ptr            WAYS x SSN_W    pointer of the entry pinning each way
-rrb_pin_idx            WAYS x RRB_IDX_W entry pinning each way
-rrb_pin_slot_busy      WAYS            that entry's replacement slot is taken
-coh_repl_park_ptr      SSN_W           pointer seen at the query; the park is refused if
-                                       it changed
-coh_repl_park_valid    1               eviction parks in an entry's replacement slot
-coh_repl_park_idx      RRB_IDX_W       entry
-coh_repl_park_mshr     MSHR_IDX_W      MSHR whose fill waits
-mshr_repl_withdraw     1               an older store merged: withdraw the parking
-mshr_repl_withdraw_idx MSHR_IDX_W      that MSHR
-rrb_repl_rel_valid     1               replacement slot released: restart the fill
-rrb_repl_rel_mshr      MSHR_IDX_W      its MSHR
-rrb_empty              1               no entry
-rrb_full               1               no free entry
-rrb_max_ptr            SSN_W           youngest pointer of any entry
-rrb_max_ptr_valid      1               some entry exists
-rrb_group_full         1               open release group has GRF_RRB_GROUP entries
-rrb_rel_pending        1               a released request is not yet answered
-=====================  ==============  ==================================================
+=======================  =================  =======================================================
+Signal                   Width              Meaning
+=======================  =================  =======================================================
+lq_rrb_valid             1                  load completes past older stores
+lq_rrb_line              LINE_ADDR_W        its line
+lq_rrb_way               WAY_W              its way
+lq_rrb_ptr               SSN_W              its pointer
+rrb_lq_grant             1                  entry made or updated (combinational)
+lq_rrbq_valid            1                  address-rule query for a load (from a flop)
+lq_rrbq_line             LINE_ADDR_W        the load's line
+lq_rrbq_ptr              SSN_W              the load's pointer
+sq_rrbq_ok               1                  next cycle: every incomplete SQ op at or before the
+                                            pointer has a smaller line
+sb_rrbq_ok               1                  next cycle: every undrained SB entry has a smaller line
+dp_snp_line_valid_m1     1                  snoop in m1
+dp_snp_line_m1           LINE_ADDR_W        its line
+dp_snp_unique_m1         1                  SnpUnique
+dp_snp_line_valid_m2     1                  snoop in m2
+dp_snp_line_m2           LINE_ADDR_W        its line
+rrb_snp_park_m1          1                  snoop must park (combinational)
+rrb_snp_idx_m1           RRB_IDX_W          entry it parks in
+dp_park_valid_m1         1                  snoop parked this cycle
+dp_park_idx_m1           RRB_IDX_W          entry
+dp_park_snp_id_m1        SNP_ID_W           snoop id
+dp_park_unique_m1        1                  SnpUnique
+rrb_rel_valid            1                  released snoop for the maintenance pipe
+rrb_rel_idx              RRB_IDX_W          entry
+rrb_rel_line             LINE_ADDR_W        line
+rrb_rel_way              WAY_W              kept way (the pipe reads the tags again instead)
+rrb_rel_snp_id           SNP_ID_W           snoop id
+rrb_rel_unique           1                  SnpUnique
+rrb_rel_age              4                  cycles since the releasing store was written
+dp_rel_ready             1                  maintenance pipe takes it
+rrb_pin_mask             WAYS               ways of the queried set pinned by an entry
+rrb_pin_ptr              WAYS x SSN_W       pointer of the entry pinning each way
+rrb_pin_idx              WAYS x RRB_IDX_W   entry pinning each way
+rrb_pin_slot_busy        WAYS               that entry's replacement slot is taken
+coh_repl_park_ptr        SSN_W              pointer seen at the query; the park is refused if
+                                            it changed
+coh_repl_park_valid      1                  eviction parks in an entry's replacement slot
+coh_repl_park_idx        RRB_IDX_W          entry
+coh_repl_park_mshr       MSHR_IDX_W         MSHR whose fill waits
+mshr_repl_withdraw       1                  an older store merged: withdraw the parking
+mshr_repl_withdraw_idx   MSHR_IDX_W         that MSHR
+rrb_repl_rel_valid       1                  replacement slot released: restart the fill
+rrb_repl_rel_mshr        MSHR_IDX_W         its MSHR
+rrb_empty                1                  no entry
+rrb_full                 1                  no free entry
+rrb_max_ptr              SSN_W              youngest pointer of any entry
+rrb_max_ptr_valid        1                  some entry exists
+rrb_group_full           1                  open release group has GRF_RRB_GROUP entries
+rrb_rel_pending          1                  a released request is not yet answered
+=======================  =================  =======================================================
 
 Entry creation needs a free entry, or a same-line entry with nothing parked,
 fewer than GRF_MAX_PINNED pinned ways in the set, and room in the open release
@@ -367,32 +366,32 @@ group. The RRB clamps every pointer to ``sq_flush_ssn`` when
 4.8 Store sequence and queue status
 -----------------------------------
 
-=====================  ==============  ==================================================
-Signal                 Width           Meaning
-=====================  ==============  ==================================================
-sq_oldest_ssn          SSN_W           oldest incomplete store-type op in the SQ
-sq_oldest_any          1               the SQ holds one
-sq_noaddr_ssn          SSN_W           oldest store-type op without an address
-sq_noaddr_any          1               one exists
-sq_atomic_ssn          SSN_W           oldest incomplete AMO, LR or SC
-sq_atomic_any          1               one exists
-sq_flush_valid         1               a flush removed SQ entries this cycle
-sq_flush_ssn           SSN_W           SSN of the youngest surviving store-type op
-sq_st_issued_valid     1               a store's address arrived (one cycle after issue)
-sq_st_issued_dw_addr   DW_ADDR_W       its dword address
-sq_st_issued_mask      8               its bytes
-sq_st_issued_ssn       SSN_W           its SSN
-sq_stdata_valid        1               an entry received its data (two cycles later)
-sq_stdata_idx          SQ_IDX_W        that entry
-sq_leave_valid         1               an entry left the SQ (two cycles later)
-sq_leave_idx           SQ_IDX_W        that entry
-sq_empty               1               no entry
-sb_ssn_oldest          SSN_W           oldest incomplete store-type op anywhere (O)
-sb_ssn_any             1               one exists; otherwise every SSN is complete
-sb_empty               1               no entry
-sb_line_busy           1               an undrained SB entry holds atom_line_q
-sq_line_busy           1               an older committed SQ store holds atom_line_q
-=====================  ==============  ==================================================
+======================  ================  ==================================================
+Signal                  Width             Meaning
+======================  ================  ==================================================
+sq_oldest_ssn           SSN_W             oldest incomplete store-type op in the SQ
+sq_oldest_any           1                 the SQ holds one
+sq_noaddr_ssn           SSN_W             oldest store-type op without an address
+sq_noaddr_any           1                 one exists
+sq_atomic_ssn           SSN_W             oldest incomplete AMO, LR or SC
+sq_atomic_any           1                 one exists
+sq_flush_valid          1                 a flush removed SQ entries this cycle
+sq_flush_ssn            SSN_W             SSN of the youngest surviving store-type op
+sq_st_issued_valid      1                 a store's address arrived (one cycle after issue)
+sq_st_issued_dw_addr    DW_ADDR_W         its dword address
+sq_st_issued_mask       8                 its bytes
+sq_st_issued_ssn        SSN_W             its SSN
+sq_stdata_valid         1                 an entry received its data (two cycles later)
+sq_stdata_idx           SQ_IDX_W          that entry
+sq_leave_valid          1                 an entry left the SQ (two cycles later)
+sq_leave_idx            SQ_IDX_W          that entry
+sq_empty                1                 no entry
+sb_ssn_oldest           SSN_W             oldest incomplete store-type op anywhere (O)
+sb_ssn_any              1                 one exists; otherwise every SSN is complete
+sb_empty                1                 no entry
+sb_line_busy            1                 an undrained SB entry holds atom_line_q
+sq_line_busy            1                 an older committed SQ store holds atom_line_q
+======================  ================  ==================================================
 
 SSNs are compared modulo 2^SSN_W within a window of GRF_SSN_WINDOW. Every
 store-type op (store, AMO, LR, SC, fence) takes an SSN. An SSN is complete
@@ -403,22 +402,22 @@ p is before ``sb_ssn_oldest``.
 4.9 Broadcasts from the pipes
 -----------------------------
 
-=====================  ==============  ==================================================
-Signal                 Width           Meaning
-=====================  ==============  ==================================================
-dp_fill_valid          1               a fill was installed (m2)
-dp_fill_line           LINE_ADDR_W     its line
-dp_fill_way            WAY_W           its way
-dp_fill_state          2               MESI state granted
-dp_fill_mshr           MSHR_IDX_W      its MSHR (waiters wake)
-dp_lost_valid          1               a line was invalidated, evicted or downgraded (m2)
-dp_lost_line           LINE_ADDR_W     its line
-dp_lost_kind           2               0 eviction, 1 SnpUnique, 2 SnpShared
-dp_fill_used_valid     1               first use of a filled line
-dp_fill_used_mshr      MSHR_IDX_W      its MSHR
-dp_pf_used_valid       1               first demand hit on a prefetched line
-dp_snp_line_*          see 4.7         snoop lines in m1 and m2
-=====================  ==============  ==================================================
+======================  ================  ==================================================
+Signal                  Width             Meaning
+======================  ================  ==================================================
+dp_fill_valid           1                 a fill was installed (m2)
+dp_fill_line            LINE_ADDR_W       its line
+dp_fill_way             WAY_W             its way
+dp_fill_state           2                 MESI state granted
+dp_fill_mshr            MSHR_IDX_W        its MSHR (waiters wake)
+dp_lost_valid           1                 a line was invalidated, evicted or downgraded (m2)
+dp_lost_line            LINE_ADDR_W       its line
+dp_lost_kind            2                 0 eviction, 1 SnpUnique, 2 SnpShared
+dp_fill_used_valid      1                 first use of a filled line
+dp_fill_used_mshr       MSHR_IDX_W        its MSHR
+dp_pf_used_valid        1                 first demand hit on a prefetched line
+dp_snp_line_*           see 4.7           snoop lines in m1 and m2
+======================  ================  ==================================================
 
 A downgrade (kind 2) clears ownership hints only; it does not squash loads.
 
@@ -429,95 +428,95 @@ There are four request ports: load pipe 0 and 1 (s2), the store pipe lookup
 (t1) and the maintenance pipe (m2, for AMO, LR, SC, prefetch and ownership
 probes). The answer comes one cycle later from a register.
 
-=====================  ==============  ==================================================
-Signal                 Width           Meaning
-=====================  ==============  ==================================================
-dp_mreq_valid          4               request on port n
-dp_mreq_line           4 x LINE_ADDR_W line
-dp_mreq_kind           4 x 2           GRF_MREQ_*
-dp_mreq_oldest         4               oldest operation, may take the kept MSHR
-dp_mreq_ssn            4 x SSN_W       store SSN (GRF_MREQ_STORE, _ATOMIC)
-mshr_rsp_valid         4               answer on port n
-mshr_rsp_ok            4               allocated or merged
-mshr_rsp_idx           4 x MSHR_IDX_W  MSHR
-mshr_rsp_hazard        4               line waits for a write-back entry
-mshr_free_valid        1               an MSHR was freed
-mshr_busy_count        MSHR_IDX_W+1    MSHRs in use
-=====================  ==============  ==================================================
+======================  ================  ==================================================
+Signal                  Width             Meaning
+======================  ================  ==================================================
+dp_mreq_valid           4                 request on port n
+dp_mreq_line            4 x LINE_ADDR_W   line
+dp_mreq_kind            4 x 2             GRF_MREQ_*
+dp_mreq_oldest          4                 oldest operation, may take the kept MSHR
+dp_mreq_ssn             4 x SSN_W         store SSN (GRF_MREQ_STORE, _ATOMIC)
+mshr_rsp_valid          4                 answer on port n
+mshr_rsp_ok             4                 allocated or merged
+mshr_rsp_idx            4 x MSHR_IDX_W    MSHR
+mshr_rsp_hazard         4                 line waits for a write-back entry
+mshr_free_valid         1                 an MSHR was freed
+mshr_busy_count         MSHR_IDX_W+1      MSHRs in use
+======================  ================  ==================================================
 
 4.11 Fills, victims and write-backs
 -----------------------------------
 
-=====================  ==============  ==================================================
-Signal                 Width           Meaning
-=====================  ==============  ==================================================
-coh_fill_valid         1               fill beat from the DAT-in channel
-coh_fill_txn           TXN_W           MSHR index
-coh_fill_beat          1               beat number
-coh_fill_grant         2               granted state
-coh_fill_error         1               error flag
-coh_fill_data          256             data
-mshr_fill_ready        1               beat taken
-mshr_mpf_valid         1               fill write for the maintenance pipe
-mshr_mpf_idx           MSHR_IDX_W      MSHR
-mshr_mpf_line          LINE_ADDR_W     line
-mshr_mpf_beat_mask     2               beats present
-mshr_mpf_data          512             line data (beats present)
-mshr_mpf_grant         2               granted state
-mshr_mpf_prefetch      1               line brought by a prefetch
-dp_mpf_ready           1               maintenance pipe takes it
-dp_mpf_done            1               fill installed (all beats), with dp_fill_mshr
-dp_mpf_drop            1               prefetch fill dropped at victim choice
-dp_mpf_drop_idx        MSHR_IDX_W      its MSHR
-dp_vic_valid           1               dirty victim data for the write-back buffer (m3)
-dp_vic_line            LINE_ADDR_W     its line
-dp_vic_data            512             its data
-mshr_wbb_free          1               a write-back buffer entry is free
-mshr_err_valid         1               a fill came with the error flag
-mshr_err_idx           MSHR_IDX_W      that MSHR
-mshr_err_line          LINE_ADDR_W     its line
-mshr_req_valid         1               REQ flit
-mshr_req_opcode        2               GRF_REQ_*
-mshr_req_txn           TXN_W           transaction
-mshr_req_line          LINE_ADDR_W     line
-coh_req_ready          1               flit sent
-mshr_wbdat_valid       1               write-back beat
-mshr_wbdat_txn         TXN_W           transaction
-mshr_wbdat_beat        1               beat
-mshr_wbdat_data        256             data
-coh_wbdat_ready        1               beat sent
-mshr_compack_valid     1               CompAck due
-mshr_compack_txn       TXN_W           transaction
-coh_compack_ready      1               sent
-coh_wback_valid        1               WbAck received
-coh_wback_txn          TXN_W           transaction
-=====================  ==============  ==================================================
+======================  ================  ==================================================
+Signal                  Width             Meaning
+======================  ================  ==================================================
+coh_fill_valid          1                 fill beat from the DAT-in channel
+coh_fill_txn            TXN_W             MSHR index
+coh_fill_beat           1                 beat number
+coh_fill_grant          2                 granted state
+coh_fill_error          1                 error flag
+coh_fill_data           256               data
+mshr_fill_ready         1                 beat taken
+mshr_mpf_valid          1                 fill write for the maintenance pipe
+mshr_mpf_idx            MSHR_IDX_W        MSHR
+mshr_mpf_line           LINE_ADDR_W       line
+mshr_mpf_beat_mask      2                 beats present
+mshr_mpf_data           512               line data (beats present)
+mshr_mpf_grant          2                 granted state
+mshr_mpf_prefetch       1                 line brought by a prefetch
+dp_mpf_ready            1                 maintenance pipe takes it
+dp_mpf_done             1                 fill installed (all beats), with dp_fill_mshr
+dp_mpf_drop             1                 prefetch fill dropped at victim choice
+dp_mpf_drop_idx         MSHR_IDX_W        its MSHR
+dp_vic_valid            1                 dirty victim data for the write-back buffer (m3)
+dp_vic_line             LINE_ADDR_W       its line
+dp_vic_data             512               its data
+mshr_wbb_free           1                 a write-back buffer entry is free
+mshr_err_valid          1                 a fill came with the error flag
+mshr_err_idx            MSHR_IDX_W        that MSHR
+mshr_err_line           LINE_ADDR_W       its line
+mshr_req_valid          1                 REQ flit
+mshr_req_opcode         2                 GRF_REQ_*
+mshr_req_txn            TXN_W             transaction
+mshr_req_line           LINE_ADDR_W       line
+coh_req_ready           1                 flit sent
+mshr_wbdat_valid        1                 write-back beat
+mshr_wbdat_txn          TXN_W             transaction
+mshr_wbdat_beat         1                 beat
+mshr_wbdat_data         256               data
+coh_wbdat_ready         1                 beat sent
+mshr_compack_valid      1                 CompAck due
+mshr_compack_txn        TXN_W             transaction
+coh_compack_ready       1                 sent
+coh_wback_valid         1                 WbAck received
+coh_wback_txn           TXN_W             transaction
+======================  ================  ==================================================
 
 4.12 Snoops (grf_coh, grf_dpipe, grf_mshr)
 ------------------------------------------
 
-=====================  ==============  ==================================================
-Signal                 Width           Meaning
-=====================  ==============  ==================================================
-coh_snp_valid          1               snoop for the maintenance pipe
-coh_snp_id             SNP_ID_W        snoop id
-coh_snp_line           LINE_ADDR_W     line
-coh_snp_unique         1               SnpUnique
-dp_snp_ready           1               taken (the queue entry is freed)
-dp_wbq_valid_m1        1               write-back buffer check for the snoop in m1
-dp_wbq_line_m1         LINE_ADDR_W     line
-mshr_wbq_hit           1               line in the buffer or tracker (combinational)
-mshr_wbq_queued        1               WriteBack not yet sent: answer with data, cancel
-mshr_wbq_data          512             that entry's data
-dp_wbq_cancel_m2       1               cancel the QUEUED WriteBack of dp_wbq_line
-dp_snp_res_valid_m3    1               snoop answered
-dp_snp_res_id_m3       SNP_ID_W        snoop id
-dp_snp_res_resp_m3     3               GRF_SNPRESP_*
-dp_snp_res_data_m3     512             data for _I_D and _S_D
-dp_snp_res_rel_m3      1               it was a released parked snoop
-dp_snp_res_age_m3      5               cycles since its releasing store was written
-coh_snp_res_ready      1               response and data buffer space
-=====================  ==============  ==================================================
+======================  ================  ==================================================
+Signal                  Width             Meaning
+======================  ================  ==================================================
+coh_snp_valid           1                 snoop for the maintenance pipe
+coh_snp_id              SNP_ID_W          snoop id
+coh_snp_line            LINE_ADDR_W       line
+coh_snp_unique          1                 SnpUnique
+dp_snp_ready            1                 taken (the queue entry is freed)
+dp_wbq_valid_m1         1                 write-back buffer check for the snoop in m1
+dp_wbq_line_m1          LINE_ADDR_W       line
+mshr_wbq_hit            1                 line in the buffer or tracker (combinational)
+mshr_wbq_queued         1                 WriteBack not yet sent: answer with data, cancel
+mshr_wbq_data           512               that entry's data
+dp_wbq_cancel_m2        1                 cancel the QUEUED WriteBack of dp_wbq_line
+dp_snp_res_valid_m3     1                 snoop answered
+dp_snp_res_id_m3        SNP_ID_W          snoop id
+dp_snp_res_resp_m3      3                 GRF_SNPRESP_*
+dp_snp_res_data_m3      512               data for _I_D and _S_D
+dp_snp_res_rel_m3       1                 it was a released parked snoop
+dp_snp_res_age_m3       5                 cycles since its releasing store was written
+coh_snp_res_ready       1                 response and data buffer space
+======================  ================  ==================================================
 
 4.13 Victim choice (grf_dpipe, grf_coh, grf_rrb, grf_mshr)
 ----------------------------------------------------------
@@ -525,144 +524,144 @@ coh_snp_res_ready      1               response and data buffer space
 The maintenance pipe asks for a victim in m1 and receives it, registered, in
 m2.
 
-=====================  ==============  ==================================================
-Signal                 Width           Meaning
-=====================  ==============  ==================================================
-dp_vicq_valid_m1       1               victim query
-dp_vicq_set_m1         SET_W           set
-dp_vicq_mshr_m1        MSHR_IDX_W      MSHR of the fill
-dp_vicq_valid_ways_m1  WAYS            ways not in I
-dp_vicq_plru_m1        PLRU_W          PLRU bits of the set
-dp_vicq_prefetch_m1    1               the fill is a prefetch
-coh_pin_q_set          SET_W           set queried at the RRB (= dp_vicq_set_m1)
-coh_mshr_q_idx         MSHR_IDX_W      MSHR queried (= dp_vicq_mshr_m1)
-mshr_q_kept            1               queried MSHR is the kept one
-mshr_q_has_store       1               a store waits on it
-mshr_q_store_ssn       SSN_W           oldest store waiting on it
-coh_vic_valid_m2       1               answer
-coh_vic_way_m2         WAY_W           victim way
-coh_vic_park_m2        1               the fill parks (replacement slot)
-coh_vic_drop_m2        1               prefetch dropped (victim pinned)
-=====================  ==============  ==================================================
+======================  ================  ==================================================
+Signal                  Width             Meaning
+======================  ================  ==================================================
+dp_vicq_valid_m1        1                 victim query
+dp_vicq_set_m1          SET_W             set
+dp_vicq_mshr_m1         MSHR_IDX_W        MSHR of the fill
+dp_vicq_valid_ways_m1   WAYS              ways not in I
+dp_vicq_plru_m1         PLRU_W            PLRU bits of the set
+dp_vicq_prefetch_m1     1                 the fill is a prefetch
+coh_pin_q_set           SET_W             set queried at the RRB (= dp_vicq_set_m1)
+coh_mshr_q_idx          MSHR_IDX_W        MSHR queried (= dp_vicq_mshr_m1)
+mshr_q_kept             1                 queried MSHR is the kept one
+mshr_q_has_store        1                 a store waits on it
+mshr_q_store_ssn        SSN_W             oldest store waiting on it
+coh_vic_valid_m2        1                 answer
+coh_vic_way_m2          WAY_W             victim way
+coh_vic_park_m2         1                 the fill parks (replacement slot)
+coh_vic_drop_m2         1                 prefetch dropped (victim pinned)
+======================  ================  ==================================================
 
 4.14 Atomics and the device path
 --------------------------------
 
-=====================  ==============  ==================================================
-Signal                 Width           Meaning
-=====================  ==============  ==================================================
-sq_atom_valid          1               AMO, LR, SC, or device store for grf_atom
-sq_atom_idx            SQ_IDX_W        SQ entry
-sq_atom_type           3               GRF_SOP_*
-sq_atom_amo_op         4               GRF_AMO_*
-sq_atom_aq             1               acquire
-sq_atom_rl             1               release
-sq_atom_device         1               device store
-sq_atom_addr           PA_W            address
-sq_atom_size           2               size
-sq_atom_data           64              operand or store data
-sq_atom_ssn            SSN_W           SSN
-sq_atom_rob            ROB_TAG_W       ROB tag
-atom_sq_ready          1               taken
-atom_done_valid        1               op finished; its SQ entry is freed
-atom_done_idx          SQ_IDX_W        SQ entry
-atom_cpl_valid         1               completion for the core
-atom_cpl_rob           ROB_TAG_W       ROB tag
-atom_cpl_exc           2               exception
-atom_cpl_data          64              rd value
-sq_cpl_atom_ready      1               SQ forwards it to the core this cycle
-atom_line_q            LINE_ADDR_W     line for sb_line_busy and sq_line_busy
-atom_mp_valid          1               AMO, LR or SC for the maintenance pipe
-atom_mp_type           3               GRF_SOP_*
-atom_mp_amo_op         4               GRF_AMO_*
-atom_mp_addr           PA_W            address
-atom_mp_size           2               size
-atom_mp_data           64              operand
-atom_mp_oldest         1               may take the kept MSHR
-atom_mp_ssn            SSN_W           SSN
-dp_mp_ready            1               taken
-dp_amo_old_valid       1               old value read (AMO, LR, SC)
-dp_amo_old_data        64              old value, aligned
-dp_amo_status          2               0 done, 1 missed (MSHR asked), 2 retry, 3 fault
-dp_amo_mshr            MSHR_IDX_W      MSHR to wait on
-atom_amo_new_valid     1               value to write (one cycle after dp_amo_old_valid)
-atom_amo_new_data      64              value
-atom_amo_new_write     1               write it (SC success or AMO)
-atom_resv_valid        1               reservation held
-atom_resv_line         LINE_ADDR_W     its line
-atom_resv_hold         1               snoops to that line wait in the queue
-lq_dev_valid           1               device load at the ROB head
-lq_dev_idx             LQ_IDX_W        LQ entry
-lq_dev_addr            PA_W            address
-lq_dev_size            2               size
-lq_dev_signed          1               sign-extend
-lq_dev_rob             ROB_TAG_W       ROB tag
-lq_dev_ptr             SSN_W           its pointer; it waits until that is satisfied
-atom_dev_ready         1               taken
-atom_dev_done_valid    1               device load finished
-atom_dev_done_idx      LQ_IDX_W        LQ entry
-atom_dev_done_exc      2               exception
-atom_ld_data_valid     1               device load data for the core port
-atom_ld_data_rob       ROB_TAG_W       ROB tag
-atom_ld_data_idx       LQ_IDX_W        LQ entry
-atom_ld_data           64              data
-dp_atom_ld_ready       1               load port 1 free this cycle
-=====================  ==============  ==================================================
+======================  ================  ==================================================
+Signal                  Width             Meaning
+======================  ================  ==================================================
+sq_atom_valid           1                 AMO, LR, SC, or device store for grf_atom
+sq_atom_idx             SQ_IDX_W          SQ entry
+sq_atom_type            3                 GRF_SOP_*
+sq_atom_amo_op          4                 GRF_AMO_*
+sq_atom_aq              1                 acquire
+sq_atom_rl              1                 release
+sq_atom_device          1                 device store
+sq_atom_addr            PA_W              address
+sq_atom_size            2                 size
+sq_atom_data            64                operand or store data
+sq_atom_ssn             SSN_W             SSN
+sq_atom_rob             ROB_TAG_W         ROB tag
+atom_sq_ready           1                 taken
+atom_done_valid         1                 op finished; its SQ entry is freed
+atom_done_idx           SQ_IDX_W          SQ entry
+atom_cpl_valid          1                 completion for the core
+atom_cpl_rob            ROB_TAG_W         ROB tag
+atom_cpl_exc            2                 exception
+atom_cpl_data           64                rd value
+sq_cpl_atom_ready       1                 SQ forwards it to the core this cycle
+atom_line_q             LINE_ADDR_W       line for sb_line_busy and sq_line_busy
+atom_mp_valid           1                 AMO, LR or SC for the maintenance pipe
+atom_mp_type            3                 GRF_SOP_*
+atom_mp_amo_op          4                 GRF_AMO_*
+atom_mp_addr            PA_W              address
+atom_mp_size            2                 size
+atom_mp_data            64                operand
+atom_mp_oldest          1                 may take the kept MSHR
+atom_mp_ssn             SSN_W             SSN
+dp_mp_ready             1                 taken
+dp_amo_old_valid        1                 old value read (AMO, LR, SC)
+dp_amo_old_data         64                old value, aligned
+dp_amo_status           2                 0 done, 1 missed (MSHR asked), 2 retry, 3 fault
+dp_amo_mshr             MSHR_IDX_W        MSHR to wait on
+atom_amo_new_valid      1                 value to write (one cycle after dp_amo_old_valid)
+atom_amo_new_data       64                value
+atom_amo_new_write      1                 write it (SC success or AMO)
+atom_resv_valid         1                 reservation held
+atom_resv_line          LINE_ADDR_W       its line
+atom_resv_hold          1                 snoops to that line wait in the queue
+lq_dev_valid            1                 device load at the ROB head
+lq_dev_idx              LQ_IDX_W          LQ entry
+lq_dev_addr             PA_W              address
+lq_dev_size             2                 size
+lq_dev_signed           1                 sign-extend
+lq_dev_rob              ROB_TAG_W         ROB tag
+lq_dev_ptr              SSN_W             its pointer; it waits until that is satisfied
+atom_dev_ready          1                 taken
+atom_dev_done_valid     1                 device load finished
+atom_dev_done_idx       LQ_IDX_W          LQ entry
+atom_dev_done_exc       2                 exception
+atom_ld_data_valid      1                 device load data for the core port
+atom_ld_data_rob        ROB_TAG_W         ROB tag
+atom_ld_data_idx        LQ_IDX_W          LQ entry
+atom_ld_data            64                data
+dp_atom_ld_ready        1                 load port 1 free this cycle
+======================  ================  ==================================================
 
 4.15 Prefetcher
 ---------------
 
-=====================  ==============  ==================================================
-Signal                 Width           Meaning
-=====================  ==============  ==================================================
-pf_req_valid           1               prefetch probe for the maintenance pipe
-pf_req_line            LINE_ADDR_W     line
-dp_pf_ready            1               taken
-dp_pf_issued           1               probe missed and an MSHR was allocated
-dp_pf_dropped          1               probe dropped (hit, MSHR limit or pinned victim)
-=====================  ==============  ==================================================
+======================  ================  ==================================================
+Signal                  Width             Meaning
+======================  ================  ==================================================
+pf_req_valid            1                 prefetch probe for the maintenance pipe
+pf_req_line             LINE_ADDR_W       line
+dp_pf_ready             1                 taken
+dp_pf_issued            1                 probe missed and an MSHR was allocated
+dp_pf_dropped           1                 probe dropped (hit, MSHR limit or pinned victim)
+======================  ================  ==================================================
 
 4.16 Ownership probes (grf_sb to grf_dpipe)
 -------------------------------------------
 
-=====================  ==============  ==================================================
-Signal                 Width           Meaning
-=====================  ==============  ==================================================
-sb_prb_valid           1               ownership probe for an SB entry without a hint
-sb_prb_idx             SB_IDX_W        entry
-sb_prb_line            LINE_ADDR_W     line
-sb_prb_oldest          1               entry holds the oldest incomplete store
-sb_prb_ssn             SSN_W           oldest SSN in the entry
-dp_prb_ready           1               taken
-dp_prb_res_valid       1               probe result (m3)
-dp_prb_res_idx         SB_IDX_W        entry
-dp_prb_res_owned       1               line held in M or E (hint follows on broadcast)
-dp_prb_res_way         WAY_W           way
-dp_prb_res_mshr        1               an MSHR holds the request
-dp_prb_res_retry       1               no MSHR; probe again later
-=====================  ==============  ==================================================
+======================  ================  ==================================================
+Signal                  Width             Meaning
+======================  ================  ==================================================
+sb_prb_valid            1                 ownership probe for an SB entry without a hint
+sb_prb_idx              SB_IDX_W          entry
+sb_prb_line             LINE_ADDR_W       line
+sb_prb_oldest           1                 entry holds the oldest incomplete store
+sb_prb_ssn              SSN_W             oldest SSN in the entry
+dp_prb_ready            1                 taken
+dp_prb_res_valid        1                 probe result (m3)
+dp_prb_res_idx          SB_IDX_W          entry
+dp_prb_res_owned        1                 line held in M or E (hint follows on broadcast)
+dp_prb_res_way          WAY_W             way
+dp_prb_res_mshr         1                 an MSHR holds the request
+dp_prb_res_retry        1                 no MSHR; probe again later
+======================  ================  ==================================================
 
 4.17 Registers and events
 -------------------------
 
-=====================  ==============  ==================================================
-Signal                 Width           Meaning
-=====================  ==============  ==================================================
-regs_mode_active       2               mode in force
-regs_mode_pending      1               a change waits for an empty SB and RRB
-regs_en_prefetch       1               enables
-regs_en_waypred        1
-regs_en_rrb            1               entries may be made (TSO with RRB only)
-regs_en_clkgate        1               idle clock gating
-sb_err_drop_valid      1               committed store dropped on a fill error
-sb_err_drop_line       LINE_ADDR_W     its line
-atom_err_dev_valid     1               device store answered with an error
-atom_err_dev_addr      PA_W            its address
-lq_clk_gated           1               clock-gate status for POWER_STAT
-sq_pwr_gated           1
-sb_clk_gated           1
-rrb_clk_gated          1
-pf_clk_gated           1
-dp_bank_gated          8
-unit event pulses      -               one per event of GRF_EV_*, see grf_regs
-=====================  ==============  ==================================================
+======================  ================  ==================================================
+Signal                  Width             Meaning
+======================  ================  ==================================================
+regs_mode_active        2                 mode in force
+regs_mode_pending       1                 a change waits for an empty SB and RRB
+regs_en_prefetch        1                 enables
+regs_en_waypred         1
+regs_en_rrb             1                 entries may be made (TSO with RRB only)
+regs_en_clkgate         1                 idle clock gating
+sb_err_drop_valid       1                 committed store dropped on a fill error
+sb_err_drop_line        LINE_ADDR_W       its line
+atom_err_dev_valid      1                 device store answered with an error
+atom_err_dev_addr       PA_W              its address
+lq_clk_gated            1                 clock-gate status for POWER_STAT
+sq_pwr_gated            1
+sb_clk_gated            1
+rrb_clk_gated           1
+pf_clk_gated            1
+dp_bank_gated           8
+unit event pulses       -                 one per event of GRF_EV_*, see grf_regs
+======================  ================  ==================================================
