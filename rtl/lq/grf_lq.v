@@ -288,7 +288,6 @@ module grf_lq (
   wire [ENTRIES-1:0] entry_cpl_ready;
   wire [ENTRIES-1:0] entry_rrb_elig;
   wire [ENTRIES-1:0] entry_squash_cand;
-  wire [ENTRIES-1:0] entry_vio_new;
   wire [ENTRIES-1:0] entry_mark_snp;
   wire [ENTRIES*2-1:0] entry_exc;
   wire [ENTRIES-1:0] entry_way_known;
@@ -460,7 +459,6 @@ module grf_lq (
       .entry_cpl_ready     (entry_cpl_ready),
       .entry_rrb_elig      (entry_rrb_elig),
       .entry_squash_cand   (entry_squash_cand),
-      .entry_vio_new       (entry_vio_new),
       .entry_mark_snp      (entry_mark_snp),
       .entry_exc           (entry_exc),
       .entry_way_known     (entry_way_known),
@@ -529,7 +527,6 @@ module grf_lq (
       .entry_cpl_ready     (entry_cpl_ready),
       .entry_rrb_elig      (entry_rrb_elig),
       .entry_squash_cand   (entry_squash_cand),
-      .entry_vio_new       (entry_vio_new),
       .entry_mark_snp      (entry_mark_snp),
       .core_rob_head       (core_rob_head),
       .core_flush_valid    (core_flush_valid),

@@ -24,7 +24,6 @@ module grf_lq_cpl (
     entry_cpl_ready,
     entry_rrb_elig,
     entry_squash_cand,
-    entry_vio_new,
     entry_mark_snp,
     core_rob_head,
     core_flush_valid,
@@ -113,7 +112,6 @@ module grf_lq_cpl (
   input [ENTRIES-1:0] entry_cpl_ready;
   input [ENTRIES-1:0] entry_rrb_elig;
   input [ENTRIES-1:0] entry_squash_cand;
-  input [ENTRIES-1:0] entry_vio_new;
   input [ENTRIES-1:0] entry_mark_snp;
 
   input [ROB_W-1:0] core_rob_head;
@@ -204,7 +202,10 @@ module grf_lq_cpl (
   reg sqb_valid_q;
   reg [IDX_W-1:0] sqb_idx_q;
 
-  wire [ENTRIES-1:0] squash_pool = (entry_squash_cand | entry_vio_new) & entry_valid & ~sqb_mask;
+  // A violation is raised from its mark in the next cycle. Every load at or
+  // younger than a raised mark is kept from completing in that cycle, so a
+  // squash never names a load completed with it or ahead of it.
+  wire [ENTRIES-1:0] squash_pool = entry_squash_cand & entry_valid & ~sqb_mask;
   wire [ENTRIES-1:0] squash_older;
 
   grf_lq_older u_squash_older (
@@ -216,6 +217,7 @@ module grf_lq_cpl (
   // A flush cycle raises nothing: marks of surviving loads are raised next
   // cycle, and the ROB tag of a removed load may be reused at once.
   wire [ENTRIES-1:0] squash_first = squash_pool & ~squash_older;
+  wire [ENTRIES-1:0] squash_block = squash_pool | squash_older;
   wire squash_raise = |squash_pool && !core_flush_valid;
   wire [IDX_W-1:0] squash_idx = encode(squash_first);
 
@@ -295,6 +297,7 @@ module grf_lq_cpl (
                         (dp_vicq_valid_m1 && (dp_vicq_set_m1 == cand_line_q[SET_W-1:0]));
 
   assign lq_rrb_valid = cand_valid_q && entry_perf_open[cand_idx_q] && !sqb_mask[cand_idx_q] &&
+                        !squash_block[cand_idx_q] &&
                         !entry_wr_ok[cand_idx_q] && rrb_mode && !rrb_group_full &&
                         !core_flush_valid && !line_in_flight;
   assign lq_rrb_line = cand_line_q;
@@ -341,11 +344,42 @@ module grf_lq_cpl (
   end
 
   // --------------------------------------------------------------------------
+  // Older store addresses
+  // --------------------------------------------------------------------------
+
+  // A load completes only once every older store-type op has its address, so
+  // a completed load is never found stale by a late store. The check is one
+  // cycle late on purpose: a store leaves the unaddressed set in the cycle its
+  // address reaches the violation check, and the mark set then blocks
+  // completion from the next cycle on.
+  reg  [ENTRIES-1:0] addr_known_q;
+  wire [ENTRIES-1:0] addr_known_next;
+  wire [ENTRIES-1:0] addr_wait;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_addr
+      wire [SSN_W-1:0] ptr = entry_ptr[entry*SSN_W+:SSN_W];
+
+      assign addr_known_next[entry] = !sq_noaddr_any || ssn_before(ptr, sq_noaddr_ssn);
+      assign addr_wait[entry] = !addr_known_q[entry] && (entry_exc[entry*2+:2] == GRF_EXC_NONE);
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      addr_known_q <= {ENTRIES{1'b0}};
+    end else begin
+      addr_known_q <= addr_known_next & ~entry_alloc;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Completion
   // --------------------------------------------------------------------------
 
-  wire [ENTRIES-1:0] cpl_pool = entry_cpl_ready & ~sqb_mask & ~cand_onehot &
-                                {ENTRIES{!core_flush_valid}};
+  wire [ENTRIES-1:0] cpl_pool = entry_cpl_ready & ~addr_wait & ~squash_block & ~sqb_mask &
+                                ~cand_onehot & {ENTRIES{!core_flush_valid}};
   wire [ENTRIES-1:0] cpl_first;
   wire [ENTRIES-1:0] cpl_second_pick;
 

@@ -58,7 +58,6 @@ module grf_lq_state (
     entry_cpl_ready,
     entry_rrb_elig,
     entry_squash_cand,
-    entry_vio_new,
     entry_mark_snp,
     entry_exc,
     entry_way_known,
@@ -158,7 +157,6 @@ module grf_lq_state (
   output [ENTRIES-1:0] entry_cpl_ready;
   output [ENTRIES-1:0] entry_rrb_elig;
   output [ENTRIES-1:0] entry_squash_cand;
-  output [ENTRIES-1:0] entry_vio_new;
   output [ENTRIES-1:0] entry_mark_snp;
   output [ENTRIES*2-1:0] entry_exc;
   output [ENTRIES-1:0] entry_way_known;
@@ -565,7 +563,6 @@ module grf_lq_state (
       // dropped: the completion was decided on the state before the loss.
       assign entry_squash_cand[entry] = entry_valid[entry] &&
                                         (vio_q || (lost_q && (state_q != ST_CPL)));
-      assign entry_vio_new[entry] = entry_valid[entry] && (vio_perf || vio_res);
       assign entry_mark_snp[entry] = snoop_q;
       assign entry_exc[entry*2+:2] = exc_q;
       assign entry_way_known[entry] = way_known_q;

@@ -311,6 +311,17 @@ function automatic bit rr_ok(Op l, int c);
   return 1;
 endfunction
 
+// every older store-type op that carries an address had it seen before cycle c
+function automatic bit older_addr_known(Op l, int c);
+  foreach (rob_q[i]) begin
+    Op o = rob_q[i];
+    if (o.seq >= l.seq) break;
+    if (o.removed || !has_store_addr(o.kind)) continue;
+    if ((o.vis_cycle < 0) || (o.vis_cycle >= c)) return 0;
+  end
+  return 1;
+endfunction
+
 function automatic bit wr_ok(Op l, int c);
   return (l.wr_seq < 0) || ops_done_upto(l.wr_seq, c);
 endfunction
@@ -473,6 +484,7 @@ endfunction
 
 task automatic sample_outputs();
   int ncpl = 0;
+  Op  cpl_now[$];
 
   // completions
   for (int p = 0; p < 2; p++) begin
@@ -501,6 +513,7 @@ task automatic sample_outputs();
           fail($sformatf(
                "load rob %0d completed with exception %0d, expected %0d", l.rob, exc, l.exp_exc));
       end
+      cpl_now.push_back(l);
       l.cpl = 1;
       l.cpl_cycle = cyc - 1;
       l.cpl_rvwmo = (mode == GRF_MODE_RVWMO);
@@ -522,6 +535,10 @@ task automatic sample_outputs();
       if (!x.justified) fail($sformatf("squash of load rob %0d without a cause", x.rob));
       if ((squash_x != null) && (x.seq >= squash_x.seq))
         fail("squash inside a squash already raised");
+      foreach (cpl_now[i])
+      if (cpl_now[i].seq >= x.seq)
+        fail($sformatf("load rob %0d completed in the cycle of a squash of rob %0d", cpl_now[i].rob,
+                       x.rob));
       if ((squash_x == null) || (x.seq < squash_x.seq)) begin
         squash_x = x;
         squash_cycle = cyc;
@@ -795,7 +812,8 @@ task automatic drive_inputs();
   // allocation
   if ((flush_op == null) && allocating) drive_alloc();
 
-  // load issue
+  // load issue; nothing issues in a flush cycle
+  st_issue_cur = null;
   if (flush_op == null) drive_issue();
 
   // store-type issue of the previous cycle; LR writes nothing
@@ -1163,6 +1181,7 @@ function automatic bit legal_now(Op l, int c);
   if (in_squash_region(l)) return 0;
   if ((l.req_cycle >= 0) && (l.req_cycle < c) && (l.req_deadline >= 0)) return 0;
   if (l.exp_exc != GRF_EXC_NONE) return 1;
+  if (!older_addr_known(l, c)) return 0;
   if (!wr_ok(l, c)) return 0;
   if (mode != GRF_MODE_RVWMO) return older_loads_perf(l, c);
   return older_same_line_perf(l, c) && rr_ok(l, c);
@@ -1170,8 +1189,9 @@ endfunction
 
 task automatic explain(Op l, int c);
   $display(
-      "  perf %0d squash-region %0d req %0d/%0d exc %0d wr %0d (upto %0d) older-perf %0d same-line %0d rr %0d (upto %0d) mode %0d",
-      l.perf_cycle, in_squash_region(l), l.req_cycle, l.req_deadline, l.exp_exc, wr_ok(l, c),
+      "  perf %0d squash-region %0d req %0d/%0d exc %0d addr %0d wr %0d (upto %0d) older-perf %0d same-line %0d rr %0d (upto %0d) mode %0d",
+      l.perf_cycle, in_squash_region(l), l.req_cycle, l.req_deadline, l.exp_exc,
+      older_addr_known(l, c), wr_ok(l, c),
       l.wr_seq, older_loads_perf(l, c), older_same_line_perf(l, c), rr_ok(l, c), l.rr_seq, mode);
   foreach (rob_q[i]) begin
     Op o = rob_q[i];
@@ -1503,6 +1523,8 @@ task automatic apply_effects();
         for (int b = 0; b < 8; b++) if (overlap[b] && (l.src_seq[b] < s.seq)) stale = 1;
       end
       if (live) l.justified = 1;
+      if (stale && l.cpl)
+        fail($sformatf("order violation on load rob %0d, which has completed", l.rob));
       if (stale) begin
         require_squash(l, (r > cyc) ? r : cyc, "order violation");
         n_vio++;

@@ -232,6 +232,45 @@ task automatic t_violation();
   drain(300);
 endtask
 
+task automatic t_late_address(int m);
+  Op s, ld, young;
+  string name = (m == GRF_MODE_RVWMO) ? "late store address, RVWMO" : "late store address, TSO";
+  restart(m);
+
+  // a performed load waits for the older store's address, which then squashes it
+  d_alloc(0, K_STORE);
+  s = d_last[0];
+  d_alloc(2);
+  ld = d_last[0];
+  young = d_last[1];
+  ld.forced = '{done()};
+  young.forced = '{done()};
+  d_issue(ld, at(0, 1), 3);
+  d_issue(young, at(1, 2), 3);
+  wait_perf(ld, 20, name);
+  wait_perf(young, 20, name);
+  steps(10);
+  if (ld.cpl || young.cpl) fail($sformatf("%s: load completed before an older store's address", name));
+  d_store(s, at(0, 1, 4), 2);
+  expect_squash(ld, 8, name);
+  if (ld.cpl) fail($sformatf("%s: squashed load had completed", name));
+  drain(300);
+
+  // an address to other bytes lets it complete
+  d_alloc(0, K_STORE);
+  s = d_last[0];
+  d_alloc(1);
+  ld = d_last[0];
+  ld.forced = '{done()};
+  d_issue(ld, at(2, 0), 3);
+  wait_perf(ld, 20, name);
+  steps(6);
+  if (ld.cpl) fail($sformatf("%s: load completed before an older store's address", name));
+  d_store(s, at(3, 0), 3);
+  wait_cpl(ld, 10, name);
+  drain(300);
+endtask
+
 task automatic t_snoop(int m, int kind, bit same_line, bit expect_it, string what);
   Op a, b;
   restart(m);
@@ -501,6 +540,8 @@ initial begin
   t_replay_causes(0);
   t_replay_causes(1);
   t_violation();
+  t_late_address(GRF_MODE_TSO);
+  t_late_address(GRF_MODE_RVWMO);
   t_snoop(GRF_MODE_TSO, 1, 0, 1, "TSO snoop");
   t_snoop(GRF_MODE_TSO, 0, 0, 1, "TSO eviction");
   t_snoop(GRF_MODE_TSO, 2, 0, 0, "TSO downgrade");
