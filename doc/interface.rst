@@ -128,6 +128,7 @@ SC complete when performed. A load completes when:
 * it has performed (returned data) and was not squashed since;
 * in TSO, every older load has performed; in RVWMO, every older load to the
   same line has performed and every older FENCE R,R is satisfied;
+* every older store-type op has issued its address;
 * no older fence with W in its predecessor set and R in its successor set, and
   in TSO no older AMO, LR or SC, has older stores still incomplete; in TSO with
   the RRB the load may instead complete past older incomplete plain stores
@@ -151,14 +152,17 @@ lsu_squash_rob            8          out   its ROB tag
 Retirement of a store-type op commits it. A flush removes every allocated,
 unretired LQ and SQ entry whose ROB tag is at or younger than
 ``core_flush_rob``; ages are compared against ``core_rob_head`` modulo 256.
-An AMO, LR or SC that the unit has already started to perform is not removed;
-it finishes and its SSN is not reused. After a flush ``lsu_sq_tail`` and
+An AMO, LR or SC that the unit has already taken to perform (every one that
+completes other than with GRF_EXC_MISALIGN, which is refused at issue) is not
+removed; it finishes and its SSN is not reused. After a flush ``lsu_sq_tail`` and
 ``lsu_ssn_next`` point one past the youngest store-type op left.
 The core allocates nothing in a flush cycle. From the cycle after a flush on,
 no data, completion or squash request names an op that the flush removed;
 outputs in the flush cycle itself may still name such ops and are ignored by
 the core. A squash request names the oldest load to re-execute. The core answers with a flush at or before that tag; until
-then the unit reports no completion for that load or any younger one.
+then the unit reports no completion for that load or any younger one. A
+completed load is never named by a squash, and no load at or younger than a
+squashed load completes in the squash cycle.
 
 4 Memory ordering seen at the port
 ==================================
