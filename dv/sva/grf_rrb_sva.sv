@@ -43,6 +43,7 @@ module grf_rrb_sva #(
     input logic                      dp_rel_ready,
     input logic                      dp_snp_res_valid_m3,
     input logic                      dp_snp_res_rel_m3,
+    input logic                      coh_snp_res_ready,
     input logic                      coh_repl_park_valid,
     input logic [         IDX_W-1:0] coh_repl_park_idx,
     input logic [        MSHR_W-1:0] coh_repl_park_mshr,
@@ -106,7 +107,7 @@ module grf_rrb_sva #(
 
   wire mode_ok = regs_mode_active == 2'd2 && !regs_mode_pending && regs_en_rrb;
   wire handed = rrb_rel_valid && dp_rel_ready;
-  wire answered = dp_snp_res_valid_m3 && dp_snp_res_rel_m3;
+  wire answered = dp_snp_res_valid_m3 && dp_snp_res_rel_m3 && coh_snp_res_ready;
 
   // --------------------------------------------------------------------------
   // Requests and grants

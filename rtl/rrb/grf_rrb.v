@@ -45,6 +45,7 @@ module grf_rrb (
     dp_rel_ready,
     dp_snp_res_valid_m3,
     dp_snp_res_rel_m3,
+    coh_snp_res_ready,
     dp_vicq_valid_m1,
     coh_pin_q_set,
     rrb_pin_mask,
@@ -131,6 +132,7 @@ module grf_rrb (
   input dp_rel_ready;
   input dp_snp_res_valid_m3;
   input dp_snp_res_rel_m3;
+  input coh_snp_res_ready;
   input dp_vicq_valid_m1;
   input [SET_W-1:0] coh_pin_q_set;
   output [WAYS-1:0] rrb_pin_mask;
@@ -448,6 +450,7 @@ module grf_rrb (
       .dp_rel_ready          (dp_rel_ready),
       .dp_snp_res_valid_m3   (dp_snp_res_valid_m3),
       .dp_snp_res_rel_m3     (dp_snp_res_rel_m3),
+      .coh_snp_res_ready     (coh_snp_res_ready),
       .coh_repl_park_valid   (coh_repl_park_valid),
       .coh_repl_park_idx     (coh_repl_park_idx),
       .coh_repl_park_mshr    (coh_repl_park_mshr),

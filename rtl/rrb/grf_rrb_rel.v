@@ -26,6 +26,7 @@ module grf_rrb_rel (
     dp_rel_ready,
     dp_snp_res_valid_m3,
     dp_snp_res_rel_m3,
+    coh_snp_res_ready,
     coh_repl_park_valid,
     coh_repl_park_idx,
     coh_repl_park_mshr,
@@ -77,6 +78,7 @@ module grf_rrb_rel (
   input dp_rel_ready;
   input dp_snp_res_valid_m3;
   input dp_snp_res_rel_m3;
+  input coh_snp_res_ready;
   input coh_repl_park_valid;
   input [IDX_W-1:0] coh_repl_park_idx;
   input [MSHR_W-1:0] coh_repl_park_mshr;
@@ -198,7 +200,8 @@ module grf_rrb_rel (
 
   reg [DUE_W-1:0] due_q;
   wire handed = rrb_rel_valid && dp_rel_ready;
-  wire answered = dp_snp_res_valid_m3 && dp_snp_res_rel_m3;
+  // The answer is held while grf_coh stalls it, so it counts once, when taken.
+  wire answered = dp_snp_res_valid_m3 && dp_snp_res_rel_m3 && coh_snp_res_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
