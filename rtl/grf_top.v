@@ -1079,6 +1079,7 @@ module grf_top (
       .dp_rel_ready(dp_rel_ready),
       .dp_snp_res_valid_m3(dp_snp_res_valid_m3),
       .dp_snp_res_rel_m3(dp_snp_res_rel_m3),
+      .coh_snp_res_ready(coh_snp_res_ready),
       .dp_vicq_valid_m1(dp_vicq_valid_m1),
       .coh_pin_q_set(coh_pin_q_set),
       .rrb_pin_mask(rrb_pin_mask),
