@@ -87,6 +87,8 @@ module grf_mshr (
   localparam integer COUNT_W = GRF_MSHR_IDX_W + 1;
   localparam [GRF_MSHR_IDX_W-1:0] LAST_INDEX = GRF_MSHR_ENTRIES[GRF_MSHR_IDX_W-1:0] - 1'b1;
   localparam [GRF_BEATS-1:0] ALL_BEATS = {GRF_BEATS{1'b1}};
+  localparam integer HOLD_W = 2;
+  localparam [HOLD_W-1:0] OFFER_HOLD = 2'd3;
 
   input clk;
   input rst_n;
@@ -469,26 +471,40 @@ module grf_mshr (
   // Fill passes for the maintenance pipe
   // --------------------------------------------------------------------------
 
-  // The offer moves round the MSHRs with beats every cycle and carries every
-  // beat that has arrived. The pipe takes only an offer with beats it has not
-  // written and no pass of that MSHR in flight, and a pass it abandons is
-  // simply taken again later.
-  reg  [GRF_MSHR_IDX_W-1:0] mpf_rr_q;
-  wire [  GRF_MSHR_IDX_W:0] mpf_pick = rr_pick(entry_want_offer, mpf_rr_q);
+  // The offer moves round the MSHRs with beats and carries every beat that
+  // has arrived. The pipe takes only an offer with beats it has not written
+  // and no pass of that MSHR in flight, and a pass it abandons is simply
+  // taken again later.
+  //
+  // An offer that is not taken stays for OFFER_HOLD more cycles before the
+  // next MSHR is offered. The pipe starts nothing for up to three cycles
+  // after a fill pass or an AMO, and an offer that moved on every cycle could
+  // meet those gaps on every round, so that the second pass of a fill that
+  // holds a way was never taken.
+  reg [GRF_MSHR_IDX_W-1:0] mpf_rr_q;
+  reg [HOLD_W-1:0] mpf_hold_q;
+  wire [GRF_MSHR_IDX_W:0] mpf_pick = rr_pick(entry_want_offer, mpf_rr_q);
   wire [GRF_MSHR_IDX_W-1:0] mpf_pick_idx = mpf_pick[GRF_MSHR_IDX_W-1:0];
+  wire mpf_keep = mshr_mpf_valid && !dp_mpf_ready && (mpf_hold_q != OFFER_HOLD);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mpf_valid_q  <= 1'b0;
       mpf_idx_q    <= {GRF_MSHR_IDX_W{1'b0}};
       mpf_rr_q     <= {GRF_MSHR_IDX_W{1'b0}};
+      mpf_hold_q   <= {HOLD_W{1'b0}};
       fill_ready_q <= 1'b0;
     end else begin
       fill_ready_q <= 1'b1;
-      mpf_valid_q  <= mpf_pick[GRF_MSHR_IDX_W];
-      if (mpf_pick[GRF_MSHR_IDX_W]) begin
-        mpf_idx_q <= mpf_pick_idx;
-        mpf_rr_q  <= next_index(mpf_pick_idx);
+      if (mpf_keep) begin
+        mpf_hold_q <= mpf_hold_q + 1'b1;
+      end else begin
+        mpf_hold_q  <= {HOLD_W{1'b0}};
+        mpf_valid_q <= mpf_pick[GRF_MSHR_IDX_W];
+        if (mpf_pick[GRF_MSHR_IDX_W]) begin
+          mpf_idx_q <= mpf_pick_idx;
+          mpf_rr_q  <= next_index(mpf_pick_idx);
+        end
       end
     end
   end

@@ -128,6 +128,9 @@ module tb_grf_mshr;
   int drop_rate;
   int beat_gap;
   int abort_rate;
+  int pipe_gap;
+  bit abort_partial;
+  int pipe_busy_until;
   int err_rate;
   int used_rate;
   int beat_delay_max;
@@ -282,6 +285,7 @@ module tb_grf_mshr;
         p.ptr        = 8'h00;
         passes.push_back(p);
         inflight_until[p.idx] = cycle + 3;
+        pipe_busy_until = cycle + pipe_gap;
       end
 
       // victim decision in m1, as grf_coh makes it
@@ -300,7 +304,7 @@ module tb_grf_mshr;
             passes[k].outcome = 1;
             passes[k].ptr     = ptr;
             force_park        = 0;
-          end else if (chance(abort_rate)) begin
+          end else if (chance(abort_rate) || (abort_partial && partial_fill())) begin
             passes[k].outcome = 3;
           end
         end
@@ -414,7 +418,8 @@ module tb_grf_mshr;
       coh_compack_ready = chance(ready_rate);
       // the pipe takes an offer with unwritten beats and no pass in flight
       dp_mpf_ready      = mshr_mpf_valid && inflight_until[mshr_mpf_idx] < next &&
-          (mshr_mpf_beat_mask & ~written[mshr_mpf_idx]) != 2'b00 && chance(ready_rate);
+          (mshr_mpf_beat_mask & ~written[mshr_mpf_idx]) != 2'b00 && chance(ready_rate) &&
+          next > pipe_busy_until;
 
       // requests
       for (int p = 0; p < PORTS; p++) begin
@@ -612,6 +617,9 @@ module tb_grf_mshr;
     drop_rate         = 0;
     beat_gap          = 0;
     abort_rate        = 0;
+    pipe_gap          = 0;
+    abort_partial     = 0;
+    pipe_busy_until   = -1;
     err_rate          = 0;
     used_rate         = 0;
     beat_delay_max    = 0;
@@ -851,6 +859,38 @@ module tb_grf_mshr;
       $error("prefetch dropped although a load merged in the drop cycle");
   endtask
 
+  // A way taken by a first pass stays reserved until the fill's last pass
+  function automatic bit partial_fill();
+    for (int i = 0; i < 8; i++) begin
+      if (written[i] == 2'b01 || written[i] == 2'b10) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The pipe starts nothing for two cycles after a pass, and first passes
+  // are abandoned while another fill holds a way half written, so only the
+  // half-written fill's second pass lets the others finish.
+  task automatic test_pass_gap();
+    for (int offset = 0; offset < 3; offset++) begin
+      $display("[%0d] test: fill passes with pipe gaps, offset %0d", cycle, offset);
+      pipe_gap      = 2;
+      abort_partial = 1;
+      beat_gap      = 30 + offset;
+      at_cycle_start();
+      request(0, pool_line(5), K_LOAD);
+      tick(2);
+      beat_gap = 0;
+      for (int k = 0; k < 5; k++) begin
+        at_cycle_start();
+        request(k % 2, pool_line(6 + k), K_LOAD);
+        tick();
+      end
+      wait_idle(400);
+      pipe_gap      = 0;
+      abort_partial = 0;
+    end
+  endtask
+
   task automatic test_wb_sequence();
     int cancel_before;
     int hazard_before;
@@ -987,6 +1027,7 @@ module tb_grf_mshr;
     test_drop();
     test_drop_race();
     test_wb_sequence();
+    test_pass_gap();
 
     random_phase(RANDOM_CYCLES, RANDOM_CYCLES / 2 + ($urandom % 1000));
     quiet_knobs();
