@@ -224,6 +224,8 @@ module grf_coh (
 
   wire req_send = mshr_req_valid && coh_req_ready;
 
+  wire req_spare_unused;
+
   grf_coh_credit #(
       .CREDITS(GRF_REQ_CREDITS),
       .WIDTH  (GRF_CREDIT_W)
@@ -232,7 +234,8 @@ module grf_coh (
       .rst_n    (rst_n),
       .take     (req_send),
       .give     (home_req_credit),
-      .available(coh_req_ready)
+      .available(coh_req_ready),
+      .spare    (req_spare_unused)
   );
 
   always @(posedge clk or negedge rst_n) begin

@@ -10,7 +10,8 @@ module grf_coh_credit #(
     input  rst_n,
     input  take,
     input  give,
-    output available
+    output available,
+    output spare
 );
 
   localparam [WIDTH-1:0] RESET_COUNT = CREDITS[WIDTH-1:0];
@@ -28,5 +29,6 @@ module grf_coh_credit #(
   end
 
   assign available = (count_q != {WIDTH{1'b0}});
+  assign spare     = (count_q > {{(WIDTH - 1) {1'b0}}, 1'b1});
 
 endmodule

@@ -88,6 +88,7 @@ module grf_coh_rsp (
   wire rsp_send;
   wire dat_send;
   wire rsp_available;
+  wire rsp_spare;
   wire dat_available;
 
   grf_coh_credit #(
@@ -98,8 +99,11 @@ module grf_coh_rsp (
       .rst_n    (rst_n),
       .take     (rsp_send),
       .give     (rsp_credit),
-      .available(rsp_available)
+      .available(rsp_available),
+      .spare    (rsp_spare)
   );
+
+  wire dat_spare_unused;
 
   grf_coh_credit #(
       .CREDITS(GRF_DAT_CREDITS),
@@ -109,7 +113,8 @@ module grf_coh_rsp (
       .rst_n    (rst_n),
       .take     (dat_send),
       .give     (dat_credit),
-      .available(dat_available)
+      .available(dat_available),
+      .spare    (dat_spare_unused)
   );
 
   // --------------------------------------------------------------------------
@@ -149,16 +154,24 @@ module grf_coh_rsp (
   // --------------------------------------------------------------------------
 
   // A CompAck that has lost CK_PATIENCE cycles in a row goes ahead of the
-  // snoop responses once, so that a stream of snoops cannot hold it back.
+  // snoop responses once, so that a stream of snoops cannot hold it back. A
+  // released parked snoop still goes first, because its answer time is
+  // bounded, and at most one release group can be waiting.
+  //
+  // A CompAck that is not yet urgent leaves the last credit to the snoop
+  // responses. Otherwise a burst of CompAcks can take every credit just
+  // before a released snoop reaches RSP out, which then waits for the home.
   reg [CK_WAIT_W-1:0] ck_wait_q;
   wire ck_urgent = compack_valid && (ck_wait_q == CK_PATIENCE);
-  wire snoop_turn = !ck_urgent;
+  wire rel_first = resp_empty ? (accept && snp_res_rel) : resp_rel_q[resp_head_q];
+  wire snoop_turn = !ck_urgent || rel_first;
+  wire ck_turn = (ck_urgent && !rel_first) || (resp_empty && !accept && (ck_urgent || rsp_spare));
 
   wire send_queued = rsp_available && snoop_turn && !resp_empty;
   wire send_bypass = rsp_available && snoop_turn && resp_empty && accept;
-  wire send_compack = rsp_available && (ck_urgent || (resp_empty && !accept)) && compack_valid;
+  wire send_compack = rsp_available && ck_turn && compack_valid;
 
-  assign compack_ready = rsp_available && (ck_urgent || (resp_empty && !accept));
+  assign compack_ready = rsp_available && ck_turn;
   assign rsp_send      = send_queued || send_bypass || send_compack;
 
   wire [2:0] head_code = resp_code_q[resp_head_q];
