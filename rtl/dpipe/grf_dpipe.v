@@ -878,6 +878,7 @@ module grf_dpipe (
       .dp_park_unique_m1    (dp_park_unique_m1),
       .d1_valid             (st_d1_valid),
       .d1_line              (st_d1_line),
+      .d2_written           (dp_drn_done_ok_d2),
       .hold_valid           (hold_valid),
       .hold_line            (hold_line),
       .dp_wbq_valid_m1      (dp_wbq_valid_m1),

@@ -85,6 +85,7 @@ module grf_dpipe_mp (
     dp_park_unique_m1,
     d1_valid,
     d1_line,
+    d2_written,
     hold_valid,
     hold_line,
     dp_wbq_valid_m1,
@@ -282,6 +283,7 @@ module grf_dpipe_mp (
   // Drain in d1, and the snoop held for a second pass
   input wire d1_valid;
   input wire [GRF_LINE_ADDR_W-1:0] d1_line;
+  input wire d2_written;
   output wire hold_valid;
   output wire [GRF_LINE_ADDR_W-1:0] hold_line;
 
@@ -465,10 +467,13 @@ module grf_dpipe_mp (
       {3'b000, m3_snoop} + {3'b000, hold_valid_q};
   wire resp_room = {1'b0, resp_count} + snoops_in_flight < RESP_DEPTH[3:0];
 
+  wire rel_soon;
+
   grf_dpipe_mp_sel u_sel (
       .clk      (clk),
       .rst_n    (rst_n),
       .block    (block_count != {BLOCK_W{1'b0}}),
+      .rel_soon (rel_soon),
       .req_retry(hold_valid_q),
       .req_rel  (rrb_rel_valid && resp_room),
       .req_fill (of_ok),
@@ -613,6 +618,23 @@ module grf_dpipe_mp (
   wire m1_park = m1_valid && m1_op == OP_SNP && rrb_snp_park_m1;
   wire m1_retry = m1_valid && m1_snoop && !m1_park && m1_meet;
   wire m1_go = m1_valid && !m1_park && !m1_retry;
+
+  // Parked snoops not yet handed back by the RRB
+  reg [GRF_RRB_IDX_W:0] parked_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parked_q <= {(GRF_RRB_IDX_W + 1) {1'b0}};
+    end else if (m1_park != gnt_rel) begin
+      parked_q <= m1_park ? parked_q + 1'b1 : parked_q - 1'b1;
+    end
+  end
+
+  // A drain written in d1 can release a parked snoop two cycles later. A fill
+  // or AMO started in d1 or d2 of that drain would stop the pipe just when
+  // the released snoop arrives, so neither starts then while a snoop is
+  // parked, unless its class is starving.
+  assign rel_soon = (parked_q != {(GRF_RRB_IDX_W + 1) {1'b0}}) && (d1_valid || d2_written);
 
   assign dp_snp_line_valid_m1 = m1_valid && m1_snoop;
   assign dp_snp_line_m1 = m1_line;

@@ -6,6 +6,7 @@ module grf_dpipe_mp_sel (
     clk,
     rst_n,
     block,
+    rel_soon,
     req_retry,
     req_rel,
     req_fill,
@@ -36,6 +37,7 @@ module grf_dpipe_mp_sel (
   input wire clk;
   input wire rst_n;
   input wire block;
+  input wire rel_soon;
   input wire req_retry;
   input wire req_rel;
   input wire req_fill;
@@ -54,6 +56,7 @@ module grf_dpipe_mp_sel (
   reg     [ WAIT_W-1:0] wait_count                                                 [0:CLASSES-1];
   reg                   prefer_pf;
   wire    [CLASSES-1:0] class_req = {req_pf | req_prb, req_amo, req_snp, req_fill};
+  wire    [CLASSES-1:0] class_now = class_req & ~{1'b0, rel_soon, 1'b0, rel_soon};
   reg     [CLASSES-1:0] boosted;
   reg     [CLASSES-1:0] class_gnt;
   integer               class_index;
@@ -87,7 +90,7 @@ module grf_dpipe_mp_sel (
         end
       end else begin
         for (class_index = CLASSES - 1; class_index >= 0; class_index = class_index - 1) begin
-          if (class_req[class_index]) begin
+          if (class_now[class_index]) begin
             class_gnt = {CLASSES{1'b0}};
             class_gnt[class_index] = 1'b1;
           end
