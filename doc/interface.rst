@@ -152,9 +152,9 @@ lsu_squash_rob            8          out   its ROB tag
 Retirement of a store-type op commits it. A flush removes every allocated,
 unretired LQ and SQ entry whose ROB tag is at or younger than
 ``core_flush_rob``; ages are compared against ``core_rob_head`` modulo 256.
-An AMO, LR or SC that the unit has already taken to perform (every one that
-completes other than with GRF_EXC_MISALIGN, which is refused at issue) is not
-removed; it finishes and its SSN is not reused. After a flush ``lsu_sq_tail`` and
+An AMO, LR or SC that the unit has already taken to perform is not removed;
+it finishes and its SSN is not reused. One refused at issue (misaligned, or
+to a device address) is removed like any other op. After a flush ``lsu_sq_tail`` and
 ``lsu_ssn_next`` point one past the youngest store-type op left.
 The core allocates nothing in a flush cycle. From the cycle after a flush on,
 no data, completion or squash request names an op that the flush removed;

@@ -639,13 +639,13 @@ class tb_core;
     vif.core_flush_valid = 1'b1;
     vif.core_flush_rob = target.rob;
     if (squash_uop != null && index_of(squash_uop) >= index) squash_uop = null;
-    // An AMO, LR or SC that completed other than as misaligned was taken by
-    // the unit and keeps its SSN (interface 3.4), so numbering restarts
-    // behind it.
+    // An AMO, LR or SC that completed and was not refused at issue
+    // (misaligned, or to a device address) was taken by the unit and keeps
+    // its SSN (interface 3.4), so numbering restarts behind it.
     flush_ssn = TB_NONE;
     for (int i = index; i < rob.size(); i++) begin
       if (rob[i].is_stype) begin
-        if (rob[i].done && rob[i].exc != GRF_EXC_MISALIGN &&
+        if (rob[i].done && rob[i].exc != GRF_EXC_MISALIGN && !rob[i].device &&
             rob[i].sop inside {GRF_SOP_AMO, GRF_SOP_LR, GRF_SOP_SC}) begin
           flush_ssn = int'(rob[i].ssn) + 1;
           continue;

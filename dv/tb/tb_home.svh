@@ -135,8 +135,10 @@ class tb_home_port;
   // Credits the unit holds for REQ, RSP and DAT, as the home counts them
   int               unit_credits    [        3];
   longint           returns         [        3] [$];
-  // Credits the home holds for SNP, RSP-in and DAT-in
+  // Credits the home holds for SNP, RSP-in and DAT-in; a credit returned in
+  // one cycle may be used from the next (interface 5.1)
   int               home_credits    [        3];
+  bit               home_returned   [        3];
 
   tb_flit           req_in          [        $];
   tb_flit           rsp_in          [        $];
@@ -879,10 +881,13 @@ class tb_home;
       port.dat_in.push_back(flit);
     end
 
-    // Credits returned by the unit
-    if (vif.lsu_snp_credit) port.home_credits[0]++;
-    if (vif.lsu_rspin_credit) port.home_credits[1]++;
-    if (vif.lsu_datin_credit) port.home_credits[2]++;
+    // Credits returned by the unit in the previous cycle become usable now
+    for (int ch = 0; ch < 3; ch++) begin
+      if (port.home_returned[ch]) port.home_credits[ch]++;
+    end
+    port.home_returned[0] = vif.lsu_snp_credit;
+    port.home_returned[1] = vif.lsu_rspin_credit;
+    port.home_returned[2] = vif.lsu_datin_credit;
     if (port.home_credits[0] > GRF_SNP_CREDITS)
       fail($sformatf("unit %0d returned a SNP credit it never had", port.core));
     if (port.home_credits[1] > GRF_RSPIN_CREDITS)

@@ -62,6 +62,7 @@ class tb_tests extends tb_env;
 
     foreach (vifs[c]) vifs[c].rst_n = 1'b0;
     foreach (apbs[c]) apbs[c].idle();
+    foreach (cores[c]) cores[c].drive_idle();
     fork
       clock_loop();
     join_none
