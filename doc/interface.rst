@@ -204,7 +204,8 @@ Two store-type ops issued to one dword             written in program order
 
 Each channel carries one flit per cycle with a valid and returns credits in
 the other direction, one credit per pulse. A flit may be sent only while the
-sender holds a credit.
+sender holds a credit, and a credit returned in one cycle may be used from the
+next cycle on.
 
 =====================  =========  ====  ======================================================
 Signal                 Width      Dir   Meaning

@@ -105,6 +105,12 @@ m3      Fill data written and fill broadcast; snoop response and data to
 m4      AMO new value written.
 ======  ===================================================================
 
+While a snoop is parked, no fill or AMO starts in a cycle in which a drain is
+in d1 or in the cycle after its write, unless its class is starving, so that a
+released snoop enters m0 two cycles after the releasing write. In grf_coh a
+released snoop's response goes ahead of an urgent CompAck, and a CompAck that
+is not urgent leaves the last RSP credit to snoop responses.
+
 A fill writes each beat as it arrives; its first pass picks the way and later
 passes write the remaining beats. After a fill pass the pipe starts nothing
 for two cycles, and after an AMO for three. A released snoop reads its tags

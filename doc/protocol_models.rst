@@ -1,0 +1,391 @@
+============================
+Griffin-LSU Protocol Models
+============================
+
+1 Models
+========
+
+Two Murphi models, checked with rumur, cover the coherence protocol of the
+unit and the pipeline that applies it to the cache. The message model
+(``dv/murphi/grf_msg.m``) has two agents, a directory home and the channels
+between them, and checks ownership, data, TSO order and progress. The pipe
+model (``dv/murphi/grf_pipe.m``) follows one agent cycle by cycle through the
+maintenance pipe and the drain path, and checks that snoops, drains,
+evictions and RRB entries that meet on one line keep every store and every
+snoop answer correct within the 8-cycle bound.
+
+Both models were first run with the rules as the architecture states them.
+Every failure found is listed in section 5 with the rule it adds to the
+specification, and each one is kept as a directed-test description in
+``dv/cases/murphi_*.txt``. Each added rule has a switch at the top of its
+model, and setting the switch to false brings the failure back.
+
+``make model`` builds and runs both models. It is not part of CI.
+
+2 Message model
+===============
+
+2.1 Agents
+----------
+
+Each agent runs a short program of loads, stores and fences in TSO with the
+RRB. Loads perform in any order, from the cache or by forwarding from an
+older store of the same line that is not yet written. A load completes when
+every older load has performed and no fence holds it, or, while a fence holds
+it behind older stores, by making an RRB load entry. That needs every older
+load performed (decisions rule 1), every older incomplete store at a lower
+line (address rule), the line present and not lost since the load performed,
+and an entry to join or a free one. A store enters the SB when every older
+load has completed. It is written when its line is held in E or M, either in
+order or past older incomplete stores at lower lines with an RRB store entry.
+Incomplete stores are all stores not yet written, whether in the SQ or the SB.
+
+A line is lost when an invalidation or an eviction is applied to it. A
+performed load that has not completed is then squashed, with every younger
+load, when an older load is unperformed or a fence holds it (rule M-1 of
+section 5). A squashed load re-executes; its RRB entry stays until its older
+stores complete.
+
+An RRB entry holds the pointer to the youngest older store, the type, a home
+slot and a replacement slot. SnpUnique parks on any entry of its line and
+SnpShared only on a store entry. The entry is released, and whatever is parked
+in it is served, in the same step as the write of the last store up to its
+pointer. An eviction of a line that has an entry parks in the replacement slot
+and runs on release. Evictions are otherwise voluntary: a clean line is
+dropped silently and a dirty one goes through the write-back buffer with the
+states QUEUED, SENT and TRACKED of decisions rule 2. A new miss to a line in
+the write-back buffer waits until its entry is freed.
+
+2.2 Home
+--------
+
+The home is a directory with one transaction per line at a time. It grants E
+to a ReadShared when no other agent holds the line, and E to every
+ReadUnique; the first store then makes the line M without a message. It sends
+SnpShared only to an exclusive owner and SnpUnique to every other holder, and
+ends the transaction on the requester's CompAck. It takes a WriteBack whatever
+the state of the line's transaction (rule M-2) and answers every WriteBack with
+WbAck. A snoop response with the flag "data in WriteBack" makes the
+transaction wait for that WriteBack's data unless it has already arrived.
+
+2.3 Channels
+------------
+
+The channels of the model are listed below. Each carries at most one message
+of a kind per agent and line, which the model asserts at every send, so a
+channel is a set of slots that the receiver may take in any order. No rule
+depends on the order within a channel, so the checks hold for FIFO channels
+as well.
+
+============  ===============  ==================================================
+Channel       Direction        Messages in the model
+============  ===============  ==================================================
+REQ           agent to home    ReadShared, ReadUnique, WriteBack with its data
+RSP out       agent to home    snoop response (with or without data, or data in
+                               WriteBack), CompAck
+SNP           home to agent    SnpShared, SnpUnique
+RSP in        home to agent    WbAck
+DAT in        home to agent    fill with granted state and data
+============  ===============  ==================================================
+
+The two data beats of a WriteBack travel with the request, and a snoop's data
+travels with its response. SENT and TRACKED then answer a snoop the same way
+and are one state in the model.
+
+2.4 Programs
+------------
+
+The programs are given in the start states and are listed below. Lines are
+numbered in address order (x = 0, y = 1, z = 2) and every location starts at 0.
+
+====  =============================  =========================  ====================
+Test  Core 0                         Core 1                     Outcome forbidden
+====  =============================  =========================  ====================
+0     sw x=1; fence; lw y            sw y=1; fence; lw x        both loads 0
+1     sw y=1; sw z=1                 sw x=1; fence; lw z; lw y  z=1 and y=0
+2     lw z; sw x=1; fence; lw y      sw y=1; sw z=1             z=1 and y=0
+3     sw x=1; sw y=1                 sw y=2; sw x=2             final x=1 and y=2
+4     sw x=1; fence; lw y; lw x      lw y                       core 0 reads x=0
+====  =============================  =========================  ====================
+
+Test 1 lets both reader loads complete through the RRB and the writer drain
+out of order. Test 2 puts a store behind an unperformed load, which is the
+case of decisions rule 1. Test 4 exercises forwarding and a downgrade that
+passes a load entry.
+
+2.5 Sizes and limits
+--------------------
+
+The model has 2 agents, 3 lines, programs of up to 4 operations, 2 RRB
+entries an agent and data values 0 to 2. It leaves out the following:
+
+* AMO, LR and SC, FENCE.TSO, device accesses and error fills.
+* Core flush (decisions rule 3), mode changes (rule 4) and release groups
+  (rule 5). The pipe model covers release groups.
+* Coalescing in the SB and the sizes of the SQ, SB, MSHRs and write-back
+  buffer. The buffer has one entry a line, which is all that three lines
+  need.
+* Victim choice. An eviction is voluntary, one an agent in each run, and
+  parks in the replacement slot of any entry of its line without the MSHR
+  conditions or the withdrawal of architecture rule 3.
+* Credits and the CompAck timeout. CompAck is sent at any time after the fill.
+* A full RRB, which no program reaches with 2 entries.
+
+3 Pipe model
+============
+
+3.1 Stages
+----------
+
+The model steps one clock per rule, with every stage working on the state at
+the start of the cycle. The work of each stage is listed below.
+
+=====  ===========================================================================
+Stage  Work in the model
+=====  ===========================================================================
+m0     Selection in priority order: a recirculated snoop, released snoops (one a
+       cycle), fill writes, new snoops, victims, ownership probes. A victim whose
+       line has an RRB entry parks in the replacement slot instead.
+m1     State read, with the m2 update of the same cycle visible. A new snoop is
+       matched against the RRB entries and against the drain in d1. A released
+       snoop uses the way kept in its entry.
+m2     State and tag update, data read for a dirty snoop hit or victim, hint
+       clear of the line (snoop, victim) or hint set (fill, owned probe).
+m3     Snoop response leaves. A fill's MSHR is freed.
+d0     The SB picks any entry whose hint says M or E and that may drain, in
+       order or past older incomplete stores. The out-of-order decision is
+       taken here.
+d1     State of the hinted way from the state flops, with the m2 update of the
+       same cycle applied. A drain that passes is written at the end of d1 and
+       makes or joins its RRB entry if it is out of order. Otherwise it is
+       cancelled and the entry waits for a new hint.
+d2     Completion reported. Entries whose stores up to the pointer are all
+       reported are released in the next cycle.
+=====  ===========================================================================
+
+A released entry keeps its way pinned and refuses joins until its snoop has
+been applied in m2, and is then freed. An SB entry without a hint asks for an
+ownership probe. The probe sets the hint when the line is held in M or E and
+otherwise requests ownership, and the fill sets the hint when it is written.
+
+3.2 Tables and inputs
+---------------------
+
+The model holds the state and tag of each way, the SB entries with their
+hints and boundary marks, the RRB entries with their home and replacement
+slots, an MSHR state per line, and the snoop queue. At most one environment
+input arrives in a cycle. The inputs and their budgets in one run are listed
+below.
+
+=====================  ===================================================  ======
+Input                  Effect                                               Budget
+=====================  ===================================================  ======
+store commits          new SB entry, hint from the state flops at the       3
+                       start of the cycle
+snoop arrives          SnpShared or SnpUnique into the snoop queue, never   2
+                       while a snoop or a fill of the line is outstanding
+fill arrives           answer to an ownership request, never while a        any
+                       snoop of the line is outstanding
+load completes         load entry for a line, under the same conditions     1 of
+                       as in the message model                              either
+eviction requested     victim for a present line
+=====================  ===================================================  ======
+
+All three lines start in E, one a way. The model runs twice from its start
+states: with release groups of 2 entries, and with groups of 1 entry and no
+load or eviction, which makes release boundaries reachable.
+
+3.3 Sizes and limits
+--------------------
+
+The model has 1 set of 3 ways, 3 lines, 3 stores, 2 snoops, 2 RRB entries and
+release groups of 1 and 2. It leaves out the following:
+
+* The SQ, loads other than their entry-making completion, and the load queue
+  squash.
+* AMO, LR and SC, prefetches and the anti-starvation counter.
+* Data bank conflicts and the fill's blocking write to the tag copies.
+* The home and the write-back buffer. Victim data counts as gone in m2.
+* Victim choice on a miss. Evictions are requested by the environment.
+
+4 Properties and results
+========================
+
+4.1 Properties
+--------------
+
+The properties checked are listed below. A message that its receiver does not
+expect in its current state stops either model with an error.
+
+======================================================  =======  =======
+Property                                                Message  Pipe
+======================================================  =======  =======
+At most one agent holds a line in E or M                yes
+Every valid copy, fill, WriteBack and load value        yes
+equals the latest write of the line
+Only TSO outcomes for the programs of 2.4               yes
+No snoop or eviction takes data that holds a store      yes      yes
+written past an older incomplete store
+No line is invalidated or downgraded under an RRB       yes      yes
+entry that protects it
+No store of another agent overwrites a line that an     yes
+RRB load entry still protects
+RRB entries only for lines in the cache                 yes      yes
+No RRB entry outlives its older stores                  yes
+Each store is written once, into the way of its line             yes
+Each snoop is answered exactly once                     yes      yes
+A parked snoop is answered within 8 cycles of the                yes
+write of its last older store
+One completion releases at most one group of requests            yes
+No deadlock: no stuck state with work pending           yes      yes
+Every state can reach the end of its program            yes
+======================================================  =======  =======
+
+The message model checks progress as a rumur liveness property: from every
+state the end of both programs, with every channel and buffer empty, must be
+reachable. The pipe model has no loop once its budgets are spent, so it
+reports as a deadlock any state that no clock or input can change, except the
+final one.
+
+The bound counter starts in the cycle in which the last store up to an
+entry's pointer is written (its d1) and is read in the cycle in which the
+snoop response leaves (m3). With the rules of section 5, one released snoop
+answers 6 cycles after that write and a second one released by the same
+store answers 7 cycles after it.
+
+4.2 Results
+-----------
+
+The results of ``make model`` are listed below. Times are for 8 threads.
+
+=======  ==========  ============  ========  ========  ========
+Model    States      Rules fired   Wall      CPU       Result
+=======  ==========  ============  ========  ========  ========
+Message  RESULT_MSG_STATES
+Pipe     RESULT_PIPE_STATES
+=======  ==========  ============  ========  ========  ========
+
+5 Rules found and decisions
+===========================
+
+5.1 Counterexamples
+-------------------
+
+Each failure found with the rules as first stated is listed below with the
+rule that fixes it. The rule is now part of the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 34 20
+
+   * - ID
+     - Failing case
+     - Rule added
+     - Case
+   * - M-1
+     - A load held by a fence performed early, its line was invalidated, and
+       it completed with the stale value once its older stores completed.
+       Store buffering with fences returned 0 on both cores.
+     - A performed load that a fence holds behind older stores is squashed
+       when its line is lost, as if an older load were unperformed.
+     - ``murphi_fenced_load_lost``
+   * - M-2
+     - A snoop crossed a WriteBack of its line and was answered "data in
+       WriteBack". The home held the WriteBack behind the open transaction of
+       that line, which waited for the WriteBack's data.
+     - The home takes and answers a WriteBack whatever the state of its line,
+       and a transaction waiting for "data in WriteBack" takes the data from
+       it. The same holds for a WriteBack that overtakes its writer's CompAck.
+     - ``murphi_home_writeback_busy``
+   * - M-3
+     - With decisions rule 1 removed, a load completed past an older store
+       that waited behind an unperformed older load, and two cores deadlocked.
+       The run confirms rule 1.
+     - None (decisions rule 1 stands).
+     - ``murphi_load_waits_older_load``
+   * - P-1
+     - A victim was selected before its line had an entry. An out-of-order
+       drain to the line wrote in d1 while the victim was in m1, and the
+       victim then took the line with the bypassing store.
+     - A victim in m1 is matched against the RRB entries and against an
+       out-of-order drain of its line in d1 like a snoop, and parks in the
+       replacement slot.
+     - ``murphi_victim_drain_race``
+   * - P-2
+     - A load made its entry in the cycle a SnpUnique of its line was in m1.
+       The snoop found no entry and invalidated the line under the new entry.
+     - A load may not make or join an entry while a snoop or a victim of its
+       line is in m1 or m2.
+     - ``murphi_load_entry_snoop_race``
+   * - P-3
+     - A snoop in m1 parked on an out-of-order drain in d1 that failed its
+       state check in the same cycle, so no entry was made and the snoop was
+       never answered.
+     - A snoop parks on a drain in d1, or recirculates behind one, only when
+       the drain passes its state check.
+     - ``murphi_snoop_parks_on_cancelled_drain``
+   * - P-4
+     - A store committed in the cycle a snoop in m2 cleared the hints of its
+       line. Its hint, read from the flops at the start of the cycle, stayed.
+       The way was refilled with another line and the store was written into
+       it.
+     - A hint written in the same cycle as a clear of its line is written
+       cleared.
+     - ``murphi_stale_hint_wrong_line``
+   * - P-5
+     - The d0 decision of an out-of-order drain went stale by d1. A snoop
+       parked in the entry, which was then released, and the drain joined it,
+       so the released snoop returned the bypassing store. In another run a
+       load took the last entry of the group in the d0 cycle, and one
+       completion released two requests from a group of one.
+     - In d1 an out-of-order drain repeats the entry check (an entry that holds
+       nothing parked and is not released, or a free entry in the open
+       group). If it fails, the drain is retried in order with its hint kept.
+     - ``murphi_drain_joins_held_entry``
+   * - P-6
+     - In-order drains to the line of a released snoop entered d0 while the
+       snoop was in m0. Each met it in m1 and sent it back to m0, and the
+       response left 10 cycles after the last older store was written.
+     - A drain in d0 also waits while a released snoop of its line is in m0.
+       A released snoop then never recirculates.
+     - ``murphi_released_snoop_recirculation``
+
+5.2 Decisions
+-------------
+
+The points that the architecture leaves open and that the models had to
+settle are listed below. Each is a rule of the specification.
+
+* A downgrade is not a loss. Only an applied invalidation or eviction of a
+  line squashes loads.
+* The home sends SnpShared only to an exclusive owner. A downgrade that finds
+  the line shared is an error.
+* The home grants E to a ReadShared when no other agent holds the line.
+* In the message model a release and the service of what it frees happen in
+  the same step as the write of the last older store. The pipe model times
+  them.
+* A released entry keeps its way pinned and refuses joins until its snoop has
+  been applied, and is freed then. A parked eviction restarts after that.
+* The out-of-order decision of a drain is taken in d0. A drain whose older
+  stores are all written by d1 still makes its entry, which is released one
+  cycle after the older store's completion report.
+* m1 and d1 both see the m2 update of the same cycle.
+* A recirculated snoop goes to m0 ahead of released snoops.
+* Release groups (decisions rule 5) are counted as follows. Each new entry
+  adds one to the open group. While the group is full, the oldest SB entry
+  that would need a new entry is the boundary and drains only in order, after
+  every released request has been answered. The group count returns to zero
+  when the boundary's completion is reported. Joins to an existing entry do
+  not count.
+* An SB entry without a hint asks for an ownership probe through the
+  maintenance pipe. A fill reuses the way of its line if the line is present
+  and otherwise takes a free way that no fill in flight has taken.
+
+6 Running
+=========
+
+``make model`` builds each model into ``build/``, compiles the C output with
+``-O2 -mcx16`` and runs it. A model passes when rumur reports no error, every
+cover point is reached and the verifier exits with status 0. To see a
+counterexample of section 5 again, set its switch to false and run the model
+once more. rumur prints the trace of the first failure.
