@@ -270,7 +270,7 @@ installed and either the operation that caused the miss has used it or 16
 cycles have passed. The install waits for a maintenance-pipe slot, so no fixed
 bound from the second beat is part of this interface; a testbench may assume
 200 cycles when no channel is stalled. After an error fill the unit sends
-CompAck once both beats have arrived.
+CompAck within 16 cycles of the second beat while RSP out has credits.
 
 A WriteBack is a REQ flit followed by two DAT-out beats of kind GRF_DAT_WB
 with the WriteBack's txn. The home answers every WriteBack it receives with

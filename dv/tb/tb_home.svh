@@ -15,9 +15,10 @@ localparam int TB_SNOOP_WAIT_LIMIT = 20000;
 
 // CompAck after the second fill beat: the install waits for a
 // maintenance-pipe slot, so only a generous bound holds, and only while no
-// channel is stalled. After an error fill nothing is installed.
+// channel is stalled. After an error fill nothing is installed, and the
+// interface (5.3) bounds the CompAck at 16 cycles while RSP out has credits.
 localparam int TB_COMPACK_LIMIT = 200;
-localparam int TB_COMPACK_ERROR_LIMIT = 8;
+localparam int TB_COMPACK_ERROR_LIMIT = 16;
 
 // ----------------------------------------------------------------------------
 // Knobs
@@ -172,6 +173,7 @@ class tb_home_port;
     home_credits[0] = GRF_SNP_CREDITS;
     home_credits[1] = GRF_RSPIN_CREDITS;
     home_credits[2] = GRF_DATIN_CREDITS;
+    home_returned   = '{default: 1'b0};
     foreach (returns[i]) returns[i].delete();
     req_in.delete();
     rsp_in.delete();
