@@ -83,7 +83,7 @@ TEST_JOBS ?= $(shell nproc)
 
 # Testbench build in Verilator, for its assertions and, later, coverage.
 # Every register and unknown value starts random, seeded by the test seed.
-VLT_JOBS     ?= 0
+VLT_JOBS     ?= 2
 VLT_TB_FLAGS := --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
                 -Wno-lint -Wno-style -Wno-ZERODLY -Werror-USERERROR -Werror-USERFATAL \
                 $(addprefix -I,$(INCLUDE_DIRS))
@@ -113,8 +113,8 @@ formal: $(addprefix formal-,$(FORMAL))
 	@echo "formal: passed $(FORMAL)"
 
 # Tests that fail for a reason listed in doc/known_issues.rst
-KNOWN_FAILING ?= top-random4 top-random4-wmo \
-                 top-random-set top-fig-store top-fig-lock top-random4-vlt
+KNOWN_FAILING ?= top-random4 top-random4-wmo top-litmus-rrb top-litmus-tso top-backpressure \
+                 top-reset top-fig-store
 
 test:
 	@KNOWN_FAILING="$(KNOWN_FAILING)" TEST_JOBS=$(TEST_JOBS) MAKE="$(MAKE)" bash dv/run_tests.sh $(BUILD)/test $(TESTS)

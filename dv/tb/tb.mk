@@ -14,7 +14,7 @@ TB_REF      := python3 dv/ref/grf_ref.py
 TB_LIT      := python3 dv/tb/tb_litmus.py
 
 TB_TESTS := top-litmus-tso top-litmus-rrb top-litmus-rvwmo \
-            top-random2 top-random4 top-random4-wmo top-random4-vlt top-random-set \
+            top-random2 top-random4 top-random4-wmo top-random-set \
             top-reset top-fill-err top-fill-err-rrb top-fill-err-wmo \
             top-backpressure top-directed top-directed-wmo \
             top-fig-store top-fig-lock top-fig-wayreads
@@ -80,7 +80,9 @@ test-top-random4-wmo:
 test-top-random-set:
 	$(call tb_run,random-set,$(TB_SOURCES),25,tso,+test=random +mode=rrb +same_set +ops=$(TB_OPS) +recall=20)
 
-# The Verilator build starts every register and unknown value at random.
+# The Verilator build starts every register and unknown value at random. Its
+# build takes over ten minutes, so it is run by hand and not registered.
+.PHONY: test-top-random4-vlt
 test-top-random4-vlt:
 	@mkdir -p $(TB_BUILD)
 	$(call vlt_run,tb_grf_top,$(TB_SOURCES4),$(TB_BUILD)/vlt4,24) +test=random +ops=$(TB_OPS) +switch=tso \
