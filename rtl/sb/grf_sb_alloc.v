@@ -87,7 +87,9 @@ module grf_sb_alloc (
   wire    [ENTRIES-1:0] open = live_q & ~entry_closed & ~entry_drop & cmt_same;
   wire    [ENTRIES-1:0] tail_onehot = {{(ENTRIES - 1) {1'b0}}, 1'b1} << tail_q;
   wire    [ENTRIES-1:0] candidate = relaxed ? open & ~fence_after_q : open & tail_onehot;
-  wire                  merge_any = |candidate;
+  // The SQ head's address is unwritten while nothing is offered, so the
+  // compare only counts for a committed store.
+  wire                  merge_any = cmt_store & (|candidate);
 
   // --------------------------------------------------------------------------
   // Free slot

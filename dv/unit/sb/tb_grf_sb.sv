@@ -278,6 +278,7 @@ module tb_grf_sb;
   bit group_sticky = 1'b0;
   int lines_used = LINES;
   int p_rrbq = 30;  // address-rule query from the LQ
+  bit x_idle = 1'b0;  // commit fields unknown while nothing is offered
 
   // --------------------------------------------------------------------------
   // Model state

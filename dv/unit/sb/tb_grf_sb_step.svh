@@ -211,6 +211,7 @@ task automatic step();
   end
 
   // ---- commit
+  if ($isunknown(sb_cmt_ready)) fail("sb_cmt_ready unknown");
   if (sq_cmt_valid) begin
     if (cmt_fence) begin
       if (sb_cmt_ready !== 1'b1) fail("fence marker refused");
@@ -249,6 +250,9 @@ task automatic step();
     slot = sb_prb_idx;
     if (!need[slot]) fail($sformatf("probe for slot %0d that needs none", slot));
     if (head >= 0 && need[head] && slot != head) fail("probe skips the oldest entry");
+    for (int k = 0; k < ENTRIES; k++)
+      if (need[k] && m_age[k] < m_age[slot])
+        fail($sformatf("probe for slot %0d ahead of older slot %0d", slot, k));
     if (sb_prb_oldest !== (slot == head)) fail("sb_prb_oldest wrong");
     if (m_live[slot] && (sb_prb_ssn !== m_ssn[slot] || sb_prb_line !== pool[m_line[slot]]))
       fail("probe line or SSN wrong");
@@ -845,6 +849,15 @@ task automatic drive_next(bit fire);
   end else begin
     sq_oldest_any <= 0;
     sq_oldest_ssn <= SSN_W'(pick(0, 255));
+  end
+
+  // An SQ head with nothing to offer shows fields that were never written
+  if (!offer && x_idle) begin
+    sq_cmt_dw_addr <= 'x;
+    sq_cmt_mask <= 'x;
+    sq_cmt_data <= 'x;
+    sq_cmt_ssn <= 'x;
+    sq_cmt_way <= 'x;
   end
   atom_line_q <= pool[pick(0, LINES-1)];
 

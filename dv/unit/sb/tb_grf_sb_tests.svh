@@ -87,6 +87,7 @@ task automatic quiet_knobs();
   fill_min = 4;
   fill_max = 8;
   lines_used = LINES;
+  x_idle = 0;
   en_rrb_cur = 1;
   group_sticky = 0;
   for (int id = 0; id < LINES; id++) begin
@@ -415,7 +416,53 @@ task automatic test_reserve();
   if (n_drop_reserved == reserved) fail("no drop while a probe was out");
 endtask
 
+// A full SB with no offer sees the unwritten address of an idle SQ head;
+// its ready must stay known and low, and the next store must wait.
+task automatic test_full_idle();
+  int waited;
+  quiet_knobs();
+  sorted_pool();
+  set_mode(GRF_MODE_TSO);
+  x_idle = 1;
+  hold_line(0);
+  hold_line(1);
+  for (int k = 0; k <= ENTRIES; k++) push_store(k % 2, 0, 8'hFF, {8{8'(8'h60 + k)}});
+  waited = 0;
+  while (!(program_q.size() == 0 && sq_q.size() == 1)) begin
+    wait_cycles(1);
+    if (++waited > 400) $fatal(1, "full_idle: SB did not fill");
+  end
+  p_cmt = 0;
+  wait_cycles(8);
+  if (sb_cmt_ready !== 1'b0) fail("full SB ready with no offer");
+  p_cmt = 100;
+  wait_cycles(8);
+  if (sq_q.size() != 1) fail("store taken by a full SB");
+  own_line(0);
+  own_line(1);
+  wait_drained("full_idle");
+  check_memory("full_idle");
+  x_idle = 0;
+endtask
+
 // Query answered by the SB two cycles after it is set up here
+// Entries whose lines are held keep probing; every probe must go to the
+// oldest entry that needs one, which the step check compares each cycle.
+task automatic test_probe_order();
+  int probes;
+  quiet_knobs();
+  sorted_pool();
+  set_mode(GRF_MODE_TSO_RRB);
+  for (int id = 0; id < 10; id++) hold_line(id);
+  for (int id = 0; id < 10; id++) push_store(id, 0, 8'hFF, {8{8'(8'h70 + id)}});
+  probes = n_probe;
+  wait_cycles(40);
+  if (n_probe - probes < 12) fail("probe_order: too few probes while the lines are held");
+  release_lines();
+  wait_drained("probe_order");
+  check_memory("probe_order");
+endtask
+
 task automatic rrbq_query(logic [LINE_W-1:0] line, bit expect_ok);
   @(negedge clk);
   q_force_line = line;
@@ -533,6 +580,7 @@ task automatic random_knobs();
   en_rrb_cur = chance(85);
   group_sticky = chance(50);
   en_gate_cur = chance(80);
+  x_idle = chance(50);
   for (int id = 0; id < LINES; id++) begin
     c_blocked[id] = chance(5);
     c_error[id]   = 0;
@@ -585,6 +633,8 @@ initial begin
   test_forward();
   test_rrbq();
   test_reserve();
+  test_full_idle();
+  test_probe_order();
   test_throughput(GRF_MODE_TSO, 2, "tso");
   test_throughput(GRF_MODE_TSO_RRB, 2, "tso_rrb");
   test_throughput(GRF_MODE_RVWMO, 2, "rvwmo");
