@@ -267,7 +267,9 @@ module grf_atom (
   wire dev_st_done_valid;
   wire [IW-1:0] dev_st_done_idx;
 
-  assign atom_sq_ready   = sq_atom_device ? dev_st_ready : seq_idle;
+  // The device flag and SSN of an SQ head without an offer are unwritten, so
+  // the ready only follows the device queue for a valid device store.
+  assign atom_sq_ready   = (sq_atom_valid & sq_atom_device) ? dev_st_ready : seq_idle;
 
   // The SQ offers one op at a time and waits for its done, so the two
   // sources never finish in the same cycle.

@@ -190,6 +190,7 @@ module tb_grf_atom;
   int         fill_lat_max;
   int         lost_pct;
   int         noise_pct;
+  bit         x_idle;  // SQ offer fields unknown while nothing is offered
   int         force_retries;
 
   task automatic default_knobs();
@@ -207,6 +208,7 @@ module tb_grf_atom;
     fill_lat_max  = 20;
     lost_pct      = 0;
     noise_pct     = 0;
+    x_idle        = 1'b0;
     force_retries = 0;
   endtask
 
@@ -569,6 +571,18 @@ module tb_grf_atom;
       sq_atom_data   = op.data;
       sq_atom_ssn    = 8'(op.ssn);
       sq_atom_rob    = op.rob;
+    end else if (x_idle) begin
+      sq_atom_idx    = 'x;
+      sq_atom_type   = 'x;
+      sq_atom_amo_op = 'x;
+      sq_atom_aq     = 'x;
+      sq_atom_rl     = 'x;
+      sq_atom_device = 'x;
+      sq_atom_addr   = 'x;
+      sq_atom_size   = 'x;
+      sq_atom_data   = 'x;
+      sq_atom_ssn    = 'x;
+      sq_atom_rob    = 'x;
     end else begin
       sq_atom_idx    = 5'(rnd());
       sq_atom_type   = 3'(rnd());
@@ -785,6 +799,9 @@ module tb_grf_atom;
 
   task automatic sample_sq();
     int i;
+    if ((sq_atom_valid || lq_dev_valid) && $isunknown({atom_sq_ready, atom_dev_ready})) begin
+      fail("ready unknown beside an offer");
+    end
     if (sq_atom_valid && atom_sq_ready === 1'b1) begin
       i = atomic_offer;
       if (ops[i].kind == K_DST && oldest_incomplete() != ops[i].ssn) begin

@@ -360,6 +360,20 @@ task automatic test_dev_load();
   end_test();
 endtask
 
+// A device load offered while the SQ head is idle, whose offer fields are
+// then unwritten
+task automatic test_dev_load_sq_idle();
+  begin_test("dev_load_sq_idle");
+  mode   = random_mode();
+  x_idle = 1'b1;
+  for (int k = 0; k < times(16); k++) begin
+    if (k % 4 == 0) dev_store(DEV_BASE + 44'(k * 8), SZ_D, rnd64());
+    dev_load(DEV_BASE + 44'(k * 8), SZ_D, 1'b0);
+  end
+  end_test();
+  x_idle = 1'b0;
+endtask
+
 task automatic test_dev_order();
   begin_test("dev_order");
   mode = random_mode();
@@ -422,6 +436,7 @@ task automatic random_knobs();
   fill_lat_max  = range(0, 40);
   lost_pct      = range(0, 5);
   noise_pct     = range(0, 20);
+  x_idle        = 1'(chance(50));
 endtask
 
 task automatic test_random(int programs, int length);
@@ -475,6 +490,7 @@ task automatic run_all_tests();
   test_hold();
   test_dev_store();
   test_dev_load();
+  test_dev_load_sq_idle();
   test_dev_order();
   test_backpressure();
   test_reset();
