@@ -345,10 +345,24 @@ class tb_env;
 
   // Every line is snooped out of the caches, so memory holds the last value
   // of every location.
+  // A store that a fence let a load pass can still be in a store buffer when
+  // the cores finish (memory model 1), and it takes its line back after a
+  // sweep, so the sweep repeats until no unit holds a line.
   task settle(string what);
+    int rounds;
     wait_home_idle(what);
-    home.sweep();
-    wait_home_idle(what);
+    rounds = 0;
+    do begin
+      home.sweep();
+      wait_home_idle(what);
+      wait_cycles(200);
+      wait_home_idle(what);
+      rounds++;
+      if (rounds > 50) begin
+        fail($sformatf("%s: lines still held after %0d sweeps", what, rounds));
+        break;
+      end
+    end while (home.any_held());
   endtask
 
   // --------------------------------------------------------------------------

@@ -370,6 +370,13 @@ class tb_home;
     end
   endfunction
 
+  function bit any_held();
+    foreach (lines[line]) begin
+      if (lines[line].owner != TB_NONE || lines[line].sharers != 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function void send_snoop(tb_home_txn txn, int core, bit is_unique);
     tb_home_snoop snoop;
     tb_flit       flit;
