@@ -324,6 +324,7 @@ module grf_sb (
       .entry_inflight   (entry_inflight),
       .entry_line       (entry_line),
       .entry_ssn_old    (entry_ssn_old),
+      .entry_older      (entry_older),
       .alloc_vec        (alloc_vec),
       .merge_vec        (merge_vec),
       .cmt_line         (cmt_line),

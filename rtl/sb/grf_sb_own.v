@@ -10,6 +10,7 @@ module grf_sb_own (
     entry_inflight,
     entry_line,
     entry_ssn_old,
+    entry_older,
     alloc_vec,
     merge_vec,
     cmt_line,
@@ -61,6 +62,7 @@ module grf_sb_own (
   input [ENTRIES-1:0] entry_inflight;
   input [ENTRIES*LINE_W-1:0] entry_line;
   input [ENTRIES*SSN_W-1:0] entry_ssn_old;
+  input [ENTRIES*ENTRIES-1:0] entry_older;
   input [ENTRIES-1:0] alloc_vec;
   input [ENTRIES-1:0] merge_vec;
   input [LINE_W-1:0] cmt_line;
@@ -99,7 +101,6 @@ module grf_sb_own (
   reg [ENTRIES-1:0] probe_out_q;
   reg [ENTRIES-1:0] probe_stale_q;
   reg [ENTRIES-1:0] wait_fill_q;
-  reg [IDX_W-1:0] rotate_q;
   reg drop_valid_q;
   reg [LINE_W-1:0] drop_line_q;
 
@@ -132,13 +133,17 @@ module grf_sb_own (
   // Probe selection
   // --------------------------------------------------------------------------
 
-  // The head goes first so that it can use the kept MSHR; the others take
-  // turns from the rotation pointer.
+  // Oldest first, so that MSHRs are taken in store order and the head can
+  // use the kept one. An entry is left out while its probe is out, so the
+  // next few entries are probed in the meantime.
   wire [ENTRIES-1:0] need = entry_live & ~owned_q & ~probe_out_q & ~wait_fill_q & ~entry_inflight;
-  wire [ENTRIES-1:0] head_need = need & entry_head;
-  wire [ENTRIES-1:0] rotate_mask = ~((({{(ENTRIES - 1) {1'b0}}, 1'b1}) << rotate_q) - 1'b1);
-  wire [ENTRIES-1:0] upper_need = need & rotate_mask;
-  wire [ENTRIES-1:0] pool = (|head_need) ? head_need : (|upper_need) ? upper_need : need;
+  wire [ENTRIES-1:0] oldest_need;
+
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_oldest
+      assign oldest_need[entry] = need[entry] & ~|(need & entry_older[entry*ENTRIES+:ENTRIES]);
+    end
+  endgenerate
 
   reg [ENTRIES-1:0] probe_pick;
   reg [IDX_W-1:0] probe_idx;
@@ -153,7 +158,7 @@ module grf_sb_own (
     probe_idx   = {IDX_W{1'b0}};
     probe_found = 1'b0;
     for (pick_scan = 0; pick_scan < ENTRIES; pick_scan = pick_scan + 1) begin
-      if (pool[pick_scan] && !probe_found) begin
+      if (oldest_need[pick_scan] && !probe_found) begin
         probe_pick[pick_scan] = 1'b1;
         probe_idx             = pick_scan[IDX_W-1:0];
         probe_found           = 1'b1;
@@ -239,7 +244,6 @@ module grf_sb_own (
       probe_out_q   <= {ENTRIES{1'b0}};
       probe_stale_q <= {ENTRIES{1'b0}};
       wait_fill_q   <= {ENTRIES{1'b0}};
-      rotate_q      <= {IDX_W{1'b0}};
       drop_valid_q  <= 1'b0;
       drop_line_q   <= {LINE_W{1'b0}};
     end else begin
@@ -247,9 +251,6 @@ module grf_sb_own (
       probe_out_q <= (probe_out_q & ~result_match) | probe_sent;
       probe_stale_q <= ((probe_stale_q | (probe_out_q & lost_match)) & ~result_match) & ~probe_sent;
       wait_fill_q   <= (wait_fill_q | result_wait) & ~fill_match & ~owned_next & live_next & ~alloc_vec;
-      if (probe_fire) begin
-        rotate_q <= probe_idx + 1'b1;
-      end
       drop_valid_q <= |entry_drop;
       if (|entry_drop) begin
         drop_line_q <= mshr_err_line;
