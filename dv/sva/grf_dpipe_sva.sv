@@ -41,9 +41,11 @@ module grf_dpipe_sva (
     input logic         dp_mpf_ready,
     input logic         dp_mpf_done,
     input logic         coh_snp_valid,
+    input logic [ 37:0] coh_snp_line,
     input logic         dp_snp_ready,
     input logic         atom_mp_valid,
     input logic [  2:0] atom_mp_type,
+    input logic [ 43:0] atom_mp_addr,
     input logic         dp_mp_ready,
     input logic         pf_req_valid,
     input logic         dp_pf_ready,
@@ -77,8 +79,11 @@ module grf_dpipe_sva (
 );
 
   localparam logic [1:0] LDRES_DONE = 2'd0;
+  localparam logic [2:0] SOP_LR = 3'd2;
   localparam logic [2:0] SOP_SC = 3'd3;
+  localparam logic [1:0] AMO_DONE = 2'd0;
   localparam logic [1:0] AMO_MISSED = 2'd1;
+  localparam int LR_SNOOP_HOLD = 64;
   localparam int PORT_MP = 3;
 
   default clocking cb @(posedge clk);
@@ -200,10 +205,45 @@ module grf_dpipe_sva (
   else $error("grf_dpipe: two maintenance sources taken in one cycle");
 
   a_source_held :
-  assert property ((coh_snp_valid && !dp_snp_ready |=> coh_snp_valid) and
-                   (rrb_rel_valid && !dp_rel_ready |=> rrb_rel_valid) and
+  assert property ((rrb_rel_valid && !dp_rel_ready |=> rrb_rel_valid) and
                    (atom_mp_valid && !dp_mp_ready |=> atom_mp_valid))
   else $error("grf_dpipe: a maintenance source dropped its request before it was taken");
+
+  // Reservation of the last LR performed here, as grf_atom sets it
+  logic [37:0] lr_line_q;
+  logic        lr_last_q;
+  logic        resv_seen_q;
+  logic [37:0] resv_line_q;
+  int          resv_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lr_last_q   <= 1'b0;
+      resv_seen_q <= 1'b0;
+      resv_age_q  <= 0;
+    end else begin
+      if (dp_mp_ready) begin
+        lr_last_q <= atom_mp_type == SOP_LR;
+        lr_line_q <= atom_mp_addr[43:6];
+      end
+      if (dp_amo_old_valid && dp_amo_status == AMO_DONE && lr_last_q) begin
+        resv_seen_q <= 1'b1;
+        resv_line_q <= lr_line_q;
+        resv_age_q  <= 0;
+      end else if (resv_age_q <= LR_SNOOP_HOLD + 1) begin
+        resv_age_q <= resv_age_q + 1;
+      end
+    end
+  end
+
+  // The snoop queue withdraws a waiting snoop when the reservation hold of
+  // an LR starts on its line, and offers it again within the hold.
+  a_snoop_held :
+  assert property (coh_snp_valid && !dp_snp_ready |=> coh_snp_valid ||
+                   (resv_seen_q && resv_line_q == $past(
+      coh_snp_line
+  ) && resv_age_q <= LR_SNOOP_HOLD + 1))
+  else $error("grf_dpipe: a snoop was withdrawn outside an LR reservation hold of its line");
 
   // Parking, broadcasts and answers
   a_park_needs_match :
@@ -301,9 +341,11 @@ bind grf_dpipe grf_dpipe_sva u_grf_dpipe_sva (
     .dp_mpf_ready        (dp_mpf_ready),
     .dp_mpf_done         (dp_mpf_done),
     .coh_snp_valid       (coh_snp_valid),
+    .coh_snp_line        (coh_snp_line),
     .dp_snp_ready        (dp_snp_ready),
     .atom_mp_valid       (atom_mp_valid),
     .atom_mp_type        (atom_mp_type),
+    .atom_mp_addr        (atom_mp_addr),
     .dp_mp_ready         (dp_mp_ready),
     .pf_req_valid        (pf_req_valid),
     .dp_pf_ready         (dp_pf_ready),

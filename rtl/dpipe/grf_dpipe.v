@@ -742,6 +742,7 @@ module grf_dpipe (
       .hint_hit       (dp_hint_hit_t2),
       .hint_way       (dp_hint_way_t2),
       .hint_owned     (dp_hint_owned_t2),
+      .sb_prb_valid   (sb_prb_valid),
       .mreq_valid     (dp_mreq_valid[PORT_ST]),
       .mreq_line      (dp_mreq_line[PORT_ST*GRF_LINE_ADDR_W+:GRF_LINE_ADDR_W]),
       .mreq_ssn       (dp_mreq_ssn[PORT_ST*GRF_SSN_W+:GRF_SSN_W]),

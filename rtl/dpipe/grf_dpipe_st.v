@@ -28,6 +28,7 @@ module grf_dpipe_st (
     hint_hit,
     hint_way,
     hint_owned,
+    sb_prb_valid,
     mreq_valid,
     mreq_line,
     mreq_ssn,
@@ -105,6 +106,7 @@ module grf_dpipe_st (
   output reg hint_owned;
 
   // Ownership request on MSHR port 2 (t1)
+  input wire sb_prb_valid;
   output wire mreq_valid;
   output wire [GRF_LINE_ADDR_W-1:0] mreq_line;
   output wire [GRF_SSN_W-1:0] mreq_ssn;
@@ -186,12 +188,18 @@ module grf_dpipe_st (
   reg [   GRF_SQ_IDX_W-1:0] t1_idx;
   reg [GRF_LINE_ADDR_W-1:0] t1_line;
   reg [      GRF_SSN_W-1:0] t1_ssn;
+  reg                       t1_ask;
 
+  // Committed stores waiting for ownership are older than every lookup, so a
+  // lookup asks for an MSHR only while the SB offers no probe. Otherwise it
+  // would take the MSHR that frees next, and the SB head would wait longer.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       t1_valid <= 1'b0;
+      t1_ask   <= 1'b0;
     end else begin
       t1_valid <= lkp_take;
+      t1_ask   <= lkp_take && !sb_prb_valid;
     end
   end
 
@@ -226,7 +234,7 @@ module grf_dpipe_st (
     end
   end
 
-  assign mreq_valid = t1_valid && !t1_owned;
+  assign mreq_valid = t1_ask && !t1_owned;
   assign mreq_line  = t1_line;
   assign mreq_ssn   = t1_ssn;
 

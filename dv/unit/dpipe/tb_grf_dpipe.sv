@@ -650,8 +650,10 @@ module tb_grf_dpipe;
     int         ssn;
   } lookup_t;
 
-  lookup_t lk_slot    [SLOTS];
-  bit      lk_slot_v  [SLOTS];
+  lookup_t lk_slot     [SLOTS];
+  bit      lk_slot_v   [SLOTS];
+  bit      lk_slot_prb [SLOTS];
+  int      lk_deferred;
   bit      lk_offer_v;
   lookup_t lk_offer;
   int      lk_count;
@@ -1099,8 +1101,10 @@ module tb_grf_dpipe;
     end
     if (lk_slot_v[slot1]) begin
       entry = lk_slot[slot1];
-      check(dp_mreq_valid[PORT_ST] == !model.owned(entry.line), $sformatf(
+      // A lookup taken while the SB offered a probe leaves the MSHRs to it
+      check(dp_mreq_valid[PORT_ST] == (!model.owned(entry.line) && !lk_slot_prb[slot1]), $sformatf(
             "lookup ownership request for line %h", entry.line));
+      if (!model.owned(entry.line) && lk_slot_prb[slot1]) lk_deferred++;
       if (dp_mreq_valid[PORT_ST]) begin
         check(dp_mreq_line[PORT_ST*GRF_LINE_ADDR_W+:GRF_LINE_ADDR_W] == entry.line,
               "lookup request line");
@@ -1117,6 +1121,7 @@ module tb_grf_dpipe;
     if (sq_lkp_valid_t0 && dp_lkp_ready_t0) begin
       lk_slot[int'(now%SLOTS)] = lk_offer;
       lk_slot_v[int'(now%SLOTS)] = 1'b1;
+      lk_slot_prb[int'(now%SLOTS)] = sb_prb_valid;
       lk_offer_v = 1'b0;
     end
   endtask
@@ -3286,6 +3291,7 @@ module tb_grf_dpipe;
         dr_chain_cancel_count, at_sc_fail_count, ld_fwd_hit, ld_fwd_miss, ld_fwd_raced);
     check(dr_chain_cancel_count > 0 && at_sc_fail_count > 2 && ld_fwd_hit > 0 && ld_fwd_miss > 0,
           "chained cancels, failed SCs and forwarded hits and misses all reached");
+    check(lk_deferred > 0, "a lookup miss deferred to an SB probe");
     if (errors == 0) $display("PASS");
     else $fatal(1, "FAIL: %0d errors", errors);
     $finish;
