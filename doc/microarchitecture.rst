@@ -246,6 +246,10 @@ dp_hint_way_t2          WAY_W             its way
 dp_hint_owned_t2        1                 held in M or E
 ======================  ================  ==================================================
 
+The lookup does not ask for an MSHR while the SB offers an ownership probe
+(``sb_prb_valid``), so that older committed stores take free MSHRs first, and
+the SB probes its oldest entry that needs ownership first.
+
 Hints also change on the broadcasts of 4.9: a fill sets the hint of every SQ
 and SB entry of its line when it grants E or M; a lost or downgraded line
 clears them.
@@ -523,6 +527,11 @@ dp_snp_res_rel_m3       1                 it was a released parked snoop
 dp_snp_res_age_m3       5                 cycles since its releasing store was written
 coh_snp_res_ready       1                 response and data buffer space
 ======================  ================  ==================================================
+
+``coh_snp_valid`` is held until ``dp_snp_ready``, with one exception. When an
+LR starts its reservation hold (``atom_resv_hold``), a waiting snoop to the
+reserved line is withdrawn and offered again within GRF_LR_SNOOP_HOLD cycles,
+and a snoop to another line may be offered in its place.
 
 4.13 Victim choice (grf_dpipe, grf_coh, grf_rrb, grf_mshr)
 ----------------------------------------------------------
