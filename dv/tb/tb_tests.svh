@@ -679,6 +679,7 @@ class tb_tests extends tb_env;
     mode = GRF_MODE_TSO;
     store_hits("alternating", 2);
     store_hits("coalescing", 1);
+    settle("store hits");
   endtask
 
   // Both lines are owned first; the figure counts from clearing the counters
