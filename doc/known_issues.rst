@@ -19,29 +19,25 @@ does not fail ``make test``.
 
    * - Test
      - Reason
-   * - top-random4
-     - One core stops retiring: an LR at the ROB head waits behind committed
-       stores whose lines are requested about 110 times each and lost to the
-       other cores' snoops (case tb_bug_7).
-   * - top-random4-wmo
-     - PARK_WORST reads 9 cycles against the bound of 8 (case tb_bug_2).
-   * - top-random-set
-     - With every line in one set, fills wait hundreds of cycles for a victim
-       and CompAck comes up to 900 cycles after the second beat (case
-       tb_bug_3). Progress resumes only after an unrelated snoop, so this may
-       be a hang.
-   * - top-fig-store
-     - Measures 0.447 stores drained per cycle against the target of 0.45
-       (see 1.2).
    * - top-fig-lock
-     - The unit raises a squash for a load whose completion it reported in
-       the cycle before (case tb_bug_4).
-   * - top-random4-vlt
-     - The Verilator build of the four-core random run takes over 10 minutes
-       on two cores and has not completed a run yet.
+     - Misses the snoop-squash target: in a short four-core lock hand-off
+       run (12 rounds) TSO with the RRB squashed 6 loads against 2 in plain
+       TSO. The run is too short to judge the ratio, and the parking of lock
+       snoops has not been studied yet.
+   * - top-random-set
+     - With every line in one set, CompAck comes up to 280 cycles after the
+       second fill beat, past the 200 cycles that the interface lets a
+       testbench assume. Fills wait for a victim while ways are pinned and
+       reserved by other fills; the victim query does not yet exclude ways
+       reserved by an unfinished fill.
+   * - top-random4-vlt (not registered)
+     - The Verilator build of the four-core random run takes over ten
+       minutes, so it is run by hand with make test-top-random4-vlt and has
+       not completed a run yet.
    * - mshr unit test, seed 8
      - Not a registered seed. The model reports a read passing a queued
-       WriteBack of the same line; seen on the committed RTL by a probe run.
+       WriteBack of the same line; seen on the RTL by a probe run and not yet
+       explained.
 
 1.2 Targets
 -----------
@@ -71,19 +67,19 @@ below. A figure names the make target that measured it.
      - make test-dpipe, make test-sb
    * - Stores drained per cycle, 100-cycle home, 8 stores a line
      - at least 0.45
-     - 0.447 (missed)
+     - 0.483
      - make test-top-fig-store
    * - Line misses in flight in the same run
      - at least 6
-     - 6.6 mean, 8 peak
+     - 6.9 mean, 7 peak
      - make test-top-fig-store
    * - Parked request answered after its last older store
      - within 8 cycles
-     - 9 (missed)
-     - make test-top-random4-wmo
+     - at most 8 in every registered top-level test (PARK_WORST)
+     - make test
    * - Snoop squashes, lock hand-off, TSO with RRB over TSO
      - at most 0.5
-     - 0.6 (missed; 3 against 5 in a short run)
+     - 3.0 (missed; 6 against 2 in a short run)
      - make test-top-fig-lock
    * - Clock at the slow corner
      - 400 MHz
@@ -113,8 +109,8 @@ been synthesized, so the true top-level figure is not known.
    * - Coverage target (make coverage)
      - Not written yet.
    * - Formal proofs other than the RRB
-     - Proofs of the store buffer and the agent are in progress; only the RRB
-       proofs run (make formal).
+     - Only the RRB proofs run (make formal); proofs of the store buffer and
+       the agent are not yet in the build. make formal is not part of CI.
    * - make pnr and equivalence of the routed netlist
      - Not written yet.
    * - Gate-level run of the synthesized netlist from X
