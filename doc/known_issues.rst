@@ -75,8 +75,10 @@ below. A figure names the make target that measured it.
      - make test-top-fig-store
    * - Parked request answered after its last older store
      - within 8 cycles
-     - at most 8 in every registered top-level test (PARK_WORST)
-     - make test
+     - at most 8 in every random run that uses the RRB and in the lock
+       run (PARK_WORST, checked as a target)
+     - make test-top-random4, make test-top-random4-wmo,
+       make test-top-random-set, make test-top-fig-lock
    * - Snoop squashes, lock hand-off, TSO with RRB over TSO
      - at most 0.5
      - 3.0 (missed; 6 against 2 in a short run)
