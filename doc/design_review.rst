@@ -29,8 +29,8 @@ is listed in the known-issues list.
      - Store sequence numbers for every store-type op at allocation; the SQ
        counts as incomplete; no load completes past an incomplete AMO, LR or
        SC.
-     - Litmus SB+fences in TSO with RRB and a full SB; lock hand-off with an
-       AMO in the SQ
+     - Litmus SB+fences and the lock hand-offs in TSO with the RRB
+       (make test-top-litmus-rrb); a full-SB variant is not written yet
    * - DR-2
      - A parked snoop turned off the load-load squash. In message passing the
        reader's younger load hit old data while the older load was late; the
@@ -39,8 +39,9 @@ is listed in the known-issues list.
      - high
      - A line is lost when a snoop is applied, not when it parks; the squash
        check runs when a parked snoop is served.
-     - Message-passing litmus in TSO with RRB with a parked snoop and a late
-       older load; message model
+     - Litmus MP and MP+fences in TSO with the RRB (make
+       test-top-litmus-rrb); LQ unit test, snoop squash cases (make
+       test-lq); message model (make model)
    * - DR-3
      - A snoop matched against the RRB before the pipe missed a drain already
        in flight to its line. It either answered with data of a store that had
@@ -48,74 +49,81 @@ is listed in the known-issues list.
      - high
      - Match in the maintenance pipe's m1 stage against entries and drains in
        d1, with a same-line snoop and drain interlock.
-     - Pipe model; directed top-level snoop and bypass drain in adjacent
-       cycles; store-drains-once proof
+     - Pipe model (make model); SB and dpipe unit tests of the interlock
+       (make test-sb, make test-dpipe); a top-level directed test of adjacent
+       cycles is not written yet
    * - DR-4
      - In RVWMO an AMO overtook an older store to the same word that was
        waiting for ownership, so x ended 1 instead of 2.
      - high
      - AMO, LR and SC wait until no older store to their line is in the SQ or
        SB, in every mode.
-     - Directed test in every mode: store then AMO to one word with the
-       store's ownership delayed
+     - Litmus dr4_store_amo in all three modes (make test-top-litmus-tso,
+       -rrb, -rvwmo); atom unit test of the wait (make test-atom)
    * - DR-5
      - A parked eviction on a load's MSHR deadlocked once an older store
        merged into that MSHR.
      - high
      - The parking is withdrawn when a store at or older than the entry's
        pointer merges.
-     - Set with 7 ways pinned and a store merging into a load miss; cycle
-       watchdog
+     - MSHR unit test, parking and withdrawal (make test-mshr); one-set
+       random run (make test-top-random-set); the 7-way directed case is not
+       written yet
    * - DR-6
      - An AMO or SC whose ownership fill failed was dropped and the core
        waited forever.
      - high
      - AMO, LR and SC complete with an access fault; only committed stores are
        dropped and recorded.
-     - Fill error on an AMO, an LR, an SC and a committed store in each mode
+     - make test-top-fill-err, -fill-err-rrb, -fill-err-wmo; atom unit
+       test, fill error (make test-atom)
    * - DR-7
      - Parked snoops held all four write-back entries, so the oldest store
        found no write-back entry.
      - high
      - Every RRB entry pins its way; entries only for lines in the cache;
        write-back data freed after its beats, address kept in the tracker.
-     - Stress test with dirty evictions and crossing snoops under parked
-       requests; message model with the tracker
+     - One-set random run with dirty evictions and recalls (make
+       test-top-random-set); message model with the tracker (make model)
    * - DR-8
      - Write-back entries held until WbAck capped an ascending store stream at
        0.31 stores per cycle.
      - high
      - Write-back data freed after its beats; the tracker holds the address.
-     - Store-throughput target run past 512 lines
+     - make test-top-fig-store (0.483 stores a cycle past 512 lines)
    * - DR-9
      - The 8-cycle answer bound failed for a released snoop behind a fill and
        for several snoops released by one store.
      - high
      - Released snoops first in the maintenance pipe, using the kept way;
        release groups bound the burst (see DR-17).
-     - Parked-answer bound over all tests; bounded proof at 2 entries;
-       directed burst test
+     - RRB unit burst test (make test-rrb); PARK_WORST target in the
+       random runs (make test-top-random4-wmo); bounded proof at 2 entries
+       (make formal)
    * - DR-10
      - Stage s0 held selection, address mux, partial-tag compare, way pick
        and 32 macro enables, about 3.2 ns against 2.5 ns.
      - high
      - Way prediction moves to s1 beside the tag read; data macros are
        clocked at the end of s1; load-to-use stays 4.
-     - Synthesis timing at the slow corner; load-to-use measured
+     - Load-to-use in the dpipe unit test (make test-dpipe); slow-corner
+       timing per unit (make synth) still misses, see the known issues
    * - DR-11
      - A 4-bit partial tag from PA[15:12] aliased under random page
        placement, giving more than 1.25 data-way reads per load for half of
        the placements.
      - medium
      - 8-bit XOR fold of PA[43:12] per way.
-     - Data-way-reads figure with random page placement
+     - Data-way reads with random page placement (make test-dpipe,
+       make test-top-fig-wayreads)
    * - DR-12
      - In TSO without coalescing every drain used a maintenance slot with a
        tag lookup, so one store per cycle could not be sustained.
      - medium
      - A store pipe with its own tag copy; ownership hints in SQ and SB
        entries; drains write their bank directly.
-     - Store throughput with alternating lines at one store per cycle
+     - Alternating-line drains in the dpipe, SB and top-level store tests
+       (make test-dpipe, make test-sb, make test-top-fig-store)
    * - DR-13
      - Two cores deadlocked when a load completed past a store that itself
        waited for an older load to retire: the wait from store to older load
@@ -123,7 +131,9 @@ is listed in the known-issues list.
      - high
      - A load completes past older stores only after every older load has
        performed.
-     - Directed two-core test of the case; message model
+     - Message model, case murphi_load_waits_older_load (make model); LQ
+       unit test of the RRB grant conditions (make test-lq); the two-core
+       directed test is not written yet
    * - DR-14
      - A stale WriteBack overwrote newer data after a snoop had been answered
        from the write-back buffer, and a new miss could overtake the
@@ -132,33 +142,36 @@ is listed in the known-issues list.
      - A snoop cancels a WriteBack not yet sent and takes its data; a sent one
        is answered with data in the WriteBack; a new miss to a line in the
        buffer or tracker waits for WbAck.
-     - Message model; directed snoop against a queued WriteBack and a miss
-       behind a tracked line
+     - MSHR unit test, cancels and hazards (make test-mshr); message model
+       (make model); crossing WriteBacks in the top-level random runs
    * - DR-15
      - After a flush an RRB pointer named a removed store whose number a new
        store then took, closing a cycle between two cores.
      - high
      - In the flush cycle every pointer that names a removed store moves back
        to the youngest surviving store.
-     - Directed flush with a load entry and a reused number; RRB unit test
+     - RRB unit test, flush clamping with a reused number (make
+       test-rrb)
    * - DR-16
      - A mode change hung: an RRB entry waited for a store held in the SQ by
        the pending change.
      - high
      - While a change is pending, committed stores still move into the SB up
        to the youngest store named by an RRB pointer.
-     - Mode change with a load entry pointing into the SQ; SQ unit test
+     - SQ unit test, mode-pending hold (make test-sq); mode switches in the
+       random runs (make test-top-random4)
    * - DR-17
      - One store's completion released 16 parked snoops, answered one per
        cycle against the 8-cycle bound.
      - high
      - Release groups of at most two entries, separated by a boundary store
        that drains in order after the earlier group is answered.
-     - Directed burst test on four cores; pipe model bound
+     - RRB unit group-burst test (make test-rrb); SB unit test, at most
+       two released at once (make test-sb); pipe model bound (make model)
    * - DR-18
      - Stores smaller than a dword to one bank and way drained at half rate,
        because the macros have no write mask and each store needed a read.
      - medium
      - The data array moves to byte-lane macros (fakeram_512x8), eight lanes
        a bank with their own write enables, banks by PA[5:3].
-     - Sub-dword drains to one bank at one per cycle in the dpipe unit test
+     - Sub-dword drains into one bank at one a cycle (make test-dpipe)

@@ -113,6 +113,12 @@ been synthesized, so the true top-level figure is not known.
    * - Formal proofs other than the RRB
      - Only the RRB proofs run (make formal); proofs of the store buffer and
        the agent are not yet in the build. make formal is not part of CI.
+   * - Directed top-level tests named in the review table
+     - Not written yet: store buffering with fences and a full SB (DR-1), a
+       snoop and an out-of-order drain to one line in adjacent cycles (DR-3),
+       a set with 7 ways pinned and a store merging into a load miss (DR-5),
+       and the two-core case of DR-13. The random and litmus runs, unit tests
+       and protocol models named in the review table cover the rules so far.
    * - make pnr and equivalence of the routed netlist
      - Not written yet.
    * - Gate-level run of the synthesized netlist from X

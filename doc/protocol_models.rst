@@ -40,20 +40,21 @@ load has completed. It is written when its line is held in E or M, either in
 order or past older incomplete stores at lower lines with an RRB store entry.
 Incomplete stores are all stores not yet written, whether in the SQ or the SB.
 
-A line is lost when an invalidation or an eviction is applied to it. A
-performed load that has not completed is then squashed, with every younger
-load, when an older load is unperformed or a fence holds it (rule M-1 of
-section 5). A squashed load re-executes; its RRB entry stays until its older
-stores complete.
+A line is lost when an invalidation or an eviction is applied to it, which for
+a parked snoop is when it is served. A load of the line is then squashed, with
+every younger load, when an older load is unperformed, even if the load has
+completed through the RRB. A performed load that has not completed is also
+squashed when a fence holds it (rule M-1 of section 5). A squashed load
+re-executes, and its RRB entry stays until its older stores complete.
 
 An RRB entry holds the pointer to the youngest older store, the type, a home
 slot and a replacement slot. SnpUnique parks on any entry of its line and
 SnpShared only on a store entry. The entry is released, and whatever is parked
 in it is served, in the same step as the write of the last store up to its
 pointer. An eviction of a line that has an entry parks in the replacement slot
-and runs on release. Evictions are otherwise voluntary: a clean line is
-dropped silently and a dirty one goes through the write-back buffer with the
-states QUEUED, SENT and TRACKED of decisions rule 2. A new miss to a line in
+and runs on release. Other evictions are voluntary. A clean line is dropped
+silently, and a dirty one goes through the write-back buffer with the states
+QUEUED, SENT and TRACKED of decisions rule 2. A new miss to a line in
 the write-back buffer waits until its entry is freed.
 
 2.2 Home
@@ -61,9 +62,10 @@ the write-back buffer waits until its entry is freed.
 
 The home is a directory with one transaction per line at a time. It grants E
 to a ReadShared when no other agent holds the line, and E to every
-ReadUnique; the first store then makes the line M without a message. It sends
-SnpShared only to an exclusive owner and SnpUnique to every other holder, and
-ends the transaction on the requester's CompAck. It takes a WriteBack whatever
+ReadUnique. The first store then makes the line M without a message. For a
+ReadShared the home snoops only an exclusive owner, with SnpShared, and for a
+ReadUnique it sends SnpUnique to every other holder. The transaction ends on
+the requester's CompAck. It takes a WriteBack whatever
 the state of the line's transaction (rule M-2) and answers every WriteBack with
 WbAck. A snoop response with the flag "data in WriteBack" makes the
 transaction wait for that WriteBack's data unless it has already arrived.
@@ -177,23 +179,25 @@ slots, an MSHR state per line, and the snoop queue. At most one environment
 input arrives in a cycle. The inputs and their budgets in one run are listed
 below.
 
-=====================  ===================================================  ======
+=====================  ===================================================  ==========
 Input                  Effect                                               Budget
-=====================  ===================================================  ======
+=====================  ===================================================  ==========
 store commits          new SB entry, hint from the state flops at the       3
                        start of the cycle
 snoop arrives          SnpShared or SnpUnique into the snoop queue, never   2
                        while a snoop or a fill of the line is outstanding
-fill arrives           answer to an ownership request, never while a        any
+fill arrives           answer to an ownership request, never while a        no limit
                        snoop of the line is outstanding
-load completes         load entry for a line, under the same conditions     1 of
-                       as in the message model                              either
-eviction requested     victim for a present line
-=====================  ===================================================  ======
+load completes         load entry for a line, under the same conditions     1, shared
+                       as in the message model                              with
+                                                                            evictions
+eviction requested     victim for a present line                            as above
+=====================  ===================================================  ==========
 
-All three lines start in E, one a way. The model runs twice from its start
-states: with release groups of 2 entries, and with groups of 1 entry and no
-load or eviction, which makes release boundaries reachable.
+All three lines start in E, one a way. The model has two start states. One has
+release groups of 2 entries. The other has groups of 1 entry and no load or
+eviction, which makes release boundaries reachable while the state space
+stays small.
 
 3.3 Sizes and limits
 --------------------
@@ -207,6 +211,8 @@ release groups of 1 and 2. It leaves out the following:
 * Data bank conflicts and the fill's blocking write to the tag copies.
 * The home and the write-back buffer. Victim data counts as gone in m2.
 * Victim choice on a miss. Evictions are requested by the environment.
+* A load completion and an eviction in the same run. No failure of section 5
+  needs both.
 
 4 Properties and results
 ========================
@@ -226,8 +232,8 @@ equals the latest write of the line
 Only TSO outcomes for the programs of 2.4               yes
 No snoop or eviction takes data that holds a store      yes      yes
 written past an older incomplete store
-No line is invalidated or downgraded under an RRB       yes      yes
-entry that protects it
+No line is invalidated under an RRB entry, or           yes      yes
+downgraded under a store entry
 No store of another agent overwrites a line that an     yes
 RRB load entry still protects
 RRB entries only for lines in the cache                 yes      yes
@@ -237,33 +243,56 @@ Each snoop is answered exactly once                     yes      yes
 A parked snoop is answered within 8 cycles of the                yes
 write of its last older store
 One completion releases at most one group of requests            yes
-No deadlock: no stuck state with work pending           yes      yes
+No stuck state with work pending (deadlock)             yes      yes
 Every state can reach the end of its program            yes
 ======================================================  =======  =======
 
-The message model checks progress as a rumur liveness property: from every
-state the end of both programs, with every channel and buffer empty, must be
-reachable. The pipe model has no loop once its budgets are spent, so it
-reports as a deadlock any state that no clock or input can change, except the
-final one.
+The message model also checks progress as a rumur liveness property. From
+every state, the end of both programs with every channel and buffer empty must
+be reachable. The pipe model has no cycle other than an idle clock once its
+budgets are spent, so it reports as a deadlock any state that no clock or
+input can change, except the final one.
 
 The bound counter starts in the cycle in which the last store up to an
 entry's pointer is written (its d1) and is read in the cycle in which the
-snoop response leaves (m3). With the rules of section 5, one released snoop
-answers 6 cycles after that write and a second one released by the same
-store answers 7 cycles after it.
+snoop response leaves (m3). With the rules of section 5, a released snoop
+that finds m0 free answers 6 cycles after that write. The worst case is 7
+cycles, when a recirculated snoop or a second snoop released by the same
+store takes m0 first. A run with the bound set to 7 passes, and one with the
+bound set to 6 fails.
 
 4.2 Results
 -----------
 
-The results of ``make model`` are listed below. Times are for 8 threads.
+The results of ``make model`` are listed below. The runs used 8 threads on a
+shared machine. The message model's search takes about 35 s, and the rest of
+its time is the liveness pass, which rumur runs on one thread after the search.
 
-=======  ==========  ============  ========  ========  ========
+=======  ==========  ============  ========  ========  ============================
 Model    States      Rules fired   Wall      CPU       Result
-=======  ==========  ============  ========  ========  ========
-Message  RESULT_MSG_STATES
-Pipe     RESULT_PIPE_STATES
-=======  ==========  ============  ========  ========  ========
+=======  ==========  ============  ========  ========  ============================
+Message  2,297,027   11,120,613    174 s     332 s     no error, 16 covers reached
+Pipe     5,130,904   12,702,806    121 s     391 s     no error, 16 covers reached
+=======  ==========  ============  ========  ========  ============================
+
+Each rule of section 5 was also checked by a run with only its switch set to
+false. The results are listed below. Every such run fails, and the trace it
+prints is the case of section 5.
+
+=========================  =====  ==============================================  =========
+Switch set to false        Rule   First failure                                   States
+=========================  =====  ==============================================  =========
+LOADS_PERFORMED_FIRST      M-3    deadlock in test 2                              1,906,166
+SQUASH_HELD_LOADS          M-1    store buffering outcome in test 0               120,036
+HOME_TAKES_WRITEBACK       M-2    deadlock in test 0                              117,670
+VICTIM_INTERLOCK           P-1    data leaves with a bypassing store              660,193
+LOAD_ENTRY_INTERLOCK       P-2    load entry made for a line lost in the same     395,245
+                                  cycle (the m2 form of the race)
+PARK_ON_WRITING_DRAIN      P-3    snoop counts a cancelled drain as an entry      321,077
+HINT_WRITE_SEES_CLEAR      P-4    store written into another line                 315,442
+D1_RECHECKS_ENTRY          P-5    group overflow                                  2,646
+RELEASED_LINE_HELD         P-6    parked snoop answered past the bound            1,723,020
+=========================  =====  ==============================================  =========
 
 5 Rules found and decisions
 ===========================
@@ -272,7 +301,7 @@ Pipe     RESULT_PIPE_STATES
 -------------------
 
 Each failure found with the rules as first stated is listed below with the
-rule that fixes it. The rule is now part of the specification.
+rule that fixes it. Both models pass with every rule of the list in place.
 
 .. list-table::
    :header-rows: 1
@@ -301,7 +330,7 @@ rule that fixes it. The rule is now part of the specification.
      - With decisions rule 1 removed, a load completed past an older store
        that waited behind an unperformed older load, and two cores deadlocked.
        The run confirms rule 1.
-     - None (decisions rule 1 stands).
+     - Decisions rule 1, unchanged.
      - ``murphi_load_waits_older_load``
    * - P-1
      - A victim was selected before its line had an entry. An out-of-order
@@ -361,9 +390,6 @@ settle are listed below. Each is a rule of the specification.
 * The home sends SnpShared only to an exclusive owner. A downgrade that finds
   the line shared is an error.
 * The home grants E to a ReadShared when no other agent holds the line.
-* In the message model a release and the service of what it frees happen in
-  the same step as the write of the last older store. The pipe model times
-  them.
 * A released entry keeps its way pinned and refuses joins until its snoop has
   been applied, and is freed then. A parked eviction restarts after that.
 * The out-of-order decision of a drain is taken in d0. A drain whose older
@@ -385,7 +411,9 @@ settle are listed below. Each is a rule of the specification.
 =========
 
 ``make model`` builds each model into ``build/``, compiles the C output with
-``-O2 -mcx16`` and runs it. A model passes when rumur reports no error, every
+``-O2 -mcx16`` and runs it. The message model is generated with deadlock
+detection set to stuck, because its final state keeps an idle rule, and the
+pipe model with stuttering, because its clock never stops. A model passes when rumur reports no error, every
 cover point is reached and the verifier exits with status 0. To see a
 counterexample of section 5 again, set its switch to false and run the model
 once more. rumur prints the trace of the first failure.
