@@ -271,27 +271,28 @@ its time is the liveness pass, which rumur runs on one thread after the search.
 =======  ==========  ============  ========  ========  ============================
 Model    States      Rules fired   Wall      CPU       Result
 =======  ==========  ============  ========  ========  ============================
-Message  2,297,027   11,120,613    174 s     332 s     no error, 16 covers reached
-Pipe     5,130,904   12,702,806    121 s     391 s     no error, 16 covers reached
+Message  2,297,547   11,121,455    178 s     326 s     no error, 16 covers reached
+Pipe     5,130,904   12,702,806    62 s      429 s     no error, 16 covers reached
 =======  ==========  ============  ========  ========  ============================
 
 Each rule of section 5 was also checked by a run with only its switch set to
 false. The results are listed below. Every such run fails, and the trace it
-prints is the case of section 5.
+prints is the case of section 5. The number of states searched before the
+failure varies from run to run with the order in which the threads work.
 
 =========================  =====  ==============================================  =========
 Switch set to false        Rule   First failure                                   States
 =========================  =====  ==============================================  =========
-LOADS_PERFORMED_FIRST      M-3    deadlock in test 2                              1,906,166
-SQUASH_HELD_LOADS          M-1    store buffering outcome in test 0               120,036
-HOME_TAKES_WRITEBACK       M-2    deadlock in test 0                              117,670
-VICTIM_INTERLOCK           P-1    data leaves with a bypassing store              660,193
-LOAD_ENTRY_INTERLOCK       P-2    load entry made for a line lost in the same     395,245
+LOADS_PERFORMED_FIRST      M-3    deadlock in test 2                              1,884,644
+SQUASH_HELD_LOADS          M-1    store buffering outcome in test 0               135,322
+HOME_TAKES_WRITEBACK       M-2    deadlock in test 0                              80,148
+VICTIM_INTERLOCK           P-1    data leaves with a bypassing store              556,405
+LOAD_ENTRY_INTERLOCK       P-2    load entry made for a line lost in the same     336,086
                                   cycle (the m2 form of the race)
-PARK_ON_WRITING_DRAIN      P-3    snoop counts a cancelled drain as an entry      321,077
-HINT_WRITE_SEES_CLEAR      P-4    store written into another line                 315,442
-D1_RECHECKS_ENTRY          P-5    group overflow                                  2,646
-RELEASED_LINE_HELD         P-6    parked snoop answered past the bound            1,723,020
+PARK_ON_WRITING_DRAIN      P-3    snoop counts a cancelled drain as an entry      88,913
+HINT_WRITE_SEES_CLEAR      P-4    store written into another line                 167,036
+D1_RECHECKS_ENTRY          P-5    group overflow                                  3,156
+RELEASED_LINE_HELD         P-6    parked snoop answered past the bound            776,859
 =========================  =====  ==============================================  =========
 
 5 Rules found and decisions
@@ -411,9 +412,9 @@ settle are listed below. Each is a rule of the specification.
 =========
 
 ``make model`` builds each model into ``build/``, compiles the C output with
-``-O2 -mcx16`` and runs it. The message model is generated with deadlock
-detection set to stuck, because its final state keeps an idle rule, and the
-pipe model with stuttering, because its clock never stops. A model passes when rumur reports no error, every
+``-O2 -mcx16`` and runs it with rumur's default deadlock detection. Both
+models toggle a ghost bit in their final state, so that only a state with work
+left can count as a deadlock. A model passes when rumur reports no error, every
 cover point is reached and the verifier exits with status 0. To see a
 counterexample of section 5 again, set its switch to false and run the model
 once more. rumur prints the trace of the first failure.
