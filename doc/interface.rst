@@ -294,7 +294,9 @@ The home model must keep these rules.
    answered.
 2. It never snoops a line to the unit between sending a fill of that line and
    receiving its CompAck.
-3. It answers every WriteBack with a WbAck.
+3. It answers every WriteBack with a WbAck, and takes a WriteBack whatever
+   the state of its line's transaction, even one that overtakes the writer's
+   CompAck.
 
 A snoop may stay unanswered while the unit has parked it. A parked snoop is
 answered within 8 cycles after the last older store of its entry is written

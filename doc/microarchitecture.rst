@@ -121,7 +121,10 @@ A snoop in m1 that meets an out-of-order drain to its line in d1 parks,
 because the drain's entry is already in the RRB. A snoop that meets an
 in-order drain to its line in d1 returns to m0 in the next cycle with top
 priority, so it reads the line after the drain's write. A drain in d0 whose
-line is held by a snoop in m1 or m2 waits.
+line is held by a snoop in m1 or m2 waits, and so does one whose line has a
+released snoop in m0. A victim in m1 is matched against the RRB entries and a
+drain in d1 like a snoop. A snoop counts a drain in d1 only if the drain
+passes its state check.
 
 3 Arrays
 ========
@@ -250,6 +253,7 @@ The lookup does not ask for an MSHR while the SB offers an ownership probe
 (``sb_prb_valid``), so that older committed stores take free MSHRs first, and
 the SB probes its oldest entry that needs ownership first.
 
+A hint delivered in the cycle of a clear of its line is delivered cleared.
 Hints also change on the broadcasts of 4.9: a fill sets the hint of every SQ
 and SB entry of its line when it grants E or M; a lost or downgraded line
 clears them.
@@ -368,6 +372,8 @@ rrb_group_full           1                  open release group has GRF_RRB_GROUP
 rrb_rel_pending          1                  a released request is not yet answered
 =======================  =================  =======================================================
 
+A load may not make or join an entry while a snoop or victim of its line is in
+m1 or m2, and no entry is made for a set under a victim query.
 Entry creation needs a free entry, or a same-line entry with nothing parked,
 fewer than GRF_MAX_PINNED pinned ways in the set, and room in the open release
 group. The RRB clamps every pointer to ``sq_flush_ssn`` when
