@@ -36,8 +36,7 @@ AMO, LR, SC       aq and rl as specified           full fence               full
 
 A line is lost when an invalidating snoop or an eviction is applied to the
 cache in the maintenance pipe, not when a snoop is parked. A load held by a
-fence that performed early is squashed when its line is lost, as is a load
-that completed through the RRB while an older load is still unperformed. A downgrade does
+fence that performed early is squashed when its line is lost. A downgrade does
 not lose the line for loads. Ownership (ReadUnique) may be requested for any
 SQ or SB entry in every mode; only the write into the cache is ordered. In
 every mode an AMO, LR or SC waits until no older store to its line is left in
