@@ -72,9 +72,13 @@ def apply_fault(copy, row):
         lines = handle.read().split("\n")
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        moved = [str(index) for index, text in enumerate(lines, start=1) if text.strip() == row["old"]]
-        hint = f", the old text is now on line {' '.join(moved)}" if moved else ""
-        return f"line {number} of {row['file']} does not hold the old text{hint}"
+        # Edits above the line move it; a line whose old text occurs exactly
+        # once in the file is the same line and takes the fault there.
+        moved = [index for index, text in enumerate(lines, start=1) if text.strip() == row["old"]]
+        if len(moved) != 1:
+            hint = f", the old text is on lines {' '.join(map(str, moved))}" if moved else ""
+            return f"line {number} of {row['file']} does not hold the old text{hint}"
+        number = moved[0]
     text = lines[number - 1]
     indent = text[:len(text) - len(text.lstrip())]
     lines[number - 1] = indent + row["new"]
