@@ -20,10 +20,11 @@ does not fail ``make test``.
    * - Test
      - Reason
    * - top-fig-lock
-     - Misses the snoop-squash target: in a short four-core lock hand-off
-       run (12 rounds) TSO with the RRB squashed 6 loads against 2 in plain
-       TSO. The run is too short to judge the ratio, and the parking of lock
-       snoops has not been studied yet.
+     - Misses the snoop-squash target: in the four-core lock hand-off run
+       (12 rounds) TSO with the RRB squashed 6 loads against 2 in plain TSO,
+       and a 48-round run of the same test by hand gave 15 against 9. The RRB
+       path cannot help loads behind the lock's AMO, which it may never pass,
+       and why it squashes more has not been studied yet.
    * - top-random-set
      - With every line in one set, CompAck comes up to 280 cycles after the
        second fill beat, past the 200 cycles that the interface lets a
