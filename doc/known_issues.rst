@@ -28,9 +28,13 @@ does not fail ``make test``.
    * - top-random-set
      - With every line in one set, CompAck comes up to 280 cycles after the
        second fill beat, past the 200 cycles that the interface lets a
-       testbench assume. Fills wait for a victim while ways are pinned and
-       reserved by other fills; the victim query does not yet exclude ways
-       reserved by an unfinished fill.
+       testbench assume. Two causes were found: the victim query does not
+       exclude ways reserved by an unfinished fill, so such fills are aborted
+       and retried, and a fill whose eviction legally parks in an RRB
+       replacement slot waits about 200 cycles for the entry's release. The
+       first has a fix that was not landed because it disturbed the agent's
+       Verilator unit test; the second needs the interface either to exclude
+       parked fills from the bound or to limit how long a park may last.
    * - top-random4-vlt (not registered)
      - The Verilator build of the four-core random run takes over ten
        minutes, so it is run by hand with make test-top-random4-vlt and has
@@ -86,19 +90,23 @@ below. A figure names the make target that measured it.
      - make test-top-fig-lock
    * - Clock at the slow corner
      - 400 MHz
-     - not met per unit (see 1.3)
-     - make synth
+     - -789 ps before buffering, +101 ps layout estimate (see 1.3)
+     - make synth-top
 
 1.3 Timing
 ----------
 
-Synthesis of each unit at the slow corner with 40 % of the clock given to
-every port (``make synth``) misses 2.5 ns. The worst figures before layout
-were lq -714 ps, rrb -519 ps, dpipe -486 ps, mshr -171 ps after one round of
-fixes, sb -258 ps, sq -175 ps, atom -140 ps, regs -123 ps, pf -40 ps and
-coh -25 ps. Register-to-register paths miss in rrb and dpipe. The port budget
-is pessimistic for paths between units, and the full top level has not yet
-been synthesized, so the true top-level figure is not known.
+Synthesis of the whole top level at the slow corner (``make synth-top``)
+gives 298,013 cells, 47,970 registers, 68 macros and 58,114 um2. Timed on the
+netlist before any buffering, with an ideal clock, the worst slack is -789 ps
+(from ``core_rob_head`` into the LQ's age vectors) and -262 ps from register
+to register (from the SB's live vector into the LQ's RRB candidate). The
+synthesis tool's layout estimate, which adds buffers, wires and the clock
+tree, gives +101 ps. The clock is therefore not yet shown to be met: that
+needs place and route (make pnr, not written), and the paths above are the
+first to shorten in the RTL. Each unit synthesized alone with 40 % of the
+clock given to every port (``make synth``) misses by up to 714 ps, which is
+pessimistic for paths between units.
 
 1.4 Not yet built or run
 ------------------------
