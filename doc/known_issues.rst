@@ -128,6 +128,11 @@ pessimistic for paths between units.
        a set with 7 ways pinned and a store merging into a load miss (DR-5),
        and the two-core case of DR-13. The random and litmus runs, unit tests
        and protocol models named in the review table cover the rules so far.
+   * - Pipe-model rules P-3, P-5 and P-6 in the RTL
+     - The pipe model's rules that a snoop counts a d1 drain only if it passes
+       its state check, that d1 repeats the RRB entry check, and that a d0
+       drain waits for a released snoop of its line in m0 are in the
+       specification, but no directed test shows them in the RTL yet.
    * - make pnr and equivalence of the routed netlist
      - Not written yet.
    * - Gate-level run of the synthesized netlist from X
