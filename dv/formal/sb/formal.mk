@@ -1,0 +1,14 @@
+# ============================================================================
+# formal.mk : proofs of grf_sb
+# ============================================================================
+
+SBY ?= sby
+
+FORMAL += sb
+
+.PHONY: formal-sb
+
+# Runs every task of sb.sby; sby exits non-zero unless all of them pass
+formal-sb:
+	@mkdir -p $(BUILD)/formal/sb
+	$(SBY) -f --prefix $(BUILD)/formal/sb/sb dv/formal/sb/sb.sby

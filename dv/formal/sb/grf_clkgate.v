@@ -1,0 +1,17 @@
+// ============================================================================
+// grf_clkgate.v : always-open clock gate for the SB proofs
+// ============================================================================
+
+// The proofs run on one clock, so the gated clock is replaced by clk. This
+// is exact as long as the gated registers change only with the gate open,
+// which grf_sb_formal.sv asserts.
+module grf_clkgate (
+    input  clk,
+    input  enable,
+    input  test_enable,
+    output clk_gated
+);
+
+  assign clk_gated = clk;
+
+endmodule
