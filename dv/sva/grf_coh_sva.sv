@@ -10,7 +10,9 @@ module grf_coh_sva #(
     parameter int RSPIN_CREDITS = 4,
     parameter int DATIN_CREDITS = 4,
     parameter int WAYS          = 8,
-    parameter int WAY_W         = 3
+    parameter int WAY_W         = 3,
+    parameter int SNPQ_ENTRIES  = 8,
+    parameter int SNOOP_HOLD    = 64
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -53,7 +55,12 @@ module grf_coh_sva #(
     input logic [      1:0] sdat_count,
     input logic [      1:0] sdat_sendable,
     input logic [      2:0] fill_count,
-    input logic [      3:0] snpq_count
+    input logic [      3:0] snpq_count,
+    input logic [      5:0] home_snp_id,
+    input logic [      5:0] coh_snp_id,
+    input logic [      5:0] dp_snp_res_id_m3,
+    input logic [      5:0] lsu_rsp_id,
+    input logic             rsp_available
 );
 
   // --------------------------------------------------------------------------
@@ -203,6 +210,104 @@ module grf_coh_sva #(
     );
 
   // --------------------------------------------------------------------------
+  // Snoop ids, each handed out once and answered once
+  // --------------------------------------------------------------------------
+
+  // An accepted snoop waits one dp_snp_ready cycle for each snoop ahead of
+  // it and for each cycle it is held. An answer waits one RSP credit cycle
+  // for each of three answers ahead, itself, one urgent CompAck and the flit.
+  localparam int HAND_BOUND = SNPQ_ENTRIES + SNOOP_HOLD;
+  localparam int RSP_BOUND = 6;
+
+  logic [63:0] snp_queued;
+  logic [63:0] snp_in_pipe;
+  logic [63:0] snp_answered;
+  int          hand_wait                                             [64];
+  int          rsp_wait                                              [64];
+  logic        hand_late;
+  logic        rsp_late;
+
+  wire         snp_handed = coh_snp_valid && dp_snp_ready;
+  wire         snp_answer = dp_snp_res_valid_m3 && coh_snp_res_ready;
+  wire         snp_rsp_flit = lsu_rsp_valid && !lsu_rsp_opcode;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_queued   <= '0;
+      snp_in_pipe  <= '0;
+      snp_answered <= '0;
+      for (int id = 0; id < 64; id++) begin
+        hand_wait[id] <= 0;
+        rsp_wait[id]  <= 0;
+      end
+    end else begin
+      for (int id = 0; id < 64; id++) begin
+        if (home_snp_valid && home_snp_id == id) begin
+          snp_queued[id] <= 1'b1;
+          hand_wait[id]  <= 0;
+        end else if (snp_handed && coh_snp_id == id) begin
+          snp_queued[id] <= 1'b0;
+        end else if (snp_queued[id] && dp_snp_ready) begin
+          hand_wait[id] <= hand_wait[id] + 1;
+        end
+        if (snp_handed && coh_snp_id == id) snp_in_pipe[id] <= 1'b1;
+        else if (snp_answer && dp_snp_res_id_m3 == id) snp_in_pipe[id] <= 1'b0;
+        if (snp_answer && dp_snp_res_id_m3 == id) begin
+          snp_answered[id] <= 1'b1;
+          rsp_wait[id]     <= 0;
+        end else if (snp_rsp_flit && lsu_rsp_id == id) begin
+          snp_answered[id] <= 1'b0;
+        end else if (snp_answered[id] && rsp_available) begin
+          rsp_wait[id] <= rsp_wait[id] + 1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    hand_late = 1'b0;
+    rsp_late  = 1'b0;
+    for (int id = 0; id < 64; id++) begin
+      if (snp_queued[id] && hand_wait[id] >= HAND_BOUND) hand_late = 1'b1;
+      if (snp_answered[id] && rsp_wait[id] >= RSP_BOUND) rsp_late = 1'b1;
+    end
+  end
+
+  a_home_snp_id_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      home_snp_valid |-> !snp_queued[home_snp_id] && !snp_in_pipe[home_snp_id] &&
+                         (!snp_answered[home_snp_id] || snp_rsp_flit && lsu_rsp_id == home_snp_id))
+  else
+    $error(
+        "grf_coh: home reused snoop id %0d before its answer (queued %0d, in pipe %0d, answered %0d)",
+        home_snp_id,
+        snp_queued[home_snp_id],
+        snp_in_pipe[home_snp_id],
+        snp_answered[home_snp_id]
+    );
+
+  a_snp_handed_once :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_handed |-> snp_queued[coh_snp_id])
+  else $error("grf_coh: snoop id %0d handed out twice or never received", coh_snp_id);
+
+  a_snp_answer_handed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dp_snp_res_valid_m3 |-> snp_in_pipe[dp_snp_res_id_m3])
+  else $error("grf_coh: answer for snoop id %0d, which the pipe does not hold", dp_snp_res_id_m3);
+
+  a_snp_rsp_once :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_rsp_flit |-> snp_answered[lsu_rsp_id])
+  else $error("grf_coh: response flit for snoop id %0d without one answer", lsu_rsp_id);
+
+  a_snp_hand_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !hand_late)
+  else $error("grf_coh: snoop not handed out within %0d ready cycles", HAND_BOUND);
+
+  a_snp_rsp_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !rsp_late)
+  else $error("grf_coh: snoop answer not sent within %0d credit cycles", RSP_BOUND);
+
+  // --------------------------------------------------------------------------
   // Victim choice
   // --------------------------------------------------------------------------
 
@@ -245,12 +350,15 @@ bind grf_coh grf_coh_sva #(
     .RSPIN_CREDITS(GRF_RSPIN_CREDITS),
     .DATIN_CREDITS(GRF_DATIN_CREDITS),
     .WAYS         (GRF_WAYS),
-    .WAY_W        (GRF_WAY_W)
+    .WAY_W        (GRF_WAY_W),
+    .SNPQ_ENTRIES (GRF_SNPQ_ENTRIES),
+    .SNOOP_HOLD   (GRF_LR_SNOOP_HOLD)
 ) u_grf_coh_sva (
     .resp_count   (u_rsp.resp_count_q),
     .sdat_count   (u_rsp.sdat_count_q),
     .sdat_sendable(u_rsp.sdat_sendable_q),
     .fill_count   (fill_count_q),
     .snpq_count   (u_snpq.count_q),
+    .rsp_available(u_rsp.rsp_available),
     .*
 );

@@ -53,7 +53,8 @@ module grf_sb_sva (
     gate_open,
     lq_rrbq_valid,
     lq_rrbq_line,
-    sb_rrbq_ok
+    sb_rrbq_ok,
+    sb_ssn_oldest
 );
 
   `include "grf_params.vh"
@@ -115,6 +116,7 @@ module grf_sb_sva (
   input logic lq_rrbq_valid;
   input logic [LINE_W-1:0] lq_rrbq_line;
   input logic sb_rrbq_ok;
+  input logic [SSN_W-1:0] sb_ssn_oldest;
 
   // --------------------------------------------------------------------------
   // Helpers recomputed from stored lines, not from the matrices
@@ -185,6 +187,36 @@ module grf_sb_sva (
       if (entry_live[slot] && !drain_done_ok[slot] &&
           !(entry_line[slot*LINE_W+:LINE_W] < lq_rrbq_line))
         rrbq_all_lower = 1'b0;
+    end
+  end
+
+  // Stores older than a written drain by SSN, and the oldest-SSN report
+  // against every store not yet written
+  logic written_older;
+  logic written_older_above;
+  logic report_before_all;
+  logic report_names_one;
+
+  always_comb begin
+    logic [LINE_W-1:0] line;
+    logic [ SSN_W-1:0] ssn;
+    logic              older;
+    line = entry_line[dp_drn_done_idx_d2*LINE_W+:LINE_W];
+    ssn = entry_ssn_old[dp_drn_done_idx_d2*SSN_W+:SSN_W];
+    written_older = 1'b0;
+    written_older_above = 1'b0;
+    report_before_all = 1'b1;
+    report_names_one = 1'b0;
+    for (int slot = 0; slot < ENTRIES; slot++) begin
+      older = ssn_before(entry_ssn_old[slot*SSN_W+:SSN_W], ssn);
+      if (entry_live[slot] && slot != int'(dp_drn_done_idx_d2) && older) begin
+        written_older = 1'b1;
+        if (!(entry_line[slot*LINE_W+:LINE_W] < line)) written_older_above = 1'b1;
+      end
+      if (entry_live[slot] && !drain_done_ok[slot]) begin
+        if (ssn_before(entry_ssn_old[slot*SSN_W+:SSN_W], sb_ssn_oldest)) report_before_all = 1'b0;
+        if (entry_ssn_old[slot*SSN_W+:SSN_W] == sb_ssn_oldest) report_names_one = 1'b1;
+      end
     end
   end
 
@@ -344,6 +376,28 @@ module grf_sb_sva (
   assert property (@(posedge clk) disable iff (!rst_n) sb_boundary_valid |-> rrb_group_full && !sb_drn_valid_d0)
   else $error("grf_sb: boundary marked while the group is open");
 
+  a_written_tso_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dp_drn_done_valid_d2 && dp_drn_done_ok_d2 && regs_mode_active == GRF_MODE_TSO |->
+          !written_older)
+  else $error("grf_sb: TSO drain of slot %0d written before an older store", dp_drn_done_idx_d2);
+
+  a_written_rrb_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dp_drn_done_valid_d2 && dp_drn_done_ok_d2 && regs_mode_active == GRF_MODE_TSO_RRB |->
+          !written_older_above)
+  else
+    $error(
+        "grf_sb: drain of slot %0d written past an older store at or above its line",
+        dp_drn_done_idx_d2
+    );
+
+  a_ssn_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |(entry_live & ~drain_done_ok) |-> sb_ssn_any && report_before_all && report_names_one)
+  else
+    $error("grf_sb: oldest-SSN report %0h is not the oldest store not yet written", sb_ssn_oldest);
+
   // --------------------------------------------------------------------------
   // Address-rule query
   // --------------------------------------------------------------------------
@@ -445,5 +499,6 @@ bind grf_sb grf_sb_sva u_grf_sb_sva (
     .gate_open           (gate_open),
     .lq_rrbq_valid       (lq_rrbq_valid),
     .lq_rrbq_line        (lq_rrbq_line),
-    .sb_rrbq_ok          (sb_rrbq_ok)
+    .sb_rrbq_ok          (sb_rrbq_ok),
+    .sb_ssn_oldest       (sb_ssn_oldest)
 );
