@@ -297,6 +297,9 @@ The home model must keep these rules.
 3. It answers every WriteBack with a WbAck, and takes a WriteBack whatever
    the state of its line's transaction, even one that overtakes the writer's
    CompAck.
+4. It reuses a snoop id only once that snoop is answered, that is with its
+   RSP-out flit, or with its second DAT-out beat when data follows; the reuse
+   may come in the cycle of that flit or beat.
 
 A snoop may stay unanswered while the unit has parked it. A parked snoop is
 answered within 8 cycles after the last older store of its entry is written

@@ -508,6 +508,10 @@ coh_wback_valid         1                 WbAck received
 coh_wback_txn           TXN_W             transaction
 ======================  ================  ==================================================
 
+A fill error (``mshr_err_valid``) never names a line that the cache holds in
+M or E, because one MSHR at most holds a line, so it never names the line of
+an SB entry whose ownership hint is set.
+
 4.12 Snoops (grf_coh, grf_dpipe, grf_mshr)
 ------------------------------------------
 
