@@ -119,9 +119,11 @@ pessimistic for paths between units.
      - Reason
    * - Coverage target (make coverage)
      - Not written yet.
-   * - Formal proofs other than the RRB
-     - Only the RRB proofs run (make formal); proofs of the store buffer and
-       the agent are not yet in the build. make formal is not part of CI.
+   * - make formal in CI
+     - The proofs of the RRB, the store buffer and the agent pass (make
+       formal, about 6 minutes) but are not yet part of CI. Proofs of the
+       other units, and a top-level proof that every snoop is answered
+       exactly once, are not written.
    * - Directed top-level tests named in the review table
      - Not written yet: store buffering with fences and a full SB (DR-1), a
        snoop and an out-of-order drain to one line in adjacent cycles (DR-3),
