@@ -34,7 +34,7 @@ opt -fast
 [files]
 rtl/include/grf_params.vh
 rtl/include/grf_defs.vh
-dv/formal/rrb/grf_clkgate.v
+dv/formal/common/grf_clkgate.v
 rtl/rrb/grf_rrb_req.v
 rtl/rrb/grf_rrb_state.v
 rtl/rrb/grf_rrb_rel.v

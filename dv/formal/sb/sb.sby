@@ -32,7 +32,7 @@ setundef -anyseq
 [files]
 rtl/include/grf_params.vh
 rtl/include/grf_defs.vh
-dv/formal/sb/grf_clkgate.v
+dv/formal/common/grf_clkgate.v
 rtl/sb/grf_sb_alloc.v
 rtl/sb/grf_sb_store.v
 rtl/sb/grf_sb_own.v

@@ -1,10 +1,10 @@
 // ============================================================================
-// grf_clkgate.v : always-open clock gate for the RRB proofs
+// grf_clkgate.v : always-open clock gate for the proofs
 // ============================================================================
 
 // The proofs run on one clock, so the gated clock is replaced by clk. This
-// is exact as long as every write of the gated registers comes with the gate
-// open, which grf_rrb_formal.sv asserts.
+// is exact as long as the gated registers change only with the gate open,
+// which each proof's harness asserts.
 module grf_clkgate (
     input  clk,
     input  enable,
