@@ -17,7 +17,7 @@ snoop answer correct within the 8-cycle bound.
 Both models were first run with the rules as the architecture states them.
 Every failure found is listed in section 5 with the rule it adds to the
 specification, and each one is kept as a directed-test description in
-``dv/cases/murphi_*.txt``. Each added rule has a switch at the top of its
+``dv/tests/cases/murphi_*.txt``. Each added rule has a switch at the top of its
 model, and setting the switch to false brings the failure back.
 
 ``make model`` builds and runs both models. It is not part of CI.

@@ -145,7 +145,7 @@ allowed final state satisfies the expression.
 3.4 Test set
 ------------
 
-The files in ``dv/cases/litmus/`` and the published verdict of the outcome
+The files in ``dv/tests/cases/litmus/`` and the published verdict of the outcome
 each one names are given below.
 
 .. list-table::

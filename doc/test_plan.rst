@@ -41,7 +41,7 @@ APB master    Register reads and writes with setup and access phases.
 ============  ================================================================
 
 Programs come from three sources. Litmus tests are read from
-``dv/cases/litmus`` and packed for the testbench by ``dv/tb/tb_litmus.py``.
+``dv/tests/cases/litmus`` and packed for the testbench by ``dv/tb/tb_litmus.py``.
 Random programs mix loads, stores, AMOs, LR/SC pairs, fences, FENCE.TSO and
 device accesses over shared hot and warm lines and private lines, with cells
 of 1, 2, 4 and 8 bytes in one line. Directed programs cover alignment,
@@ -236,9 +236,7 @@ PARK_WORST counter is read.
 ========
 
 Every test runs against ``grf_top``. The failing tests and their causes are
-listed in the known issues. The testbench also compiles against a
-port-accurate stand-in that ties every output low (``dv/tb/stub``), selected
-with ``TB_LIST=dv/tb/stub/stub.f`` on the make command line.
+listed in the known issues.
 
 Random initial state is run only in the Verilator build. The simulator's own
 option for it needs a hook in the tool make include.

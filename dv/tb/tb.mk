@@ -7,7 +7,7 @@ TB_BUILD    := $(BUILD)/tb
 TB_LIST     ?= dv/tb/tb.f
 TB_SOURCES   = $(MACRO_MODELS) -f $(TB_LIST)
 TB_SOURCES4  = +define+TB_NCORES=4 $(TB_SOURCES)
-TB_LITMUS   := $(sort $(wildcard dv/cases/litmus/*.lit))
+TB_LITMUS   := $(sort $(wildcard dv/tests/cases/litmus/*.lit))
 TB_ITERS    ?= 20
 TB_OPS      ?= 1500
 TB_REF      := python3 dv/ref/grf_ref.py
@@ -27,7 +27,7 @@ TESTS += $(TB_TESTS)
 tb_check = $(TB_REF) check $(TB_BUILD)/$(1).trace --model $(2)
 
 # ----------------------------------------------------------------------------
-# Litmus tests, four units, every test in dv/cases/litmus
+# Litmus tests, four units, every test in dv/tests/cases/litmus
 # ----------------------------------------------------------------------------
 
 # Litmus values repeat, so every iteration leaves its own trace, NAME.trace.N.
