@@ -267,10 +267,12 @@ A read (ReadShared or ReadUnique) is answered by two DAT-in beats in any
 order, both with the same grant and error flag. ReadShared is granted S or E
 and ReadUnique E or M. The unit sends CompAck for a read once the line is
 installed and either the operation that caused the miss has used it or 16
-cycles have passed. The install waits for a maintenance-pipe slot, so no fixed
-bound from the second beat is part of this interface; a testbench may assume
-200 cycles when no channel is stalled. After an error fill the unit sends
-CompAck within 16 cycles of the second beat while RSP out has credits.
+cycles have passed. In every mode CompAck leaves RSP out within
+GRF_COMPACK_BOUND cycles of the second fill beat, counting only the cycles in
+which the unit holds an RSP-out credit and a DAT-out credit. The bound holds
+for error fills as well. No CompAck waits for an RRB release, because a
+parked replacement is withdrawn after GRF_REPL_PARK_LIMIT cycles (memory
+model, section 4).
 
 A WriteBack is a REQ flit followed by two DAT-out beats of kind GRF_DAT_WB
 with the WriteBack's txn. The home answers every WriteBack it receives with

@@ -151,19 +151,28 @@ below close the remaining cycles.
    one; otherwise the next unpinned way in PLRU order is taken. If a store at
    or older than the pointer later merges into that MSHR, the parking is
    withdrawn and the next unpinned way is taken. A prefetch whose victim would
-   be pinned is dropped.
-5. A write-back buffer entry frees its data once its two beats are sent and
+   be pinned is dropped. Ways reserved by another unfinished fill are never
+   chosen.
+5. A replacement stays parked for at most GRF_REPL_PARK_LIMIT cycles. If its
+   entry has not been released by then, the parking is withdrawn and the fill
+   takes the next unpinned way in PLRU order without parking again. No
+   CompAck and no answer to the home therefore waits on an RRB release.
+   Otherwise two cores can hang: a fill of line B on core 0 parks behind an
+   entry that waits for an older store to line C, while core 1 parks a fill of
+   C behind an older store to B, and the home holds each line until the other
+   core's CompAck. The address rule does not order B and C.
+6. A write-back buffer entry frees its data once its two beats are sent and
    keeps its address in the tracker until WbAck. A line with an RRB entry is
    never evicted unparked, so the write-back buffer never waits on a parked
    request.
-6. Parked snoops leave the snoop queue, so the queue keeps draining and its
+7. Parked snoops leave the snoop queue, so the queue keeps draining and its
    credits keep returning.
-7. A fill's CompAck is sent after the operation that caused the miss has used
+8. A fill's CompAck is sent after the operation that caused the miss has used
    the line, or after 16 cycles.
-8. After an LR, a snoop to the reserved line waits in the snoop queue for at
+9. After an LR, a snoop to the reserved line waits in the snoop queue for at
    most 64 cycles while other snoops pass it.
-9. Snoop responses and CompAcks travel on RSP out, which never waits for REQ.
-10. A flush moves RRB pointers that name removed stores back to the youngest
+10. Snoop responses and CompAcks travel on RSP out, which never waits for REQ.
+11. A flush moves RRB pointers that name removed stores back to the youngest
     surviving store.
-11. A pending mode change keeps moving committed stores into the SB up to the
+12. A pending mode change keeps moving committed stores into the SB up to the
     youngest store named by an RRB pointer.

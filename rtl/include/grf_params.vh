@@ -156,5 +156,7 @@ localparam integer GRF_IDLE_GATE_CYCLES  = 16;
 localparam integer GRF_COMPACK_TIMEOUT   = 16;
 localparam integer GRF_LR_SNOOP_HOLD     = 64;
 localparam integer GRF_PARK_ANSWER_BOUND = 8;
+localparam integer GRF_REPL_PARK_LIMIT   = 32;
+localparam integer GRF_COMPACK_BOUND     = 128;
 localparam integer GRF_PF_RESERVED_MSHRS = 2;
 localparam integer GRF_COUNTER_W         = 48;
