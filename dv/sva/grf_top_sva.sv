@@ -1,0 +1,492 @@
+// ============================================================================
+// grf_top_sva.sv : unit invariants and ownership view of one unit
+// ============================================================================
+
+module grf_top_sva #(
+    parameter int SETS       = 64,
+    parameter int WAYS       = 8,
+    parameter int SET_W      = 6,
+    parameter int WAY_W      = 3,
+    parameter int LINE_W     = 38,
+    parameter int SSN_W      = 8,
+    parameter int SB_ENTRIES = 16,
+    parameter int SB_IDX_W   = 4,
+    parameter int RRB        = 16,
+    parameter int RRB_W      = 4,
+    parameter int SNP_W      = 6,
+    parameter int MSHRS      = 8,
+    parameter int MSHR_W     = 3,
+    parameter int WB_TXNS    = 8,
+    parameter int PARK_BOUND = 8
+) (
+    input logic                          clk,
+    input logic                          rst_n_sync,
+    input logic [                   1:0] regs_mode_active,
+    input logic [             SSN_W-1:0] sb_ssn_oldest,
+    input logic                          sb_ssn_any,
+    // drains
+    input logic                          sb_drn_valid_d0,
+    input logic [          SB_IDX_W-1:0] sb_drn_idx_d0,
+    input logic [            LINE_W-1:0] sb_drn_line_d0,
+    input logic                          sb_drn_ooo_d0,
+    input logic                          dp_drn_done_valid_d2,
+    input logic [          SB_IDX_W-1:0] dp_drn_done_idx_d2,
+    input logic                          dp_drn_done_ok_d2,
+    input logic [  SB_ENTRIES*SSN_W-1:0] sb_entry_ssn_old,
+    // atomics in the maintenance pipe
+    input logic                          atom_mp_valid,
+    input logic                          dp_mp_ready,
+    input logic [             SSN_W-1:0] atom_mp_ssn,
+    input logic                          atom_amo_new_valid,
+    input logic                          atom_amo_new_write,
+    // RRB entries
+    input logic [               RRB-1:0] rrb_entry_valid,
+    input logic [               RRB-1:0] rrb_entry_home,
+    input logic [               RRB-1:0] rrb_entry_repl,
+    input logic [        RRB*LINE_W-1:0] rrb_entry_line,
+    input logic [         RRB*SSN_W-1:0] rrb_entry_ptr,
+    // cache state and fills
+    input logic [       SETS*WAYS*2-1:0] mesi,
+    input logic                          dp_fill_valid,
+    input logic [            LINE_W-1:0] dp_fill_line,
+    input logic [             WAY_W-1:0] dp_fill_way,
+    input logic [                   1:0] dp_fill_state,
+    input logic                          mshr_req_valid,
+    input logic                          coh_req_ready,
+    input logic [                   1:0] mshr_req_opcode,
+    input logic [                   3:0] mshr_req_txn,
+    input logic [            LINE_W-1:0] mshr_req_line,
+    input logic                          coh_fill_valid,
+    input logic                          mshr_fill_ready,
+    input logic [                   3:0] coh_fill_txn,
+    input logic [                   1:0] coh_fill_grant,
+    input logic                          coh_fill_error,
+    input logic                          dp_mpf_done,
+    input logic [            MSHR_W-1:0] dp_fill_mshr,
+    input logic                          dp_mpf_drop,
+    input logic [            MSHR_W-1:0] dp_mpf_drop_idx,
+    // victims and write-backs
+    input logic                          dp_vic_valid,
+    input logic [            LINE_W-1:0] dp_vic_line,
+    input logic                          dp_wbq_cancel_m2,
+    input logic [            LINE_W-1:0] dp_snp_line_m2,
+    input logic                          mshr_wbdat_valid,
+    input logic                          coh_wbdat_ready,
+    input logic [                   3:0] mshr_wbdat_txn,
+    input logic                          mshr_wbdat_beat,
+    // snoops and their answers
+    input logic                          home_snp_valid,
+    input logic [              SNP_W-1:0] home_snp_id,
+    input logic                          dp_park_valid_m1,
+    input logic [              RRB_W-1:0] dp_park_idx_m1,
+    input logic [              SNP_W-1:0] dp_park_snp_id_m1,
+    input logic                          lsu_rsp_valid,
+    input logic                          lsu_rsp_opcode,
+    input logic [                   2:0] lsu_rsp_resp,
+    input logic [              SNP_W-1:0] lsu_rsp_id,
+    input logic                          lsu_dat_valid,
+    input logic                          lsu_dat_kind,
+    input logic [              SNP_W-1:0] lsu_dat_id,
+    input logic                          lsu_dat_beat
+);
+
+  `include "grf_defs.vh"
+
+  localparam int ENTRIES = SETS * WAYS;
+  localparam int WB_SLOTS = 2 * WB_TXNS;
+  localparam logic [SSN_W-1:0] SSN_ONE = 1;
+
+  function automatic logic ssn_before(logic [SSN_W-1:0] earlier, logic [SSN_W-1:0] later);
+    logic [SSN_W-1:0] distance;
+    distance = later - earlier;
+    return distance != '0 && !distance[SSN_W-1];
+  endfunction
+
+  // Every SSN before ssn is complete
+  function automatic logic older_complete(logic [SSN_W-1:0] ssn);
+    return !sb_ssn_any || !ssn_before(sb_ssn_oldest, ssn);
+  endfunction
+
+  function automatic logic tso_mode(logic [1:0] mode);
+    return mode == GRF_MODE_TSO || mode == GRF_MODE_TSO_RRB;
+  endfunction
+
+  // ==========================================================================
+  // Store visibility in SSN order
+  // ==========================================================================
+
+  logic [SSN_W-1:0] drain_ssn [SB_ENTRIES];
+  logic [LINE_W-1:0] drain_line[SB_ENTRIES];
+  logic [SB_ENTRIES-1:0] drain_ooo;
+  logic [1:0] drain_mode[SB_ENTRIES];
+  logic [SSN_W-1:0] amo_ssn;
+  logic [1:0] amo_mode;
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      drain_ooo <= '0;
+      amo_ssn   <= '0;
+      amo_mode  <= GRF_MODE_TSO;
+      for (int entry = 0; entry < SB_ENTRIES; entry++) begin
+        drain_ssn[entry]  <= '0;
+        drain_line[entry] <= '0;
+        drain_mode[entry] <= GRF_MODE_TSO;
+      end
+    end else begin
+      if (sb_drn_valid_d0) begin
+        drain_ssn[sb_drn_idx_d0]  <= sb_entry_ssn_old[sb_drn_idx_d0*SSN_W+:SSN_W];
+        drain_line[sb_drn_idx_d0] <= sb_drn_line_d0;
+        drain_ooo[sb_drn_idx_d0]  <= sb_drn_ooo_d0;
+        drain_mode[sb_drn_idx_d0] <= regs_mode_active;
+      end
+      if (atom_mp_valid && dp_mp_ready) begin
+        amo_ssn  <= atom_mp_ssn;
+        amo_mode <= regs_mode_active;
+      end
+    end
+  end
+
+  // An RRB entry of the line holds every SSN up to ptr back
+  function automatic logic rrb_hides(logic [LINE_W-1:0] line, logic [SSN_W-1:0] ptr);
+    logic found;
+    found = 1'b0;
+    for (int entry = 0; entry < RRB; entry++) begin
+      if (rrb_entry_valid[entry] && rrb_entry_line[entry*LINE_W+:LINE_W] == line &&
+          !ssn_before(rrb_entry_ptr[entry*SSN_W+:SSN_W], ptr)) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  logic [SSN_W-1:0] done_ssn;
+  logic [LINE_W-1:0] done_line;
+  logic done_tso;
+  logic done_hidden;
+
+  always_comb begin
+    done_ssn    = drain_ssn[dp_drn_done_idx_d2];
+    done_line   = drain_line[dp_drn_done_idx_d2];
+    done_tso    = tso_mode(drain_mode[dp_drn_done_idx_d2]);
+    done_hidden = drain_ooo[dp_drn_done_idx_d2] &&
+        drain_mode[dp_drn_done_idx_d2] == GRF_MODE_TSO_RRB &&
+        rrb_hides(done_line, done_ssn - SSN_ONE);
+  end
+
+  a_drain_ssn_order :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      dp_drn_done_valid_d2 && dp_drn_done_ok_d2 && done_tso |->
+      older_complete(done_ssn) || done_hidden)
+  else
+    $error(
+        "grf_top: SB entry %0d (SSN %0d, line %h) written while SSN %0d is incomplete and no RRB entry hides it",
+        dp_drn_done_idx_d2,
+        done_ssn,
+        done_line,
+        sb_ssn_oldest
+    );
+
+  a_amo_ssn_order :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      atom_amo_new_valid && atom_amo_new_write && tso_mode(amo_mode) |-> older_complete(amo_ssn))
+  else $error("grf_top: atomic SSN %0d written while SSN %0d is incomplete", amo_ssn, sb_ssn_oldest);
+
+  // ==========================================================================
+  // Parked requests only behind incomplete stores
+  // ==========================================================================
+
+  logic [RRB-1:0] rrb_parked;
+  logic [RRB-1:0] rrb_satisfied;
+  logic [3:0] park_wait[RRB];
+
+  always_comb begin
+    for (int entry = 0; entry < RRB; entry++) begin
+      rrb_parked[entry] = rrb_entry_valid[entry] && (rrb_entry_home[entry] || rrb_entry_repl[entry]);
+      rrb_satisfied[entry] = !sb_ssn_any || ssn_before(rrb_entry_ptr[entry*SSN_W+:SSN_W], sb_ssn_oldest);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      for (int entry = 0; entry < RRB; entry++) park_wait[entry] <= '0;
+    end else begin
+      for (int entry = 0; entry < RRB; entry++) begin
+        if (rrb_parked[entry] && rrb_satisfied[entry]) begin
+          if (park_wait[entry] != 4'hf) park_wait[entry] <= park_wait[entry] + 1'b1;
+        end else begin
+          park_wait[entry] <= '0;
+        end
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < RRB; entry++) begin : g_park
+    a_park_released :
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        park_wait[entry] < PARK_BOUND)
+    else
+      $error(
+          "grf_top: RRB entry %0d keeps a parked request %0d cycles after its pointer %0d was satisfied",
+          entry,
+          park_wait[entry],
+          rrb_entry_ptr[entry*SSN_W+:SSN_W]
+      );
+  end
+
+  // ==========================================================================
+  // Every snoop answered exactly once
+  // ==========================================================================
+
+  localparam int IDS = 1 << SNP_W;
+
+  logic [IDS-1:0] snoop_out;
+  logic [IDS-1:0] snoop_data_due;
+  logic [IDS-1:0] snoop_parked;
+  logic [IDS-1:0] snoop_released;
+  logic [RRB_W-1:0] snoop_entry[IDS];
+  logic [3:0] snoop_wait[IDS];
+
+  wire rsp_snoop = lsu_rsp_valid && lsu_rsp_opcode == GRF_RSP_SNPRESP;
+  wire rsp_data = lsu_rsp_resp == GRF_SNPRESP_I_D || lsu_rsp_resp == GRF_SNPRESP_S_D;
+  wire dat_snoop = lsu_dat_valid && lsu_dat_kind == GRF_DAT_SNP;
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      snoop_out      <= '0;
+      snoop_data_due <= '0;
+      snoop_parked   <= '0;
+      snoop_released <= '0;
+      for (int id = 0; id < IDS; id++) begin
+        snoop_entry[id] <= '0;
+        snoop_wait[id]  <= '0;
+      end
+    end else begin
+      for (int id = 0; id < IDS; id++) begin
+        if (snoop_parked[id] && rrb_satisfied[snoop_entry[id]]) snoop_released[id] <= 1'b1;
+        if (snoop_released[id] && snoop_out[id] && !snoop_data_due[id]) begin
+          if (snoop_wait[id] != 4'hf) snoop_wait[id] <= snoop_wait[id] + 1'b1;
+        end else begin
+          snoop_wait[id] <= '0;
+        end
+      end
+      if (dp_park_valid_m1) begin
+        snoop_parked[dp_park_snp_id_m1] <= 1'b1;
+        snoop_entry[dp_park_snp_id_m1]  <= dp_park_idx_m1;
+      end
+      if (rsp_snoop) begin
+        snoop_parked[lsu_rsp_id]   <= 1'b0;
+        snoop_released[lsu_rsp_id] <= 1'b0;
+        if (rsp_data) begin
+          snoop_data_due[lsu_rsp_id] <= 1'b1;
+        end else begin
+          snoop_out[lsu_rsp_id] <= 1'b0;
+        end
+      end
+      if (dat_snoop && lsu_dat_beat) begin
+        snoop_out[lsu_dat_id]      <= 1'b0;
+        snoop_data_due[lsu_dat_id] <= 1'b0;
+      end
+      if (home_snp_valid) snoop_out[home_snp_id] <= 1'b1;
+    end
+  end
+
+  a_snoop_answer_once :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      rsp_snoop |-> snoop_out[lsu_rsp_id] && !snoop_data_due[lsu_rsp_id])
+  else $error("grf_top: snoop response for id %0d, which is not waiting for one", lsu_rsp_id);
+
+  a_snoop_data_once :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      dat_snoop |-> snoop_out[lsu_dat_id] && snoop_data_due[lsu_dat_id])
+  else $error("grf_top: snoop data for id %0d, which is not waiting for any", lsu_dat_id);
+
+  a_snoop_fresh_id :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      home_snp_valid |-> !snoop_out[home_snp_id] || rsp_snoop && lsu_rsp_id == home_snp_id && !rsp_data ||
+      dat_snoop && lsu_dat_beat && lsu_dat_id == home_snp_id)
+  else $error("grf_top: snoop id %0d reused before its answer", home_snp_id);
+
+  // Parked answer bound, counted from the first cycle the pointer is
+  // satisfied, which is no earlier than the releasing write
+  for (genvar id = 0; id < IDS; id++) begin : g_snoop
+    a_parked_answer :
+    assert property (@(posedge clk) disable iff (!rst_n_sync) snoop_wait[id] < PARK_BOUND)
+    else $error("grf_top: parked snoop %0d not answered %0d cycles after its pointer was satisfied", id,
+                snoop_wait[id]);
+  end
+
+  // ==========================================================================
+  // Writable copies held by this unit
+  // ==========================================================================
+
+  // Line of each way, as the fill broadcast installed it
+  logic [LINE_W-1:0] way_line[ENTRIES];
+
+  always_ff @(posedge clk) begin
+    if (dp_fill_valid) way_line[{dp_fill_line[SET_W-1:0], dp_fill_way}] <= dp_fill_line;
+  end
+
+  logic [ENTRIES-1:0] way_writable;
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      way_writable[entry] = mesi[entry*2+:2] == GRF_MESI_E || mesi[entry*2+:2] == GRF_MESI_M;
+    end
+  end
+
+  // Fills: the line comes from the read request, ownership from the first beat
+  logic [LINE_W-1:0] read_line[MSHRS];
+  logic [MSHRS-1:0] fill_owned;
+
+  wire read_sent = mshr_req_valid && coh_req_ready && mshr_req_opcode != GRF_REQ_WRITEBACK;
+  wire fill_beat = coh_fill_valid && mshr_fill_ready && !coh_fill_txn[3];
+  wire fill_grant_owned = coh_fill_grant == GRF_GRANT_E || coh_fill_grant == GRF_GRANT_M;
+  wire fill_gain = fill_beat && fill_grant_owned && !coh_fill_error;
+  wire [MSHR_W-1:0] fill_mshr = coh_fill_txn[MSHR_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      fill_owned <= '0;
+      for (int mshr = 0; mshr < MSHRS; mshr++) read_line[mshr] <= '0;
+    end else begin
+      if (read_sent) read_line[mshr_req_txn[MSHR_W-1:0]] <= mshr_req_line;
+      if (dp_mpf_done) fill_owned[dp_fill_mshr] <= 1'b0;
+      if (dp_mpf_drop) fill_owned[dp_mpf_drop_idx] <= 1'b0;
+      if (fill_gain) fill_owned[fill_mshr] <= 1'b1;
+    end
+  end
+
+  // Write-back buffer: from the victim's m3 cycle until its second beat is
+  // sent or a snoop cancels the queued WriteBack
+  logic [WB_SLOTS-1:0] wb_valid;
+  logic [LINE_W-1:0] wb_line[WB_SLOTS];
+  logic [LINE_W-1:0] wb_txn_line[WB_TXNS];
+  logic [WB_TXNS-1:0] wb_txn_beat;
+
+  wire wb_sent = mshr_req_valid && coh_req_ready && mshr_req_opcode == GRF_REQ_WRITEBACK;
+  wire wb_beat = mshr_wbdat_valid && coh_wbdat_ready;
+  wire [2:0] wb_beat_txn = mshr_wbdat_txn[2:0];
+  wire wb_last = wb_beat && wb_txn_beat[wb_beat_txn];
+
+  logic [WB_SLOTS-1:0] wb_free_slot;
+
+  always_comb begin
+    wb_free_slot = '0;
+    for (int slot = WB_SLOTS - 1; slot >= 0; slot--) begin
+      if (!wb_valid[slot]) wb_free_slot = WB_SLOTS'(1) << slot;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      wb_valid    <= '0;
+      wb_txn_beat <= '0;
+      for (int slot = 0; slot < WB_SLOTS; slot++) wb_line[slot] <= '0;
+      for (int txn = 0; txn < WB_TXNS; txn++) wb_txn_line[txn] <= '0;
+    end else begin
+      if (wb_sent) begin
+        wb_txn_line[mshr_req_txn[2:0]] <= mshr_req_line;
+        wb_txn_beat[mshr_req_txn[2:0]] <= 1'b0;
+      end
+      if (wb_beat) wb_txn_beat[wb_beat_txn] <= !wb_txn_beat[wb_beat_txn];
+      for (int slot = 0; slot < WB_SLOTS; slot++) begin
+        if (wb_valid[slot] && ((wb_last && wb_line[slot] == wb_txn_line[wb_beat_txn]) ||
+                               (dp_wbq_cancel_m2 && wb_line[slot] == dp_snp_line_m2))) begin
+          wb_valid[slot] <= 1'b0;
+        end
+        if (dp_vic_valid && wb_free_slot[slot]) begin
+          wb_valid[slot] <= 1'b1;
+          wb_line[slot]  <= dp_vic_line;
+        end
+      end
+    end
+  end
+
+  a_wb_room :
+  assert property (@(posedge clk) disable iff (!rst_n_sync) dp_vic_valid |-> wb_free_slot != '0)
+  else $error("grf_top: more victims held than write-back trackers");
+
+  // --------------------------------------------------------------------------
+  // Lookup and gains, for the single-writer check across units
+  // --------------------------------------------------------------------------
+
+  function automatic logic cache_holds(logic [LINE_W-1:0] line);
+    logic found;
+    found = 1'b0;
+    for (int way = 0; way < WAYS; way++) begin
+      if (way_writable[{line[SET_W-1:0], WAY_W'(way)}] &&
+          way_line[{line[SET_W-1:0], WAY_W'(way)}] == line) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  function automatic logic fill_holds(logic [LINE_W-1:0] line);
+    logic found;
+    found = 1'b0;
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      if (fill_owned[mshr] && read_line[mshr] == line) found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  function automatic logic wb_holds(logic [LINE_W-1:0] line);
+    logic found;
+    found = dp_vic_valid && dp_vic_line == line;
+    for (int slot = 0; slot < WB_SLOTS; slot++) begin
+      if (wb_valid[slot] && wb_line[slot] == line) found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  function automatic logic holds(logic [LINE_W-1:0] line);
+    return cache_holds(line) || fill_holds(line) || wb_holds(line);
+  endfunction
+
+  // A unit gains a writable copy with an owned fill beat, moves it into the
+  // cache at install and into the write-back buffer at m3 of its eviction.
+  logic [2:0] gain_valid;
+  logic [LINE_W-1:0] gain_line[3];
+
+  always_comb begin
+    gain_valid   = {dp_vic_valid, dp_fill_valid && (dp_fill_state == GRF_MESI_E ||
+                                                    dp_fill_state == GRF_MESI_M), fill_gain};
+    gain_line[0] = read_line[fill_mshr];
+    gain_line[1] = dp_fill_line;
+    gain_line[2] = dp_vic_line;
+  end
+
+  // A new fill never finds the line writable elsewhere in the same unit
+  a_fill_single :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      fill_gain |-> !cache_holds(read_line[fill_mshr]) && !wb_holds(read_line[fill_mshr]))
+  else $error("grf_top: owned fill of line %h while the unit already holds it", read_line[fill_mshr]);
+
+endmodule
+
+bind grf_top grf_top_sva #(
+    .SETS      (GRF_SETS),
+    .WAYS      (GRF_WAYS),
+    .SET_W     (GRF_SET_W),
+    .WAY_W     (GRF_WAY_W),
+    .LINE_W    (GRF_LINE_ADDR_W),
+    .SSN_W     (GRF_SSN_W),
+    .SB_ENTRIES(GRF_SB_ENTRIES),
+    .SB_IDX_W  (GRF_SB_IDX_W),
+    .RRB       (GRF_RRB_ENTRIES),
+    .RRB_W     (GRF_RRB_IDX_W),
+    .SNP_W     (GRF_SNP_ID_W),
+    .MSHRS     (GRF_MSHR_ENTRIES),
+    .MSHR_W    (GRF_MSHR_IDX_W),
+    .WB_TXNS   (GRF_WBT_ENTRIES)
+) u_grf_top_sva (
+    .sb_entry_ssn_old(u_sb.entry_ssn_old),
+    .rrb_entry_valid (u_rrb.entry_valid),
+    .rrb_entry_home  (u_rrb.entry_home),
+    .rrb_entry_repl  (u_rrb.entry_repl),
+    .rrb_entry_line  (u_rrb.entry_line),
+    .rrb_entry_ptr   (u_rrb.entry_ptr),
+    .mesi            (u_dpipe.u_state.mesi_q),
+    .*
+);
