@@ -12,7 +12,7 @@ import litmus
 import memorder
 
 HERE = os.path.dirname(os.path.abspath(__file__))
-CASES = os.path.join(HERE, "..", "cases", "litmus")
+CASES = os.path.join(HERE, "..", "tests", "cases", "litmus")
 
 # Whether the outcome named by each file's condition is allowed. The plain
 # shapes follow the x86-TSO model (Sewell et al., "x86-TSO: A Rigorous and

@@ -16,7 +16,7 @@ import tso_machine
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 TOOL = os.path.join(HERE, "grf_ref.py")
-CASES = os.path.join(HERE, "..", "cases", "litmus")
+CASES = os.path.join(HERE, "..", "tests", "cases", "litmus")
 BUILD = os.environ.get("REF_BUILD", os.path.join(HERE, "..", "..", "build", "ref"))
 
 X = "addr=0x1000 size=8"
