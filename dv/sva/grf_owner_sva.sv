@@ -15,9 +15,9 @@ module grf_owner_sva #(
   // Gains and holders of every unit
   // --------------------------------------------------------------------------
 
-  logic [UNITS-1:0] unit_live;
-  logic [GAINS-1:0] gain_valid[UNITS];
-  logic [LINE_W-1:0] gain_line[UNITS][GAINS];
+  logic [ UNITS-1:0] unit_live;
+  logic [ GAINS-1:0] gain_valid[UNITS];
+  logic [LINE_W-1:0] gain_line [UNITS] [GAINS];
 
   for (genvar unit = 0; unit < UNITS; unit++) begin : g_tap
     assign unit_live[unit]  = g_unit[unit].u_dut.rst_n_sync;
@@ -69,9 +69,13 @@ module grf_owner_sva #(
         $error(
             "grf_owner: unit %0d gained line %h (%s) while unit(s) %b hold it writable",
             unit,
-            gain_line_q[unit][gain],
+            $sampled(
+                gain_line_q[unit][gain]
+            ),
             gain == 0 ? "owned fill beat" : gain == 1 ? "install" : "victim to write-back",
-            holder_hit[unit][gain]
+            $sampled(
+                holder_hit[unit][gain]
+            )
         );
     end
   end

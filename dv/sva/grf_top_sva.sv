@@ -19,75 +19,90 @@ module grf_top_sva #(
     parameter int WB_TXNS    = 8,
     parameter int PARK_BOUND = 8
 ) (
-    input logic                          clk,
-    input logic                          rst_n_sync,
-    input logic [                   1:0] regs_mode_active,
-    input logic [             SSN_W-1:0] sb_ssn_oldest,
-    input logic                          sb_ssn_any,
+    input logic                         clk,
+    input logic                         rst_n_sync,
+    input logic [                  1:0] regs_mode_active,
+    input logic [            SSN_W-1:0] sb_ssn_oldest,
+    input logic                         sb_ssn_any,
     // drains
-    input logic                          sb_drn_valid_d0,
-    input logic [          SB_IDX_W-1:0] sb_drn_idx_d0,
-    input logic [            LINE_W-1:0] sb_drn_line_d0,
-    input logic                          sb_drn_ooo_d0,
-    input logic                          dp_drn_done_valid_d2,
-    input logic [          SB_IDX_W-1:0] dp_drn_done_idx_d2,
-    input logic                          dp_drn_done_ok_d2,
-    input logic [  SB_ENTRIES*SSN_W-1:0] sb_entry_ssn_old,
+    input logic                         sb_drn_valid_d0,
+    input logic [         SB_IDX_W-1:0] sb_drn_idx_d0,
+    input logic [           LINE_W-1:0] sb_drn_line_d0,
+    input logic                         sb_drn_ooo_d0,
+    input logic                         dp_drn_done_valid_d2,
+    input logic [         SB_IDX_W-1:0] dp_drn_done_idx_d2,
+    input logic                         dp_drn_done_ok_d2,
+    input logic [ SB_ENTRIES*SSN_W-1:0] sb_entry_ssn_old,
+    input logic [       SB_ENTRIES-1:0] sb_entry_live,
+    input logic [SB_ENTRIES*LINE_W-1:0] sb_entry_line,
+    // loads completing past older stores
+    input logic                         lq_rrb_valid,
+    input logic [           LINE_W-1:0] lq_rrb_line,
+    input logic                         rrb_lq_grant,
     // atomics in the maintenance pipe
-    input logic                          atom_mp_valid,
-    input logic                          dp_mp_ready,
-    input logic [             SSN_W-1:0] atom_mp_ssn,
-    input logic                          atom_amo_new_valid,
-    input logic                          atom_amo_new_write,
+    input logic                         atom_mp_valid,
+    input logic                         dp_mp_ready,
+    input logic [            SSN_W-1:0] atom_mp_ssn,
+    input logic                         atom_amo_new_valid,
+    input logic                         atom_amo_new_write,
     // RRB entries
-    input logic [               RRB-1:0] rrb_entry_valid,
-    input logic [               RRB-1:0] rrb_entry_home,
-    input logic [               RRB-1:0] rrb_entry_repl,
-    input logic [        RRB*LINE_W-1:0] rrb_entry_line,
-    input logic [         RRB*SSN_W-1:0] rrb_entry_ptr,
+    input logic [              RRB-1:0] rrb_entry_valid,
+    input logic [              RRB-1:0] rrb_entry_home,
+    input logic [              RRB-1:0] rrb_entry_repl,
+    input logic [       RRB*LINE_W-1:0] rrb_entry_line,
+    input logic [        RRB*SSN_W-1:0] rrb_entry_ptr,
     // cache state and fills
-    input logic [       SETS*WAYS*2-1:0] mesi,
-    input logic                          dp_fill_valid,
-    input logic [            LINE_W-1:0] dp_fill_line,
-    input logic [             WAY_W-1:0] dp_fill_way,
-    input logic [                   1:0] dp_fill_state,
-    input logic                          mshr_req_valid,
-    input logic                          coh_req_ready,
-    input logic [                   1:0] mshr_req_opcode,
-    input logic [                   3:0] mshr_req_txn,
-    input logic [            LINE_W-1:0] mshr_req_line,
-    input logic                          coh_fill_valid,
-    input logic                          mshr_fill_ready,
-    input logic [                   3:0] coh_fill_txn,
-    input logic [                   1:0] coh_fill_grant,
-    input logic                          coh_fill_error,
-    input logic                          dp_mpf_done,
-    input logic [            MSHR_W-1:0] dp_fill_mshr,
-    input logic                          dp_mpf_drop,
-    input logic [            MSHR_W-1:0] dp_mpf_drop_idx,
+    input logic [      SETS*WAYS*2-1:0] mesi,
+    input logic                         dp_fill_valid,
+    input logic [           LINE_W-1:0] dp_fill_line,
+    input logic [            WAY_W-1:0] dp_fill_way,
+    input logic [                  1:0] dp_fill_state,
+    input logic                         mshr_req_valid,
+    input logic                         coh_req_ready,
+    input logic [                  1:0] mshr_req_opcode,
+    input logic [                  3:0] mshr_req_txn,
+    input logic [           LINE_W-1:0] mshr_req_line,
+    input logic                         coh_fill_valid,
+    input logic                         mshr_fill_ready,
+    input logic [                  3:0] coh_fill_txn,
+    input logic [                  1:0] coh_fill_grant,
+    input logic                         coh_fill_error,
+    input logic                         dp_mpf_done,
+    input logic [           MSHR_W-1:0] dp_fill_mshr,
+    input logic                         dp_mpf_drop,
+    input logic [           MSHR_W-1:0] dp_mpf_drop_idx,
     // victims and write-backs
-    input logic                          dp_vic_valid,
-    input logic [            LINE_W-1:0] dp_vic_line,
-    input logic                          dp_wbq_cancel_m2,
-    input logic [            LINE_W-1:0] dp_snp_line_m2,
-    input logic                          mshr_wbdat_valid,
-    input logic                          coh_wbdat_ready,
-    input logic [                   3:0] mshr_wbdat_txn,
-    input logic                          mshr_wbdat_beat,
+    input logic                         dp_vic_valid,
+    input logic [           LINE_W-1:0] dp_vic_line,
+    input logic                         dp_wbq_cancel_m2,
+    input logic [           LINE_W-1:0] dp_snp_line_m2,
+    input logic                         mshr_wbdat_valid,
+    input logic                         coh_wbdat_ready,
+    input logic [                  3:0] mshr_wbdat_txn,
+    input logic                         mshr_wbdat_beat,
     // snoops and their answers
-    input logic                          home_snp_valid,
-    input logic [              SNP_W-1:0] home_snp_id,
-    input logic                          dp_park_valid_m1,
-    input logic [              RRB_W-1:0] dp_park_idx_m1,
-    input logic [              SNP_W-1:0] dp_park_snp_id_m1,
-    input logic                          lsu_rsp_valid,
-    input logic                          lsu_rsp_opcode,
-    input logic [                   2:0] lsu_rsp_resp,
-    input logic [              SNP_W-1:0] lsu_rsp_id,
-    input logic                          lsu_dat_valid,
-    input logic                          lsu_dat_kind,
-    input logic [              SNP_W-1:0] lsu_dat_id,
-    input logic                          lsu_dat_beat
+    input logic                         home_snp_valid,
+    input logic [            SNP_W-1:0] home_snp_id,
+    input logic                         dp_park_valid_m1,
+    input logic [            RRB_W-1:0] dp_park_idx_m1,
+    input logic [            SNP_W-1:0] dp_park_snp_id_m1,
+    input logic                         lsu_rsp_valid,
+    input logic                         lsu_rsp_opcode,
+    input logic [                  2:0] lsu_rsp_resp,
+    input logic [            SNP_W-1:0] lsu_rsp_id,
+    input logic                         lsu_dat_valid,
+    input logic                         lsu_dat_kind,
+    input logic [            SNP_W-1:0] lsu_dat_id,
+    input logic                         lsu_dat_beat,
+    input logic                         coh_snp_valid,
+    input logic [            SNP_W-1:0] coh_snp_id,
+    input logic                         dp_snp_ready,
+    input logic                         dp_snp_res_valid_m3,
+    input logic                         coh_snp_res_ready,
+    input logic [            SNP_W-1:0] dp_snp_res_id_m3,
+    input logic                         rrb_rel_valid,
+    input logic                         dp_rel_ready,
+    input logic [            SNP_W-1:0] rrb_rel_snp_id
 );
 
   `include "grf_defs.vh"
@@ -115,7 +130,7 @@ module grf_top_sva #(
   // Store visibility in SSN order
   // ==========================================================================
 
-  logic [SSN_W-1:0] drain_ssn [SB_ENTRIES];
+  logic [SSN_W-1:0] drain_ssn[SB_ENTRIES];
   logic [LINE_W-1:0] drain_line[SB_ENTRIES];
   logic [SB_ENTRIES-1:0] drain_ooo;
   logic [1:0] drain_mode[SB_ENTRIES];
@@ -151,8 +166,9 @@ module grf_top_sva #(
     logic found;
     found = 1'b0;
     for (int entry = 0; entry < RRB; entry++) begin
-      if (rrb_entry_valid[entry] && rrb_entry_line[entry*LINE_W+:LINE_W] == line &&
-          !ssn_before(rrb_entry_ptr[entry*SSN_W+:SSN_W], ptr)) begin
+      if (rrb_entry_valid[entry] && rrb_entry_line[entry*LINE_W+:LINE_W] == line && !ssn_before(
+              rrb_entry_ptr[entry*SSN_W+:SSN_W], ptr
+          )) begin
         found = 1'b1;
       end
     end
@@ -165,9 +181,9 @@ module grf_top_sva #(
   logic done_hidden;
 
   always_comb begin
-    done_ssn    = drain_ssn[dp_drn_done_idx_d2];
-    done_line   = drain_line[dp_drn_done_idx_d2];
-    done_tso    = tso_mode(drain_mode[dp_drn_done_idx_d2]);
+    done_ssn = drain_ssn[dp_drn_done_idx_d2];
+    done_line = drain_line[dp_drn_done_idx_d2];
+    done_tso = tso_mode(drain_mode[dp_drn_done_idx_d2]);
     done_hidden = drain_ooo[dp_drn_done_idx_d2] &&
         drain_mode[dp_drn_done_idx_d2] == GRF_MODE_TSO_RRB &&
         rrb_hides(done_line, done_ssn - SSN_ONE);
@@ -176,20 +192,67 @@ module grf_top_sva #(
   a_drain_ssn_order :
   assert property (@(posedge clk) disable iff (!rst_n_sync)
       dp_drn_done_valid_d2 && dp_drn_done_ok_d2 && done_tso |->
-      older_complete(done_ssn) || done_hidden)
+      older_complete(
+      done_ssn
+  ) || done_hidden)
   else
     $error(
         "grf_top: SB entry %0d (SSN %0d, line %h) written while SSN %0d is incomplete and no RRB entry hides it",
-        dp_drn_done_idx_d2,
-        done_ssn,
-        done_line,
-        sb_ssn_oldest
+        $sampled(
+            dp_drn_done_idx_d2
+        ),
+        $sampled(
+            done_ssn
+        ),
+        $sampled(
+            done_line
+        ),
+        $sampled(
+            sb_ssn_oldest
+        )
     );
 
   a_amo_ssn_order :
   assert property (@(posedge clk) disable iff (!rst_n_sync)
-      atom_amo_new_valid && atom_amo_new_write && tso_mode(amo_mode) |-> older_complete(amo_ssn))
-  else $error("grf_top: atomic SSN %0d written while SSN %0d is incomplete", amo_ssn, sb_ssn_oldest);
+      atom_amo_new_valid && atom_amo_new_write && tso_mode(
+      amo_mode
+  ) |-> older_complete(
+      amo_ssn
+  ))
+  else
+    $error(
+        "grf_top: atomic SSN %0d written while SSN %0d is incomplete",
+        $sampled(
+            amo_ssn
+        ),
+        $sampled(
+            sb_ssn_oldest
+        )
+    );
+
+  // A load completes past the SB's undrained stores only to a greater line.
+  // Every SB entry is older than every load that is not yet complete.
+  function automatic logic sb_lines_below(logic [LINE_W-1:0] line);
+    logic below;
+    below = 1'b1;
+    for (int entry = 0; entry < SB_ENTRIES; entry++) begin
+      if (sb_entry_live[entry] && sb_entry_line[entry*LINE_W+:LINE_W] >= line) below = 1'b0;
+    end
+    return below;
+  endfunction
+
+  a_load_address_rule :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      lq_rrb_valid && rrb_lq_grant |-> sb_lines_below(
+      lq_rrb_line
+  ))
+  else
+    $error(
+        "grf_top: load of line %h completed past an undrained SB store to a line not below it",
+        $sampled(
+            lq_rrb_line
+        )
+    );
 
   // ==========================================================================
   // Parked requests only behind incomplete stores
@@ -202,7 +265,8 @@ module grf_top_sva #(
   always_comb begin
     for (int entry = 0; entry < RRB; entry++) begin
       rrb_parked[entry] = rrb_entry_valid[entry] && (rrb_entry_home[entry] || rrb_entry_repl[entry]);
-      rrb_satisfied[entry] = !sb_ssn_any || ssn_before(rrb_entry_ptr[entry*SSN_W+:SSN_W], sb_ssn_oldest);
+      rrb_satisfied[entry] = !sb_ssn_any ||
+          ssn_before(rrb_entry_ptr[entry*SSN_W+:SSN_W], sb_ssn_oldest);
     end
   end
 
@@ -222,14 +286,17 @@ module grf_top_sva #(
 
   for (genvar entry = 0; entry < RRB; entry++) begin : g_park
     a_park_released :
-    assert property (@(posedge clk) disable iff (!rst_n_sync)
-        park_wait[entry] < PARK_BOUND)
+    assert property (@(posedge clk) disable iff (!rst_n_sync) park_wait[entry] < PARK_BOUND)
     else
       $error(
           "grf_top: RRB entry %0d keeps a parked request %0d cycles after its pointer %0d was satisfied",
           entry,
-          park_wait[entry],
-          rrb_entry_ptr[entry*SSN_W+:SSN_W]
+          $sampled(
+              park_wait[entry]
+          ),
+          $sampled(
+              rrb_entry_ptr[entry*SSN_W+:SSN_W]
+          )
       );
   end
 
@@ -246,6 +313,12 @@ module grf_top_sva #(
   logic [RRB_W-1:0] snoop_entry[IDS];
   logic [3:0] snoop_wait[IDS];
 
+  logic [IDS-1:0] snoop_in_pipe;
+  logic [IDS-1:0] snoop_result;
+
+  wire snoop_taken = coh_snp_valid && dp_snp_ready;
+  wire snoop_handed_back = rrb_rel_valid && dp_rel_ready;
+  wire snoop_result_taken = dp_snp_res_valid_m3 && coh_snp_res_ready;
   wire rsp_snoop = lsu_rsp_valid && lsu_rsp_opcode == GRF_RSP_SNPRESP;
   wire rsp_data = lsu_rsp_resp == GRF_SNPRESP_I_D || lsu_rsp_resp == GRF_SNPRESP_S_D;
   wire dat_snoop = lsu_dat_valid && lsu_dat_kind == GRF_DAT_SNP;
@@ -256,6 +329,8 @@ module grf_top_sva #(
       snoop_data_due <= '0;
       snoop_parked   <= '0;
       snoop_released <= '0;
+      snoop_in_pipe  <= '0;
+      snoop_result   <= '0;
       for (int id = 0; id < IDS; id++) begin
         snoop_entry[id] <= '0;
         snoop_wait[id]  <= '0;
@@ -286,6 +361,14 @@ module grf_top_sva #(
         snoop_out[lsu_dat_id]      <= 1'b0;
         snoop_data_due[lsu_dat_id] <= 1'b0;
       end
+      if (snoop_taken) snoop_in_pipe[coh_snp_id] <= 1'b1;
+      if (snoop_handed_back) snoop_in_pipe[rrb_rel_snp_id] <= 1'b1;
+      if (dp_park_valid_m1) snoop_in_pipe[dp_park_snp_id_m1] <= 1'b0;
+      if (snoop_result_taken) begin
+        snoop_in_pipe[dp_snp_res_id_m3] <= 1'b0;
+        snoop_result[dp_snp_res_id_m3]  <= 1'b1;
+      end
+      if (rsp_snoop) snoop_result[lsu_rsp_id] <= 1'b0;
       if (home_snp_valid) snoop_out[home_snp_id] <= 1'b1;
     end
   end
@@ -293,26 +376,66 @@ module grf_top_sva #(
   a_snoop_answer_once :
   assert property (@(posedge clk) disable iff (!rst_n_sync)
       rsp_snoop |-> snoop_out[lsu_rsp_id] && !snoop_data_due[lsu_rsp_id])
-  else $error("grf_top: snoop response for id %0d, which is not waiting for one", lsu_rsp_id);
+  else
+    $error(
+        "grf_top: snoop response for id %0d, which is not waiting for one", $sampled(lsu_rsp_id)
+    );
 
   a_snoop_data_once :
   assert property (@(posedge clk) disable iff (!rst_n_sync)
       dat_snoop |-> snoop_out[lsu_dat_id] && snoop_data_due[lsu_dat_id])
-  else $error("grf_top: snoop data for id %0d, which is not waiting for any", lsu_dat_id);
+  else $error("grf_top: snoop data for id %0d, which is not waiting for any", $sampled(lsu_dat_id));
+
+  // Each stage passes a snoop on once: queue to pipe, pipe to RRB or m3, RRB
+  // back to the pipe, m3 to RSP out
+  a_snoop_taken_once :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      snoop_taken |-> snoop_out[coh_snp_id] && !snoop_in_pipe[coh_snp_id] &&
+      !snoop_parked[coh_snp_id] && !snoop_result[coh_snp_id])
+  else $error("grf_top: snoop %0d taken by the pipe again", $sampled(coh_snp_id));
+
+  a_snoop_park_held :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      dp_park_valid_m1 |-> snoop_in_pipe[dp_park_snp_id_m1])
+  else $error("grf_top: snoop %0d parked while not in the pipe", $sampled(dp_park_snp_id_m1));
+
+  a_snoop_release_parked :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      snoop_handed_back |-> snoop_parked[rrb_rel_snp_id] && !snoop_in_pipe[rrb_rel_snp_id])
+  else
+    $error("grf_top: snoop %0d handed back by the RRB while not parked", $sampled(rrb_rel_snp_id));
+
+  a_snoop_result_held :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      snoop_result_taken |-> snoop_in_pipe[dp_snp_res_id_m3] && !snoop_result[dp_snp_res_id_m3])
+  else
+    $error(
+        "grf_top: m3 result for snoop %0d, which the pipe does not hold", $sampled(dp_snp_res_id_m3)
+    );
+
+  a_snoop_rsp_after_result :
+  assert property (@(posedge clk) disable iff (!rst_n_sync) rsp_snoop |-> snoop_result[lsu_rsp_id])
+  else $error("grf_top: response for snoop %0d before its m3 result", $sampled(lsu_rsp_id));
 
   a_snoop_fresh_id :
   assert property (@(posedge clk) disable iff (!rst_n_sync)
       home_snp_valid |-> !snoop_out[home_snp_id] || rsp_snoop && lsu_rsp_id == home_snp_id && !rsp_data ||
       dat_snoop && lsu_dat_beat && lsu_dat_id == home_snp_id)
-  else $error("grf_top: snoop id %0d reused before its answer", home_snp_id);
+  else $error("grf_top: snoop id %0d reused before its answer", $sampled(home_snp_id));
 
   // Parked answer bound, counted from the first cycle the pointer is
   // satisfied, which is no earlier than the releasing write
   for (genvar id = 0; id < IDS; id++) begin : g_snoop
     a_parked_answer :
     assert property (@(posedge clk) disable iff (!rst_n_sync) snoop_wait[id] < PARK_BOUND)
-    else $error("grf_top: parked snoop %0d not answered %0d cycles after its pointer was satisfied", id,
-                snoop_wait[id]);
+    else
+      $error(
+          "grf_top: parked snoop %0d not answered %0d cycles after its pointer was satisfied",
+          id,
+          $sampled(
+              snoop_wait[id]
+          )
+      );
   end
 
   // ==========================================================================
@@ -450,8 +573,11 @@ module grf_top_sva #(
   logic [LINE_W-1:0] gain_line[3];
 
   always_comb begin
-    gain_valid   = {dp_vic_valid, dp_fill_valid && (dp_fill_state == GRF_MESI_E ||
-                                                    dp_fill_state == GRF_MESI_M), fill_gain};
+    gain_valid = {
+      dp_vic_valid,
+      dp_fill_valid && (dp_fill_state == GRF_MESI_E || dp_fill_state == GRF_MESI_M),
+      fill_gain
+    };
     gain_line[0] = read_line[fill_mshr];
     gain_line[1] = dp_fill_line;
     gain_line[2] = dp_vic_line;
@@ -459,9 +585,18 @@ module grf_top_sva #(
 
   // A new fill never finds the line writable elsewhere in the same unit
   a_fill_single :
-  assert property (@(posedge clk) disable iff (!rst_n_sync)
-      fill_gain |-> !cache_holds(read_line[fill_mshr]) && !wb_holds(read_line[fill_mshr]))
-  else $error("grf_top: owned fill of line %h while the unit already holds it", read_line[fill_mshr]);
+  assert property (@(posedge clk) disable iff (!rst_n_sync) fill_gain |-> !cache_holds(
+      read_line[fill_mshr]
+  ) && !wb_holds(
+      read_line[fill_mshr]
+  ))
+  else
+    $error(
+        "grf_top: owned fill of line %h while the unit already holds it",
+        $sampled(
+            read_line[fill_mshr]
+        )
+    );
 
 endmodule
 
@@ -482,6 +617,8 @@ bind grf_top grf_top_sva #(
     .WB_TXNS   (GRF_WBT_ENTRIES)
 ) u_grf_top_sva (
     .sb_entry_ssn_old(u_sb.entry_ssn_old),
+    .sb_entry_live   (u_sb.entry_live),
+    .sb_entry_line   (u_sb.entry_line),
     .rrb_entry_valid (u_rrb.entry_valid),
     .rrb_entry_home  (u_rrb.entry_home),
     .rrb_entry_repl  (u_rrb.entry_repl),

@@ -5,6 +5,4 @@
 bind tb_grf_top grf_owner_sva #(
     .UNITS (NCORES),
     .LINE_W(38)
-) u_grf_owner_sva (
-    .clk(clk)
-);
+) u_grf_owner_sva (.clk(clk));
