@@ -1,0 +1,23 @@
+# ============================================================================
+# formal.mk : snoop path proofs across grf_coh, grf_dpipe_mp and grf_rrb
+# ============================================================================
+
+SBY          ?= sby
+SNOOP_LIMIT  ?= 900
+
+FORMAL += snoop
+
+.PHONY: formal-snoop test-formal-snoop-park
+
+# Tasks once and cover; sby exits non-zero unless both pass, and a task
+# still running after SNOOP_LIMIT seconds fails
+formal-snoop:
+	@mkdir -p $(BUILD)/snoop/formal
+	timeout $(SNOOP_LIMIT) $(SBY) -f --prefix $(BUILD)/snoop/formal/snoop dv/formal/snoop/snoop.sby once cover
+
+# The parked-answer bound. It fails on the RTL (see the test plan), so it is
+# registered as a test and listed in KNOWN_FAILING rather than in make formal.
+TESTS += formal-snoop-park
+test-formal-snoop-park:
+	@mkdir -p $(BUILD)/snoop/formal
+	timeout $(SNOOP_LIMIT) $(SBY) -f --prefix $(BUILD)/snoop/formal/snoop dv/formal/snoop/snoop.sby park
