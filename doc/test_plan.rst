@@ -240,3 +240,214 @@ listed in the known issues.
 
 Random initial state is run only in the Verilator build. The simulator's own
 option for it needs a hook in the tool make include.
+
+7 Invariants and proofs
+=======================
+
+7.1 Invariant checkers
+----------------------
+
+Two bound checkers run in every top-level test. ``grf_top_sva`` is bound to
+every ``grf_top`` and checks one unit. ``grf_owner_sva`` is bound to the
+testbench and sees every unit, so it checks the rule that spans them. Both
+are listed in ``dv/tb/tb.f`` and use only concurrent assertions. They read
+the unit-to-unit signals of the microarchitecture specification (section 4),
+and in addition the MESI state flops, the SB entries' lines, oldest SSNs and
+live bits, and the RRB entries' lines, pointers and slots.
+
+7.1.1 Single writable copy
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A unit holds a writable copy of a line in one of four places. The table below
+gives the cycle in which each holder starts and the cycle after which it
+ends.
+
+==================  ================================================  ================================================
+Holder              Starts                                            Ends
+==================  ================================================  ================================================
+Fill                first fill beat taken (``coh_fill_valid`` with    install of its MSHR (``dp_mpf_done``), or drop
+                    ``mshr_fill_ready``) with grant E or M and no     of a prefetch fill (``dp_mpf_drop``)
+                    error; the line is that of the read request
+Cache way           install write with state E or M                   state write of a snoop or an eviction in m2
+                    (``dp_fill_valid``, m3 of the last pass)
+Victim in m3        ``dp_vic_valid``                                  the same cycle
+Write-back buffer   ``dp_vic_valid``                                  second DAT-out beat of its WriteBack, or
+                                                                      ``dp_wbq_cancel_m2`` of a snoop that takes the
+                                                                      queued data
+==================  ================================================  ================================================
+
+The install ends the fill and starts the cache way at the same clock edge.
+An eviction ends the cache way at the end of m2 and the victim is held in m3
+and then by the write-back buffer, so ownership passes without a gap and
+without a second holder. A snoop ends the copy with its m2 state write. Data
+that has left in a snoop response or a WriteBack belongs to the home, which
+grants the line to another unit only after it has that data.
+
+A second holder can only appear when some unit gains a copy, that is at an
+owned fill beat, an install, or a victim entering the write-back buffer.
+``a_single_writer`` therefore checks, in the cycle of every gain, that no
+other unit holds the line in any of the four places. Checking at the gains is
+the same as checking every cycle. ``a_fill_single`` checks that an owned fill
+beat finds the line neither writable in the unit's own cache nor in its
+write-back buffer. A unit in reset holds nothing.
+
+7.1.2 Stores visible in SSN order
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The rule applies when the active mode (MODE_STAT) was TSO or TSO with the RRB
+in the drain's d0 cycle. Let s be the oldest SSN held by a drained SB entry; a
+coalesced entry holds several SSNs and is written at once. When the drain
+reports a write (``dp_drn_done_ok_d2``), either every SSN before s is complete
+(``sb_ssn_any`` is low or ``sb_ssn_oldest`` is not before s), or the drain was
+out of order, the mode was TSO with the RRB, and a valid RRB entry of the same
+line has a pointer at or after s - 1. In the second case other units see the
+line only after that entry is released, which is after every SSN before s is
+complete. An AMO or SC that writes the cache in m4
+(``atom_amo_new_write``) follows the same rule with its own SSN, taken from
+``atom_mp_ssn`` when the maintenance pipe accepted it.
+
+7.1.3 Parked requests
+^^^^^^^^^^^^^^^^^^^^^
+
+A request may stay parked in an RRB entry only while the entry's pointer is
+unsatisfied. ``a_park_released`` counts the cycles in which an entry holds a
+parked snoop or replacement and its pointer is satisfied, and fails when the
+count reaches 8, the parked-answer bound of the memory model specification.
+``a_parked_answer`` applies the same bound end to end: the response flit of a
+parked snoop must leave RSP out at most 7 cycles after the first cycle in
+which its entry's pointer is satisfied. The SB reports a write in the cycle
+after it, so this is the bound of 8 cycles from the releasing write.
+
+7.1.4 Snoops answered once and the load address rule
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``a_snoop_answer_once`` and ``a_snoop_data_once`` accept a snoop response
+only for an id that the home has out and that has not been answered, and
+data beats only for a response that announced data. ``a_snoop_fresh_id``
+checks that the home reuses no id before its answer. ``a_load_address_rule``
+checks that a load that completes past older stores (``lq_rrb_valid`` with
+``rrb_lq_grant``) has a greater line than every undrained SB entry. Older
+stores still in the SQ are not covered by this check.
+
+7.1.5 Checkers against planted bugs
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each invariant was shown to fire on a planted bug, applied to a copy by
+``make mutants``. The assertion column names the checker whose failure was
+read in the test log. The rows are in ``dv/mutants/mutants.tsv`` and the results
+below are from ``make mutants MUTANT_UNITS="dpipe sb rrb"``.
+
+=====  ==========================================  ================  ========================  ======
+Row    Planted bug                                 Test              Assertion                 Result
+=====  ==========================================  ================  ========================  ======
+m31    a SnpUnique or eviction leaves the way in   test-top-random2  a_single_writer           killed
+       E instead of I
+m32    the SB drain sees no older live entry, so   test-top-random2  a_drain_ssn_order         killed
+       any owned entry drains
+m33    an RRB entry with a parked snoop is never   test-top-random4  a_park_released,          killed
+       released                                                      a_parked_answer
+m34    a parked snoop also continues down the      test-top-random4  a_snoop_result_held,      killed
+       maintenance pipe                                              a_snoop_answer_once
+=====  ==========================================  ================  ========================  ======
+
+The SB's own checker also fires on m32, the RRB's own checker on m33 and the
+agent's own checker on m34. The whole run of the 13 rows of the three units
+took 7 min 47 s with two jobs, and every row was killed. The once task of the
+snoop proof fails at step 6, in 12 s, when the m34 change is applied to its
+copy of ``grf_dpipe_mp``.
+
+7.2 Proofs
+----------
+
+The proofs run in ``make formal`` with SymbiYosys, at small sizes set with
+the ``_CFG`` defines. The four properties of the requirements and the proofs
+that cover them are listed below. The run times are wall-clock times of one
+run on a shared machine. ``make formal-snoop`` runs the once and cover tasks
+side by side in 3 min 0 s, and the cover task reaches all four cover points.
+
+========================================  ======================================  ==============  ===================  ==========
+Property                                  Proof (file, task)                      Engine          Depth                Time
+========================================  ======================================  ==============  ===================  ==========
+Out-of-order drains keep the address      ``dv/formal/sb/sb.sby``, prove          smtbmc          unbounded,           58 s
+rule                                                                              bitwuzla        k-induction 4
+Every snoop answered exactly once,        ``dv/formal/snoop/snoop.sby``, once     smtbmc          bounded, 16 cycles   2 min 59 s
+across grf_coh, grf_dpipe_mp, grf_rrb                                             bitwuzla
+Every snoop answered exactly once, the    ``dv/formal/coh/coh.sby``, prove and    smtbmc          unbounded,           40 s, 30 s
+agent alone                               prove2                                  bitwuzla        k-induction 4
+Parked request leaves the RRB within the  ``dv/formal/rrb/rrb.sby``, prove        abc pdr         unbounded            2 s
+bound once its pointer is satisfied
+Parked snoop answered within 8 cycles,    ``dv/formal/snoop/snoop.sby``, park     smtbmc          bounded, 20 cycles   fails at
+across the three units                                                            bitwuzla                             step 14,
+                                                                                                                       4 min 15 s
+Each store drains exactly once            ``dv/formal/sb/sb.sby``, prove          smtbmc          unbounded,           58 s
+                                                                                  bitwuzla        k-induction 4
+========================================  ======================================  ==============  ===================  ==========
+
+The address rule is proved for drains only. For a load that completes past
+older stores it is checked in simulation by ``a_load_address_rule`` against
+the SB's entries, and older stores still in the SQ are not covered by a proof.
+The RRB proof bounds the time from a satisfied pointer to the hand-back at
+five cycles with two entries, assuming that the pipe takes a released snoop
+at least every other cycle.
+
+7.2.1 Snoop path proof
+^^^^^^^^^^^^^^^^^^^^^^
+
+The harness ``grf_snoop_formal`` instantiates ``grf_coh``, the maintenance
+pipe ``grf_dpipe_mp`` and ``grf_rrb`` with a four-entry snoop queue, two RRB
+entries and two sets of two ways, and connects them as ``grf_top`` does. The
+tag macro and the MESI and PLRU flops are replaced by free inputs, so every
+lookup may return any tag row and any state. The store pipe is replaced by a
+model that takes a drain in d0 unless a snoop holds its line or has it in m1
+or m2, asks the RRB for an entry when the drain is out of order, and writes
+in d1 when a free input says that the state check passes. Fills, AMOs,
+prefetches, ownership probes and the LR hold are tied off. The snoop ids are
+limited to four and the snoop lines to two, one in each set.
+
+The environment keeps the rules of the interface specification that the
+snoop path depends on. They are listed below.
+
+* The home sends a snoop only with an SNP credit, with an id that is not
+  out, and to a line that has no snoop out.
+* The home returns each RSP-out and DAT-out credit one cycle after the flit,
+  and may return more. CompAck is held until it is sent.
+* The oldest incomplete SSN only moves forward, by at most three a cycle. A
+  flush keeps every complete store.
+* A load makes no RRB entry for a line under a snoop in m1 or m2, and the SB
+  marks a boundary only with the open group full.
+
+The properties of each task are listed below.
+
+=======  ===========================================================================
+Task     Properties
+=======  ===========================================================================
+once     The queue hands each snoop to the pipe once. The pipe parks a snoop or
+         gives its m3 result only while it holds it, and the RRB hands back only a
+         parked snoop. Each RSP-out response and each DAT-out beat answers a
+         snoop that is out, after its m3 result, once. A snoop taken by the pipe
+         parks or reaches m3 within 8 cycles, and its response leaves within 8
+         cycles of m3.
+park     The response of a parked snoop leaves at most 8 cycles after the drain
+         write that satisfies its entry's pointer.
+cover    A snoop parks, a parked snoop is answered after its pointer is satisfied,
+         an I_D response leaves, and both RRB entries hold a parked snoop.
+=======  ===========================================================================
+
+Together with the agent proof, which shows that a queued snoop reaches the
+pipe within its bound, and the RRB proof, which shows that a parked snoop is
+handed back once its pointer is satisfied, every stage of the path is covered.
+The once task is bounded at 16 cycles from reset, so it shows no loss or
+repetition within that depth and is not a proof for longer runs.
+
+The park task lets the oldest-SSN report move only in the cycle after a
+drain's write, as the SB reports it, so its count starts one cycle after the
+releasing write and a response may leave at most 7 cycles after the first
+satisfied cycle. The task fails. In its counterexample two snoops park in
+the two entries of one release group and a drain write satisfies both
+pointers. The RRB hands back the other snoop first. When the snoop of line 1
+is in m0, an in-order drain to line 1 enters d0, meets the snoop in m1 and
+sends it round the pipe again, so its response leaves 9 cycles after the
+write. This is case P-6 of the protocol models: a drain in d0 must wait
+while a released snoop of its line is in m0, and the RTL does not yet make it
+wait. The task is registered as the test ``formal-snoop-park`` and listed in
+``KNOWN_FAILING``. ``a_parked_answer`` did not fire in test-top-random4 or test-top-litmus-rrb.

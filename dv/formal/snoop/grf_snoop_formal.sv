@@ -57,8 +57,9 @@ module grf_snoop_formal (
   localparam [WAIT_W-1:0] PIPE_BOUND = 6'd8;
   localparam [WAIT_W-1:0] RSP_BOUND = 6'd8;
 
-  // A parked snoop's response leaves within this many cycles of the first
-  // cycle in which its pointer is satisfied.
+  // A parked snoop's response leaves at most 8 cycles after the write that
+  // satisfies its pointer, which is 7 after the first cycle the pointer is
+  // seen satisfied. The counter reaches PARK_BOUND one cycle past that.
   localparam [WAIT_W-1:0] PARK_BOUND = 6'd8;
 
   // ==========================================================================
@@ -668,6 +669,8 @@ module grf_snoop_formal (
   reg [3:0] ck_txn_last;
   reg [SSN_W-1:0] oldest_last;
   reg oldest_seen;
+  reg any_last;
+  reg [SSN_W-1:0] report_last;
 
   always @(*) begin
     if (!started) assume (!rst_n);
@@ -705,6 +708,14 @@ module grf_snoop_formal (
     end
     if (sq_flush_valid) assume (!ssn_before(sq_flush_ssn[SSN_W-1:0], oldest_last - 1'b1));
 
+`ifdef GRF_SNOOP_PARK_BOUND
+    // The bound is counted from a store's write. The SB reports a completion
+    // in the cycle after the write (d2), so the report moves only then and
+    // the count starts one cycle after the write.
+    if (started && rst_n && (sb_ssn_any != any_last || sb_ssn_oldest[SSN_W-1:0] != report_last))
+      assume (d2_written);
+`endif
+
     // The SB marks a boundary only with the group full
     if (sb_boundary_valid) assume (rrb_group_full);
 
@@ -718,6 +729,8 @@ module grf_snoop_formal (
     ck_last       <= rst_n && mshr_compack_valid;
     ck_taken_last <= coh_compack_ready;
     ck_txn_last   <= mshr_compack_txn;
+    any_last      <= sb_ssn_any;
+    report_last   <= sb_ssn_oldest[SSN_W-1:0];
     if (!rst_n) begin
       oldest_seen <= 1'b0;
       oldest_last <= {SSN_W{1'b0}};
