@@ -435,7 +435,7 @@ class tb_env;
     $display("tb: home reads %0d, WriteBacks %0d, snoops %0d, recalls %0d, error fills %0d",
              home.reads_done, home.writebacks, home.snoops_sent, home.recalls,
              home.error_fills_sent);
-    $display("tb: longest CompAck wait after a fill with no channel stalled: %0d cycles",
+    $display("tb: longest CompAck wait after a fill: %0d cycles with RSP and DAT credits",
              home.compack_worst);
     $display("tb: snoop responses I %0d S %0d I_D %0d S_D %0d I_WB %0d", home.resp_count[0],
              home.resp_count[1], home.resp_count[2], home.resp_count[3], home.resp_count[4]);

@@ -13,12 +13,6 @@ localparam int TB_CHANNELS = 6;
 
 localparam int TB_SNOOP_WAIT_LIMIT = 20000;
 
-// CompAck after the second fill beat: the install waits for a
-// maintenance-pipe slot, so only a generous bound holds, and only while no
-// channel is stalled. After an error fill nothing is installed, and the
-// interface (5.3) bounds the CompAck at 16 cycles while RSP out has credits.
-localparam int TB_COMPACK_LIMIT = 200;
-localparam int TB_COMPACK_ERROR_LIMIT = 16;
 
 // ----------------------------------------------------------------------------
 // Knobs
@@ -56,6 +50,7 @@ class tb_flit;
   int                   grant;
   bit                   error;
   bit           [255:0] data;
+  int                   credits;
   tb_home_snoop         snoop;
   tb_home_wb            wb;
   tb_home_txn           owner;
@@ -110,7 +105,9 @@ class tb_home_txn;
   int            grant;
   int            beats_sent;
   longint        last_beat_cycle;
-  bit            stalled;
+  int            credit_cycles;  // cycles since that beat with RSP and DAT credits held
+  bit            late;
+  bit            ack_seen;
   bit            aborted;
   int            probe                = TB_NONE;  // a snoop of one unit, outside the directory
 endclass
@@ -740,7 +737,6 @@ class tb_home;
   function void take_rsp(tb_home_port port, tb_flit flit);
     if (flit.opcode == GRF_RSP_COMPACK) begin
       tb_home_txn txn;
-      int         limit;
       if (flit.id > 15 || !port.reads.exists(flit.id)) begin
         fail($sformatf("CompAck for read txn %0d, which is not outstanding", flit.id));
         return;
@@ -750,14 +746,14 @@ class tb_home;
         fail($sformatf("CompAck for read txn %0d before both fill beats", flit.id));
         return;
       end
-      limit = txn.error ? TB_COMPACK_ERROR_LIMIT : TB_COMPACK_LIMIT;
-      if (!txn.stalled && !txn.error && flit.cycle - txn.last_beat_cycle > compack_worst)
-        compack_worst = flit.cycle - txn.last_beat_cycle;
-      if (!txn.stalled && knobs.starve == 0 && flit.cycle - txn.last_beat_cycle > limit) begin
+      if (flit.credits > compack_worst) compack_worst = flit.credits;
+      if (flit.credits > GRF_COMPACK_BOUND && !txn.late) begin
         fail($sformatf(
-             "CompAck for read txn %0d %0d cycles after the second beat",
+             "CompAck for read txn %0d of line %h after %0d cycles with credits, bound %0d",
              flit.id,
-             flit.cycle - txn.last_beat_cycle
+             txn.line,
+             flit.credits,
+             GRF_COMPACK_BOUND
              ));
       end
       port.reads.delete(flit.id);
@@ -840,6 +836,7 @@ class tb_home;
   function void sample (tb_home_port port);
     virtual tb_grf_if vif;
     vif = port.vif;
+    count_compack_credits(port);
 
     // Flits sent by the unit use one of its credits
     if (vif.lsu_req_valid) begin
@@ -872,6 +869,10 @@ class tb_home;
       flit.opcode = vif.lsu_rsp_opcode;
       flit.resp   = vif.lsu_rsp_resp;
       flit.id     = vif.lsu_rsp_id;
+      if (flit.opcode == GRF_RSP_COMPACK && port.reads.exists(flit.id)) begin
+        flit.credits = port.reads[flit.id].credit_cycles;
+        port.reads[flit.id].ack_seen = 1'b1;
+      end
       note(port.core, $sformatf("RSP opcode %0d resp %0d id %0d", flit.opcode, flit.resp, flit.id));
       port.rsp_in.push_back(flit);
     end
@@ -903,6 +904,30 @@ class tb_home;
       fail($sformatf("unit %0d returned an RSP-in credit it never had", port.core));
     if (port.home_credits[2] > GRF_DATIN_CREDITS)
       fail($sformatf("unit %0d returned a DAT-in credit it never had", port.core));
+  endfunction
+
+  // CompAck bound (interface 5.3): a cycle counts once the second fill beat
+  // has reached the unit and only while the unit holds an RSP-out credit and
+  // a DAT-out credit. The count is taken before this cycle's flits use them.
+  function void count_compack_credits(tb_home_port port);
+    bit held;
+    held = port.unit_credits[TB_CH_RSP] > 0 && port.unit_credits[TB_CH_DAT] > 0;
+    foreach (port.reads[id]) begin
+      tb_home_txn txn;
+      txn = port.reads[id];
+      if (txn.state != TXN_ACK || txn.ack_seen || cycle <= txn.last_beat_cycle || !held) continue;
+      txn.credit_cycles++;
+      if (txn.credit_cycles > GRF_COMPACK_BOUND && !txn.late) begin
+        txn.late = 1'b1;
+        fail($sformatf(
+             "no CompAck for read txn %0d of line %h after %0d cycles with credits, bound %0d",
+             id,
+             txn.line,
+             txn.credit_cycles,
+             GRF_COMPACK_BOUND
+             ));
+      end
+    end
   endfunction
 
   // At most one flit per channel per cycle is taken from the input buffers,
@@ -1030,14 +1055,6 @@ class tb_home;
     end
   endfunction
 
-  // A channel is stalled while the home starves it or holds back the unit's
-  // credits.
-  function bit channel_stalled(tb_home_port port);
-    foreach (starving[ch]) if (starving[ch]) return 1'b1;
-    foreach (port.unit_credits[ch]) if (port.unit_credits[ch] == 0) return 1'b1;
-    return 1'b0;
-  endfunction
-
   function void random_recall();
     tb_line_t candidates[$];
     if (knobs.recall_rate == 0 || !rng.chance(knobs.recall_rate, 10000)) return;
@@ -1074,7 +1091,6 @@ class tb_home;
     progress();
     foreach (ports[c]) begin
       drive(ports[c]);
-      foreach (ports[c].reads[id]) ports[c].reads[id].stalled |= channel_stalled(ports[c]);
     end
     foreach (ports[c]) begin
       foreach (ports[c].snoops[id]) begin
