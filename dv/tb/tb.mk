@@ -126,3 +126,44 @@ test-top-fig-lock:
 
 test-top-fig-wayreads:
 	$(call tb_run,fig-wayreads,$(TB_SOURCES),43,tso,+test=fig_wayreads)
+
+# ============================================================================
+# Request reorder buffer at the top level: directed cases and two-unit litmus
+# ============================================================================
+
+TB_LITMUS2 = $(shell $(TB_LIT) select --max-cores 2 $(TB_LITMUS))
+
+TB_TESTS_RRB := top-litmus2-tso top-litmus2-rrb top-litmus2-rvwmo
+
+TB_TESTS += $(TB_TESTS_RRB)
+TESTS    += $(TB_TESTS_RRB)
+
+.PHONY: $(addprefix test-,$(TB_TESTS_RRB))
+
+# ----------------------------------------------------------------------------
+# Litmus tests on two units; tests with more threads are left out
+# ----------------------------------------------------------------------------
+
+# $(call tb_litmus2,NAME,MODE,MODEL,SEED)
+define tb_litmus2
+	@mkdir -p $(TB_BUILD)
+	rm -f $(TB_BUILD)/$(1).trace.*
+	$(TB_LIT) pack $(TB_BUILD)/$(1).prog $(TB_LITMUS2)
+	$(call sim_run,tb_grf_top,$(TB_SOURCES),$(4)) +test=litmus +mode=$(2) +iters=$(TB_ITERS) \
+	  +prefix_stores=20 +prog=$(TB_BUILD)/$(1).prog +outcomes=$(TB_BUILD)/$(1).out \
+	  +trace=$(TB_BUILD)/$(1).trace
+	$(TB_LIT) judge $(TB_BUILD)/$(1).out --model $(3) $(TB_LITMUS2)
+	$(TB_LIT) traces --model $(3) $(TB_BUILD)/$(1).trace.* > $(TB_BUILD)/$(1).traces.log \
+	  || { tail -n 20 $(TB_BUILD)/$(1).traces.log; exit 1; }
+	tail -n 1 $(TB_BUILD)/$(1).traces.log
+	$(call tb_check,$(1),$(3))
+endef
+
+test-top-litmus2-tso:
+	$(call tb_litmus2,litmus2-tso,tso,tso,51)
+
+test-top-litmus2-rrb:
+	$(call tb_litmus2,litmus2-rrb,rrb,tso,52)
+
+test-top-litmus2-rvwmo:
+	$(call tb_litmus2,litmus2-rvwmo,rvwmo,rvwmo,53)

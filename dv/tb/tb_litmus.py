@@ -8,6 +8,7 @@
     tb_litmus.py pack OUT.prog FILE.lit...
     tb_litmus.py judge OUTCOMES --model tso|rvwmo FILE.lit...
     tb_litmus.py traces --model tso|rvwmo TRACE...
+    tb_litmus.py select --max-cores N FILE.lit...
 """
 
 import os
@@ -173,6 +174,14 @@ def traces(model, paths):
     return 1 if failed else 0
 
 
+def select(max_cores, paths):
+    """Prints the tests that run on at most max_cores units."""
+    for path in paths:
+        if len(litmus.parse(path).cores) <= max_cores:
+            print(path)
+    return 0
+
+
 def main(argv):
     if len(argv) >= 3 and argv[0] == "pack":
         return pack(argv[1], argv[2:])
@@ -180,6 +189,8 @@ def main(argv):
         return judge(argv[1], argv[3], argv[4:])
     if len(argv) >= 3 and argv[0] == "traces" and argv[1] == "--model":
         return traces(argv[2], argv[3:])
+    if len(argv) >= 3 and argv[0] == "select" and argv[1] == "--max-cores":
+        return select(int(argv[2]), argv[3:])
     print(__doc__.strip())
     return 2
 
