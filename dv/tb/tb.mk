@@ -167,3 +167,18 @@ test-top-litmus2-rrb:
 
 test-top-litmus2-rvwmo:
 	$(call tb_litmus2,litmus2-rvwmo,rvwmo,rvwmo,53)
+
+# ----------------------------------------------------------------------------
+# Directed cases in TSO with the RRB
+# ----------------------------------------------------------------------------
+
+TB_TESTS_RRB_DIRECTED := top-dr19
+
+TB_TESTS += $(TB_TESTS_RRB_DIRECTED)
+TESTS    += $(TB_TESTS_RRB_DIRECTED)
+
+.PHONY: $(addprefix test-,$(TB_TESTS_RRB_DIRECTED))
+
+# Two units each park a fill behind the other's store (DR-19)
+test-top-dr19:
+	$(call tb_run,dr19,$(TB_SOURCES),61,tso,+test=dr19)

@@ -26,6 +26,7 @@ package tb_grf_pkg;
   `include "tb_axi.svh"
   `include "tb_gen.svh"
   `include "tb_env.svh"
+  `include "tb_tests_rrb.svh"
   `include "tb_tests.svh"
 
 endpackage

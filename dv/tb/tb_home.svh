@@ -221,6 +221,12 @@ class tb_home;
   bit           log_on;
   int           resp_count       [8          ];
 
+  // Directed control of single lines: reads of a hidden line stay out of the
+  // directory until released, and held reads wait there without starting.
+  bit           [7:0] hidden_reads[tb_line_t];
+  bit           [7:0] held_reads  [tb_line_t];
+  tb_home_txn   hidden           [$          ];
+
   function new(int ncores, longint unsigned seed, tb_trace trace);
     this.ncores = ncores;
     this.trace  = trace;
@@ -260,7 +266,7 @@ class tb_home;
   endfunction
 
   function bit idle();
-    if (active.size() != 0) return 1'b0;
+    if (active.size() != 0 || hidden.size() != 0) return 1'b0;
     foreach (ports[c]) begin
       if (ports[c].wbs.size() != 0 || ports[c].snoops.size() != 0) return 1'b0;
       if (ports[c].req_in.size() != 0 || ports[c].rsp_in.size() != 0 || ports[c].dat_in.size() != 0)
@@ -315,6 +321,11 @@ class tb_home;
 
   function void enqueue(tb_home_txn txn);
     tb_home_line entry;
+    if (!txn.recall && hidden_reads.exists(txn.line) && hidden_reads[txn.line][txn.core]) begin
+      note(txn.core, $sformatf("read of line %h hidden", txn.line));
+      hidden.push_back(txn);
+      return;
+    end
     entry = line_of(txn.line);
     if (entry.active == null) begin
       entry.active    = txn;
@@ -323,6 +334,31 @@ class tb_home;
     end else begin
       entry.waiting.push_back(txn);
     end
+  endfunction
+
+  // Hidden reads of the line enter the directory in their arrival order.
+  function void release_hidden(tb_line_t line);
+    tb_home_txn released[$];
+    hidden_reads.delete(line);
+    for (int i = 0; i < hidden.size(); i++) begin
+      if (hidden[i].line == line) begin
+        released.push_back(hidden[i]);
+        hidden.delete(i);
+        i--;
+      end
+    end
+    foreach (released[i]) enqueue(released[i]);
+  endfunction
+
+  function bit read_held(tb_home_txn txn);
+    return !txn.recall && held_reads.exists(txn.line) && held_reads[txn.line][txn.core];
+  endfunction
+
+  // The unit whose read of the line is in the directory's active slot
+  function int active_reader(tb_line_t line);
+    if (!lines.exists(line) || lines[line].active == null || lines[line].active.recall)
+      return TB_NONE;
+    return lines[line].active.core;
   endfunction
 
   function int start_delay();
@@ -541,7 +577,7 @@ class tb_home;
       bit         all_done;
       txn = active[i];
       case (txn.state)
-        TXN_WAIT: if (cycle >= txn.start_cycle) start(txn);
+        TXN_WAIT: if (cycle >= txn.start_cycle && !read_held(txn)) start(txn);
         TXN_SNOOP: begin
           all_done = 1'b1;
           foreach (txn.snoops[k]) all_done &= txn.snoops[k].complete;

@@ -3,7 +3,7 @@
 // Test sequences selected by +test
 // ============================================================================
 
-class tb_tests extends tb_env;
+class tb_tests extends tb_tests_rrb;
 
   int unsigned       iterations;
   int                litmus_runs;
@@ -79,7 +79,11 @@ class tb_tests extends tb_env;
       "fig_store":    test_fig_store();
       "fig_lock":     test_fig_lock();
       "fig_wayreads": test_fig_wayreads();
-      default:        fail($sformatf("unknown test %s", test));
+      default: begin
+        bit known;
+        run_rrb_test(test, known);
+        if (!known) fail($sformatf("unknown test %s", test));
+      end
     endcase
 
     write_trace();

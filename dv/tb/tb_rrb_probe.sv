@@ -1,0 +1,171 @@
+// ============================================================================
+// tb_rrb_probe.sv
+// Reorder-buffer events of each unit for directed tests
+// ============================================================================
+
+// Counts and last values of unit-to-unit signals, kept per unit
+package tb_rrb_probe_pkg;
+
+  localparam int UNITS = 8;
+
+  typedef struct {
+    longint cycles;
+    int     hit_way;           // way of the last load hit
+    longint hits;
+    longint entries;           // RRB entries made or joined by drains
+    longint load_entries;      // the same by loads
+    logic   [37:0] entry_line;
+    int     entry_way;
+    longint snoop_parks;       // snoops parked in a home slot
+    longint repl_parks;        // replacements parked in a replacement slot
+    longint repl_withdraws;
+    longint repl_releases;
+    longint victim_drops;      // prefetch fills dropped at victim choice
+    longint victims;           // victim choices
+    int     victim_way;
+    longint ooo_drains;
+    longint boundaries;
+    longint flush_clamps;
+    bit     rrb_empty;
+    bit     rrb_full;
+    bit     group_full;
+    bit     mode_pending;
+    longint full_cycles;       // cycles with every entry taken
+    longint group_full_cycles;
+  } tb_rrb_view_t;
+
+  tb_rrb_view_t view[UNITS];
+
+  // Unit number from the instance path (g_unit[N])
+  function automatic int unit_of(string path);
+    int open_at;
+    int number;
+    open_at = -1;
+    for (int i = 0; i + 7 < path.len(); i++) begin
+      if (path.substr(i, i + 6) == "g_unit[") begin
+        open_at = i + 7;
+        break;
+      end
+    end
+    if (open_at < 0) return 0;
+    number = 0;
+    for (int i = open_at; i < path.len() && path[i] != "]"; i++) number = 10 * number + (path[i] - "0");
+    return number;
+  endfunction
+
+endpackage
+
+module tb_rrb_probe #(
+    parameter int LQ_IDX_W = 5,
+    parameter int WAY_W    = 3,
+    parameter int LINE_W   = 38,
+    parameter int IDX_W    = 4
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [           1:0] dp_ld_res_valid_s3,
+    input logic [         2*2-1:0] dp_ld_res_kind_s3,
+    input logic [     2*WAY_W-1:0] dp_ld_res_way_s3,
+    input logic [           1:0] dp_ld_res_hit_s3,
+    input logic                  sb_rrb_valid_d0,
+    input logic                  rrb_sb_grant_d0,
+    input logic [      LINE_W-1:0] sb_rrb_line_d0,
+    input logic [       WAY_W-1:0] sb_rrb_way_d0,
+    input logic                  sb_drn_valid_d0,
+    input logic                  sb_drn_ooo_d0,
+    input logic                  sb_boundary_valid,
+    input logic                  lq_rrb_valid,
+    input logic                  rrb_lq_grant,
+    input logic                  dp_park_valid_m1,
+    input logic                  coh_repl_park_valid,
+    input logic                  mshr_repl_withdraw,
+    input logic                  rrb_repl_rel_valid,
+    input logic                  coh_vic_valid_m2,
+    input logic [       WAY_W-1:0] coh_vic_way_m2,
+    input logic                  coh_vic_drop_m2,
+    input logic                  sq_flush_valid,
+    input logic                  rrb_empty,
+    input logic                  rrb_full,
+    input logic                  rrb_group_full,
+    input logic                  regs_mode_pending
+);
+
+  import tb_rrb_probe_pkg::*;
+
+  int unit;
+
+  initial unit = unit_of($sformatf("%m"));
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      view[unit].cycles++;
+      for (int pipe = 0; pipe < 2; pipe++) begin
+        if (dp_ld_res_valid_s3[pipe] && dp_ld_res_kind_s3[2*pipe+:2] == 2'd0 &&
+            dp_ld_res_hit_s3[pipe]) begin
+          view[unit].hit_way = int'(dp_ld_res_way_s3[WAY_W*pipe+:WAY_W]);
+          view[unit].hits++;
+        end
+      end
+      if (sb_rrb_valid_d0 && rrb_sb_grant_d0) begin
+        view[unit].entries++;
+        view[unit].entry_line = sb_rrb_line_d0;
+        view[unit].entry_way  = int'(sb_rrb_way_d0);
+      end
+      if (sb_drn_valid_d0 && sb_drn_ooo_d0) view[unit].ooo_drains++;
+      if (sb_boundary_valid) view[unit].boundaries++;
+      if (lq_rrb_valid && rrb_lq_grant) view[unit].load_entries++;
+      if (dp_park_valid_m1) view[unit].snoop_parks++;
+      if (coh_repl_park_valid) view[unit].repl_parks++;
+      if (mshr_repl_withdraw) view[unit].repl_withdraws++;
+      if (rrb_repl_rel_valid) view[unit].repl_releases++;
+      if (coh_vic_valid_m2) begin
+        view[unit].victims++;
+        view[unit].victim_way = int'(coh_vic_way_m2);
+        if (coh_vic_drop_m2) view[unit].victim_drops++;
+      end
+      if (sq_flush_valid) view[unit].flush_clamps++;
+      if (rrb_full) view[unit].full_cycles++;
+      if (rrb_group_full) view[unit].group_full_cycles++;
+    end
+    view[unit].rrb_empty    = rrb_empty;
+    view[unit].rrb_full     = rrb_full;
+    view[unit].group_full   = rrb_group_full;
+    view[unit].mode_pending = regs_mode_pending;
+  end
+
+endmodule
+
+bind grf_top tb_rrb_probe #(
+    .LQ_IDX_W(GRF_LQ_IDX_W),
+    .WAY_W   (GRF_WAY_W),
+    .LINE_W  (GRF_LINE_ADDR_W),
+    .IDX_W   (GRF_RRB_IDX_W)
+) u_tb_rrb_probe (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .dp_ld_res_valid_s3 (dp_ld_res_valid_s3),
+    .dp_ld_res_kind_s3  (dp_ld_res_kind_s3),
+    .dp_ld_res_way_s3   (dp_ld_res_way_s3),
+    .dp_ld_res_hit_s3   (dp_ld_res_hit_s3),
+    .sb_rrb_valid_d0    (sb_rrb_valid_d0),
+    .rrb_sb_grant_d0    (rrb_sb_grant_d0),
+    .sb_rrb_line_d0     (sb_rrb_line_d0),
+    .sb_rrb_way_d0      (sb_rrb_way_d0),
+    .sb_drn_valid_d0    (sb_drn_valid_d0),
+    .sb_drn_ooo_d0      (sb_drn_ooo_d0),
+    .sb_boundary_valid  (sb_boundary_valid),
+    .lq_rrb_valid       (lq_rrb_valid),
+    .rrb_lq_grant       (rrb_lq_grant),
+    .dp_park_valid_m1   (dp_park_valid_m1),
+    .coh_repl_park_valid(coh_repl_park_valid),
+    .mshr_repl_withdraw (mshr_repl_withdraw),
+    .rrb_repl_rel_valid (rrb_repl_rel_valid),
+    .coh_vic_valid_m2   (coh_vic_valid_m2),
+    .coh_vic_way_m2     (coh_vic_way_m2),
+    .coh_vic_drop_m2    (coh_vic_drop_m2),
+    .sq_flush_valid     (sq_flush_valid),
+    .rrb_empty          (rrb_empty),
+    .rrb_full           (rrb_full),
+    .rrb_group_full     (rrb_group_full),
+    .regs_mode_pending  (regs_mode_pending)
+);
