@@ -172,7 +172,13 @@ test-top-litmus2-rvwmo:
 # Directed cases in TSO with the RRB
 # ----------------------------------------------------------------------------
 
-TB_TESTS_RRB_DIRECTED := top-dr19
+TB_TESTS_RRB_DIRECTED := top-dr19 top-rrb-snp-load top-rrb-pin7 top-rrb-dr5 top-rrb-full \
+                         top-rrb-group-full top-rrb-atomic-parked top-rrb-flush-parked \
+                         top-rrb-mode-change
+
+# Seven pins in one set, or sixteen entries, need release groups larger than
+# the default of two.
+TB_SOURCES_GROUP16 = +define+GRF_RRB_GROUP_CFG=16 $(TB_SOURCES)
 
 TB_TESTS += $(TB_TESTS_RRB_DIRECTED)
 TESTS    += $(TB_TESTS_RRB_DIRECTED)
@@ -182,3 +188,27 @@ TESTS    += $(TB_TESTS_RRB_DIRECTED)
 # Two units each park a fill behind the other's store (DR-19)
 test-top-dr19:
 	$(call tb_run,dr19,$(TB_SOURCES),61,tso,+test=dr19)
+
+test-top-rrb-snp-load:
+	$(call tb_run,rrb-snp-load,$(TB_SOURCES),62,tso,+test=snp_load)
+
+test-top-rrb-pin7:
+	$(call tb_run,rrb-pin7,$(TB_SOURCES_GROUP16),63,tso,+test=pin7)
+
+test-top-rrb-dr5:
+	$(call tb_run,rrb-dr5,$(TB_SOURCES_GROUP16),64,tso,+test=dr5_pin7)
+
+test-top-rrb-full:
+	$(call tb_run,rrb-full,$(TB_SOURCES_GROUP16),65,tso,+test=rrb_full)
+
+test-top-rrb-group-full:
+	$(call tb_run,rrb-group-full,$(TB_SOURCES),66,tso,+test=group_full)
+
+test-top-rrb-atomic-parked:
+	$(call tb_run,rrb-atomic-parked,$(TB_SOURCES),67,tso,+test=atomic_parked)
+
+test-top-rrb-flush-parked:
+	$(call tb_run,rrb-flush-parked,$(TB_SOURCES),68,tso,+test=flush_parked)
+
+test-top-rrb-mode-change:
+	$(call tb_run,rrb-mode-change,$(TB_SOURCES),69,tso,+test=mode_change)

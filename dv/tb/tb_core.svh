@@ -149,6 +149,8 @@ class tb_core;
   bit                     flushed_last;
   longint                 removed         [bit [7:0]];
   int                     flush_ssn                      = TB_NONE;
+  int                     directed_flush_pc              = TB_NONE;  // flush at this op once
+  int                     directed_restart_pc;
 
   // Port state seen last cycle
   bit                     ready_seen;
@@ -681,6 +683,17 @@ class tb_core;
       flush_at(0, head.pc + 1, "exception");
       last_retire = cycle;
       return 1'b1;
+    end
+
+    // Flush asked for by a directed test, restarting at its own pc
+    if (directed_flush_pc != TB_NONE) begin
+      foreach (rob[i]) begin
+        if (rob[i].pc == directed_flush_pc && flushable(i)) begin
+          directed_flush_pc = TB_NONE;
+          flush_at(i, directed_restart_pc, "directed");
+          return 1'b1;
+        end
+      end
     end
 
     // Squash

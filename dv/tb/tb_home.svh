@@ -226,6 +226,7 @@ class tb_home;
   bit           [7:0] hidden_reads[tb_line_t];
   bit           [7:0] held_reads  [tb_line_t];
   tb_home_txn   hidden           [$          ];
+  longint       last_compack     [tb_line_t  ];
 
   function new(int ncores, longint unsigned seed, tb_trace trace);
     this.ncores = ncores;
@@ -908,6 +909,7 @@ class tb_home;
       if (flit.opcode == GRF_RSP_COMPACK && port.reads.exists(flit.id)) begin
         flit.credits = port.reads[flit.id].credit_cycles;
         port.reads[flit.id].ack_seen = 1'b1;
+        last_compack[port.reads[flit.id].line] = cycle;
       end
       note(port.core, $sformatf("RSP opcode %0d resp %0d id %0d", flit.opcode, flit.resp, flit.id));
       port.rsp_in.push_back(flit);

@@ -35,6 +35,7 @@ package tb_rrb_probe_pkg;
   } tb_rrb_view_t;
 
   tb_rrb_view_t view[UNITS];
+  logic [37:0]  entry_lines[UNITS][$];  // line of every entry made by a drain
 
   // Unit number from the instance path (g_unit[N])
   function automatic int unit_of(string path);
@@ -110,6 +111,7 @@ module tb_rrb_probe #(
         view[unit].entries++;
         view[unit].entry_line = sb_rrb_line_d0;
         view[unit].entry_way  = int'(sb_rrb_way_d0);
+        entry_lines[unit].push_back(sb_rrb_line_d0);
       end
       if (sb_drn_valid_d0 && sb_drn_ooo_d0) view[unit].ooo_drains++;
       if (sb_boundary_valid) view[unit].boundaries++;

@@ -4,16 +4,25 @@
 // ============================================================================
 
 localparam longint unsigned TB_RRB_PAGE_BASE = 64'h0900_0000;  // above every random page
+localparam longint unsigned TB_RRB_LOW_BASE  = 64'h40;  // below every random page
 localparam int              TB_RRB_WAIT      = 20000;
+
+typedef enum int {
+  TB_PLACE_RANDOM,
+  TB_PLACE_HIGH,
+  TB_PLACE_LOW
+} tb_place_e;
 
 class tb_tests_rrb extends tb_env;
 
   longint unsigned next_rrb_page;
+  longint unsigned next_low_page;
   tb_program       rrb_prog;
 
   function new(int ncores, longint unsigned seed);
     super.new(ncores, seed);
     next_rrb_page = TB_RRB_PAGE_BASE;
+    next_low_page = TB_RRB_LOW_BASE;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -32,10 +41,26 @@ class tb_tests_rrb extends tb_env;
     return va;
   endfunction
 
+  // A fresh virtual page below every randomly placed page, so that its lines
+  // are smaller than every line of a random page
+  function longint unsigned low_page();
+    longint unsigned va;
+    va = dtlb.fresh_page();
+    while (dtlb.taken.exists(next_low_page)) next_low_page++;
+    dtlb.page_of[va/TB_PAGE_BYTES] = next_low_page;
+    dtlb.taken[next_low_page]      = 1'b1;
+    next_low_page++;
+    return va;
+  endfunction
+
   // One dword location in set SET of a fresh page
-  function int line_in_set(string name, int set, bit ascending = 1'b0);
+  function int line_in_set(string name, int set, tb_place_e placement = TB_PLACE_RANDOM);
     longint unsigned page;
-    page = ascending ? ascending_page() : dtlb.fresh_page();
+    case (placement)
+      TB_PLACE_HIGH: page = ascending_page();
+      TB_PLACE_LOW:  page = low_page();
+      default:       page = dtlb.fresh_page();
+    endcase
     return gen.add(rrb_prog, name, GRF_SIZE_D, page + 64 * set);
   endfunction
 
@@ -120,13 +145,106 @@ class tb_tests_rrb extends tb_env;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Observation
+  // --------------------------------------------------------------------------
+
+  // Events of tb_rrb_probe, which watches unit-to-unit signals of the
+  // microarchitecture's section 4 inside each grf_top
+  function longint probe(int core, string what);
+    case (what)
+      "hits":           return tb_rrb_probe_pkg::view[core].hits;
+      "entries":        return tb_rrb_probe_pkg::view[core].entries;
+      "load_entries":   return tb_rrb_probe_pkg::view[core].load_entries;
+      "snoop_parks":    return tb_rrb_probe_pkg::view[core].snoop_parks;
+      "repl_parks":     return tb_rrb_probe_pkg::view[core].repl_parks;
+      "repl_withdraws": return tb_rrb_probe_pkg::view[core].repl_withdraws;
+      "victims":        return tb_rrb_probe_pkg::view[core].victims;
+      "victim_drops":   return tb_rrb_probe_pkg::view[core].victim_drops;
+      "ooo_drains":     return tb_rrb_probe_pkg::view[core].ooo_drains;
+      "boundaries":     return tb_rrb_probe_pkg::view[core].boundaries;
+      "flush_clamps":   return tb_rrb_probe_pkg::view[core].flush_clamps;
+      "full_cycles":    return tb_rrb_probe_pkg::view[core].full_cycles;
+      "group_full":     return tb_rrb_probe_pkg::view[core].group_full_cycles;
+      default: begin
+        fail($sformatf("no probe event %s", what));
+        return 0;
+      end
+    endcase
+  endfunction
+
+  // Waits until an event count reaches TARGET; a time-out fails the test.
+  task wait_probe(int core, string what, longint target, string why, output bit ok);
+    longint start;
+    start = cycle;
+    ok    = 1'b1;
+    while (probe(core, what) < target) begin
+      @(posedge vifs[0].clk);
+      if (cycle - start > TB_RRB_WAIT) begin
+        fail($sformatf(
+             "%s: unit %0d %s at %0d after %0d cycles, expected %0d",
+             why,
+             core,
+             what,
+             probe(core, what),
+             TB_RRB_WAIT,
+             target
+             ));
+        ok = 1'b0;
+        return;
+      end
+    end
+  endtask
+
+  // A snoop or read of the line is still open at the home
+  function bit line_busy(tb_line_t line);
+    return home.lines.exists(line) && home.lines[line].active != null;
+  endfunction
+
+  task wait_line_free(tb_line_t line, int limit, output int waited);
+    longint start;
+    start = cycle;
+    while (line_busy(line) && cycle - start < limit) @(posedge vifs[0].clk);
+    waited = int'(cycle - start);
+  endtask
+
+  // The uop of a core at program counter PC, or null
+  function tb_uop uop_at(int core, int pc);
+    foreach (cores[core].rob[i]) if (cores[core].rob[i].pc == pc) return cores[core].rob[i];
+    return null;
+  endfunction
+
+  function tb_instr checked_load(int rd, int loc, longint unsigned expected);
+    tb_instr instr;
+    instr                = gen.load(rd, loc, 1'b0);
+    instr.check          = 1'b1;
+    instr.expected_value = expected;
+    return instr;
+  endfunction
+
+  task check_park_worst(string what);
+    longint unsigned worst;
+    counter_max(GRF_EV_PARK_WORST, worst);
+    $display("FIGURE park_worst_%s %0d", what, worst);
+    if (worst > GRF_PARK_ANSWER_BOUND)
+      fail($sformatf("%s: PARK_WORST %0d above %0d", what, worst, GRF_PARK_ANSWER_BOUND));
+  endtask
+
+  // --------------------------------------------------------------------------
   // Dispatch
   // --------------------------------------------------------------------------
 
   task run_rrb_test(string name, output bit known);
     known = 1'b1;
     case (name)
-      "dr19":   test_dr19();
+      "dr19":          test_dr19();
+      "snp_load":      test_snp_load();
+      "pin7":          test_pin7(1'b0);
+      "dr5_pin7":      test_pin7(1'b1);
+      "rrb_full":      test_rrb_full();
+      "group_full":    test_group_full();
+      "atomic_parked": test_atomic_parked();
+      "flush_parked":  test_flush_parked();
+      "mode_change":   test_mode_change();
       default:  known = 1'b0;
     endcase
   endtask
@@ -170,10 +288,10 @@ class tb_tests_rrb extends tb_env;
     set_of   = '{21, 42};
 
     // B < C < X < X' by physical page
-    loc_b     = line_in_set("B", set_of[0], 1'b1);
-    loc_c     = line_in_set("C", set_of[1], 1'b1);
-    loc_x[0]  = line_in_set("X", set_of[0], 1'b1);
-    loc_x[1]  = line_in_set("X1", set_of[1], 1'b1);
+    loc_b     = line_in_set("B", set_of[0], TB_PLACE_HIGH);
+    loc_c     = line_in_set("C", set_of[1], TB_PLACE_HIGH);
+    loc_x[0]  = line_in_set("X", set_of[0], TB_PLACE_HIGH);
+    loc_x[1]  = line_in_set("X1", set_of[1], TB_PLACE_HIGH);
     line_b    = line_of_loc(loc_b);
     line_c    = line_of_loc(loc_c);
     line_x[0] = line_of_loc(loc_x[0]);
@@ -292,6 +410,637 @@ class tb_tests_rrb extends tb_env;
     end
     wait_finished("dr19", 4 * TB_RRB_WAIT);
     settle("dr19");
+    report_counters();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // SnpShared against an entry that holds only loads
+  // --------------------------------------------------------------------------
+
+  // A load behind FENCE RW,RW completes past an older store to C, whose read
+  // the home keeps back, and makes a load entry for Y. A SnpShared of Y is
+  // answered at once and parks nothing; a SnpUnique of Y then parks until
+  // the store to C is written.
+  task test_snp_load();
+    int              loc_c;
+    int              loc_y;
+    int              drain;
+    tb_line_t        line_c;
+    tb_line_t        line_y;
+    longint unsigned parked [2];
+    longint          parks;
+    int              waited;
+    bit              ok;
+    rrb_setup();
+    rrb_prog = new("snp_load", ncores);
+    loc_c    = line_in_set("C", 9, TB_PLACE_LOW);
+    loc_y    = line_in_set("Y", 21);
+    drain    = line_in_set("drain0", 3);
+    rrb_prog.locs[loc_y].init = 64'h5A5A_0001;
+    line_c   = line_of_loc(loc_c);
+    line_y   = line_of_loc(loc_y);
+    place(rrb_prog);
+
+    rrb_prog.code[0].push_back(gen.load(30, loc_y, 1'b0));
+    run_code("snp_load warm-up");
+
+    home.hidden_reads[line_c] = 8'b01;
+    rrb_prog.code[0].push_back(store_to(loc_c));
+    rrb_prog.code[0].push_back(gen.fence(4'b0011, 4'b0011));
+    rrb_prog.code[0].push_back(checked_load(1, loc_y, 64'h5A5A_0001));
+    add_end(0, drain);
+    start_program(rrb_prog, 0);
+    wait_probe(0, "load_entries", probe(0, "load_entries") + 1, "load entry for Y", ok);
+    if (!ok) return;
+
+    // SnpShared: answered while the store to C is still incomplete
+    read_counter(0, GRF_EV_PARKED, parked[0]);
+    parks = probe(0, "snoop_parks");
+    home.recall(line_y, 1'b0);
+    wait_line_free(line_y, 2000, waited);
+    $display("tb: snp_load SnpShared answered after %0d cycles", waited);
+    if (line_busy(line_y)) fail("SnpShared of a line with a load entry not answered");
+    read_counter(0, GRF_EV_PARKED, parked[1]);
+    if (parked[1] != parked[0])
+      fail($sformatf("PARKED went from %0d to %0d on a SnpShared of a load entry", parked[0],
+                     parked[1]));
+    if (probe(0, "snoop_parks") != parks) fail("SnpShared of a load entry parked");
+
+    // SnpUnique: parks until C is written
+    home.recall(line_y, 1'b1);
+    wait_probe(0, "snoop_parks", parks + 1, "SnpUnique of a load entry", ok);
+    wait_cycles(300);
+    if (!line_busy(line_y)) fail("SnpUnique of a load entry answered before the older store");
+    home.release_hidden(line_c);
+    wait_finished("snp_load", TB_RRB_WAIT);
+    wait_line_free(line_y, 2000, waited);
+    if (line_busy(line_y)) fail("parked SnpUnique not answered after the store to C");
+    settle("snp_load");
+    check_park_worst("snp_load");
+    report_counters();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Seven ways of a set pinned
+  // --------------------------------------------------------------------------
+
+  // Stores to X1..X7 drain past a store to C, whose read the home keeps
+  // back, and pin seven ways of set S; the store to X8 (the eighth way)
+  // waits. A load miss M in S then takes the free way without parking, and a
+  // prefetch into S whose PLRU victim is pinned is dropped. With MERGE, a
+  // second load miss in S is followed by a store to the same line that
+  // merges into its MSHR; that fill parks behind a pinned way and must be
+  // withdrawn before the CompAck bound.
+  task test_pin7(bit merge);
+    int       set_s;
+    int       loc_c;
+    int       loc_x   [8];
+    int       loc_m;
+    int       loc_m2;
+    int       train   [6];
+    int       drain;
+    int       way_loc [8];
+    int       way_x   [8];
+    int       free_way;
+    tb_line_t line_c;
+    tb_line_t line_pf;
+    longint   base;
+    longint   victims;
+    longint   drops;
+    longint   parks;
+    longint   start;
+    bit       seen    [8];
+    bit       ok;
+    longint unsigned pf_va;
+
+    rrb_setup();
+    rrb_prog = new(merge ? "dr5_pin7" : "pin7", ncores);
+    set_s    = 21;
+    loc_c    = line_in_set("C", 9, TB_PLACE_LOW);
+    for (int k = 0; k < 8; k++) loc_x[k] = line_in_set($sformatf("X%0d", k + 1), set_s);
+    loc_m  = line_in_set("M", set_s);
+    loc_m2 = line_in_set("M2", set_s);
+    pf_va  = dtlb.fresh_page();
+    for (int k = 0; k < 6; k++)
+      train[k] = gen.add(rrb_prog, $sformatf("T%0d", k), GRF_SIZE_D, pf_va + 64 * (set_s - 6 + k));
+    drain   = line_in_set("drain0", 3);
+    line_c  = line_of_loc(loc_c);
+    line_pf = tb_line_t'(dtlb.translate(pf_va + 64 * set_s) >> 6);
+    rrb_prog.locs[loc_m].init = 64'h4D00_0001;
+    place(rrb_prog);
+
+    // Set S full, in E, ways noted
+    foreach (loc_x[k]) begin
+      way_of(0, loc_x[k], way_x[k]);
+      if (way_x[k] == TB_NONE) return;
+      if (seen[way_x[k]]) begin
+        fail($sformatf("set %0d way %0d filled twice", set_s, way_x[k]));
+        return;
+      end
+      seen[way_x[k]]     = 1'b1;
+      way_loc[way_x[k]]  = loc_x[k];
+    end
+
+    // Seven pins; the eighth store waits
+    home.hidden_reads[line_c] = 8'b01;
+    base = probe(0, "entries");
+    rrb_prog.code[0].push_back(store_to(loc_c));
+    for (int k = 0; k < (merge ? 7 : 8); k++) rrb_prog.code[0].push_back(store_to(loc_x[k]));
+    run_code("pin7 stores");
+    wait_probe(0, "entries", base + GRF_MAX_PINNED, "seven pins", ok);
+    if (!ok) return;
+    wait_cycles(300);
+    if (probe(0, "entries") != base + GRF_MAX_PINNED)
+      fail($sformatf("%0d entries made in set %0d, at most %0d may pin it",
+                     probe(0, "entries") - base, set_s, GRF_MAX_PINNED));
+
+    // The store that found seven ways pinned keeps the free way
+    free_way = TB_NONE;
+    foreach (loc_x[k]) begin
+      bit pinned;
+      pinned = 1'b0;
+      for (int i = 0; i < tb_rrb_probe_pkg::entry_lines[0].size(); i++)
+        pinned |= tb_rrb_probe_pkg::entry_lines[0][i] == line_of_loc(loc_x[k]);
+      if (!pinned) begin
+        if (free_way != TB_NONE) fail("two ways of the set left unpinned");
+        free_way = way_x[k];
+      end
+    end
+    if (free_way == TB_NONE) begin
+      fail("every way of the set pinned");
+      return;
+    end
+
+    if (merge) begin
+      test_dr5_merge(loc_m2, way_loc[free_way], line_c, drain);
+      return;
+    end
+
+    // A fill into S takes the free way: the touches leave it least recently used
+    victims = probe(0, "victims");
+    parks   = probe(0, "repl_parks");
+    rrb_prog.code[0].push_back(gen.load(2, drain, 1'b0));
+    plru_touches(0, free_way, way_loc, 3, 2);
+    begin
+      tb_instr instr;
+      instr      = checked_load(12, loc_m, 64'h4D00_0001);
+      instr.areg = 9;
+      rrb_prog.code[0].push_back(instr);
+    end
+    run_code("pin7 fill");
+    if (probe(0, "victims") == victims) fail("no victim chosen for the fill of M");
+    else if (tb_rrb_probe_pkg::view[0].victim_way != free_way)
+      fail($sformatf("fill of M took way %0d, the free way is %0d",
+                     tb_rrb_probe_pkg::view[0].victim_way, free_way));
+    if (probe(0, "repl_parks") != parks) fail("fill of M parked with a free way in the set");
+
+    // A prefetch into S finds a pinned PLRU way and is dropped
+    drops = probe(0, "victim_drops");
+    apbs[0].write(GRF_REG_ENABLE, 32'hF);
+    for (int k = 0; k < 6; k++) begin
+      tb_instr instr;
+      instr = gen.load(20 + k, train[k], 1'b0);
+      if (k > 0) instr.areg = 19 + k;
+      rrb_prog.code[0].push_back(instr);
+    end
+    run_code("pin7 prefetch training");
+    start = cycle;
+    while (!home.lines.exists(line_pf) && cycle - start < 500) @(posedge vifs[0].clk);
+    wait_cycles(100);
+    apbs[0].write(GRF_REG_ENABLE, 32'hE);
+    if (!home.lines.exists(line_pf)) begin
+      fail($sformatf("no prefetch of line %h in set %0d after a stride of loads", line_pf, set_s));
+    end else if (probe(0, "victim_drops") == drops) begin
+      fail("prefetch into a set whose PLRU way is pinned was not dropped");
+    end
+
+    home.release_hidden(line_c);
+    wait_finished("pin7", TB_RRB_WAIT);
+    foreach (rrb_prog.code[c]) rrb_prog.code[c].delete();
+    add_end(0, drain);
+    run_code("pin7 end");
+    settle("pin7");
+    report_counters();
+  endtask
+
+  // DR-5: with seven ways pinned and the free way just used, a load misses on
+  // M2 and a younger store to M2 merges into its MSHR before the fill. The
+  // fill's PLRU victim is pinned, so it parks; the parking must end within
+  // GRF_REPL_PARK_LIMIT cycles although C stays outstanding.
+  task test_dr5_merge(int loc_m2, int loc_free, tb_line_t line_c, int drain);
+    tb_line_t line_m2;
+    longint   parks;
+    longint   withdraws;
+    bit       ok;
+    line_m2 = line_of_loc(loc_m2);
+    parks   = probe(0, "repl_parks");
+    withdraws = probe(0, "repl_withdraws");
+    home.held_reads[line_m2] = 8'b01;
+    rrb_prog.code[0].push_back(gen.load(12, loc_free, 1'b0));
+    begin
+      tb_instr instr;
+      instr      = gen.load(13, loc_m2, 1'b0);
+      instr.areg = 12;
+      rrb_prog.code[0].push_back(instr);
+    end
+    rrb_prog.code[0].push_back(store_to(loc_m2));
+    start_program(rrb_prog, 0);
+    wait_cycles(200);
+    home.held_reads.delete(line_m2);
+    wait_probe(0, "repl_parks", parks + 1, "dr5 not built: fill of M2 parked", ok);
+    wait_cycles(4 * GRF_COMPACK_BOUND);
+    $display("tb: dr5_pin7 fill of M2: parked %0d, withdrawn %0d", probe(0, "repl_parks") - parks,
+             probe(0, "repl_withdraws") - withdraws);
+    if (line_busy(line_m2)) fail("fill of M2 still waits for its CompAck with C outstanding");
+    home.release_hidden(line_c);
+    wait_finished("dr5_pin7", TB_RRB_WAIT);
+    foreach (rrb_prog.code[c]) rrb_prog.code[c].delete();
+    add_end(0, drain);
+    run_code("dr5_pin7 end");
+    settle("dr5_pin7");
+    report_counters();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Full reorder buffer and full release group
+  // --------------------------------------------------------------------------
+
+  // Stores to X1..Xn, each in its own set and owned, follow a store to C
+  // whose read the home keeps back; then a fence and loads of Y1..Ym, placed
+  // above every other line so that they may complete past every store. The
+  // first ENTRIES of these make entries. The stores left drain only in
+  // order and the last load, which would make an entry, waits until C is
+  // written; every load then returns its location's value.
+  task held_behind_c(string name, int stores, int loads, int entries, output bit ok);
+    int       loc_c;
+    int       loc_x   [$];
+    int       loc_y   [$];
+    int       drain;
+    tb_line_t line_c;
+    longint   base    [3];
+    tb_uop    last_load;
+    int       last_pc;
+    longint   made;
+    longint   start;
+    int       trigger;
+    int       first_pc;
+    ok = 1'b0;
+    rrb_setup();
+    rrb_prog = new(name, ncores);
+    loc_c    = line_in_set("C", 9, TB_PLACE_LOW);
+    trigger  = line_in_set("T", 5, TB_PLACE_HIGH);
+    for (int k = 0; k < stores; k++) loc_x.push_back(line_in_set($sformatf("X%0d", k + 1), 10 + k));
+    for (int k = 0; k < loads; k++) begin
+      loc_y.push_back(line_in_set($sformatf("Y%0d", k + 1), 40 + k, TB_PLACE_HIGH));
+      rrb_prog.locs[loc_y[k]].init = 64'h7900_0001 + k;
+    end
+    drain  = line_in_set("drain0", 3);
+    line_c = line_of_loc(loc_c);
+    place(rrb_prog);
+
+    foreach (loc_x[k]) rrb_prog.code[0].push_back(gen.load(30, loc_x[k], 1'b0));
+    foreach (loc_y[k]) rrb_prog.code[0].push_back(gen.load(30, loc_y[k], 1'b0));
+    run_code({name, " warm-up"});
+
+    // The loads of Y wait for the load of T, whose fill is held until the
+    // drains have made their entries; then T and every Y would make one.
+    home.hidden_reads[line_c] = 8'b01;
+    home.held_reads[line_of_loc(trigger)] = 8'b01;
+    base[0] = probe(0, "entries");
+    base[1] = probe(0, "load_entries");
+    base[2] = probe(0, "ooo_drains");
+    rrb_prog.code[0].push_back(store_to(loc_c));
+    foreach (loc_x[k]) rrb_prog.code[0].push_back(store_to(loc_x[k]));
+    rrb_prog.code[0].push_back(gen.fence(4'b0011, 4'b0011));
+    rrb_prog.code[0].push_back(gen.load(20, trigger, 1'b0));
+    first_pc = rrb_prog.code[0].size() - 1;
+    foreach (loc_y[k]) begin
+      tb_instr instr;
+      last_pc    = rrb_prog.code[0].size();
+      instr      = checked_load(1 + k, loc_y[k], 64'h7900_0001 + k);
+      instr.areg = 20;
+      rrb_prog.code[0].push_back(instr);
+    end
+    add_end(0, drain);
+    start_program(rrb_prog, 0);
+    wait_cycles(400);
+    home.held_reads.delete(line_of_loc(trigger));
+    start = cycle;
+    do begin
+      @(posedge vifs[0].clk);
+      made = probe(0, "entries") - base[0] + probe(0, "load_entries") - base[1];
+    end while (made < entries && cycle - start < TB_RRB_WAIT);
+    wait_cycles(400);
+    made = probe(0, "entries") - base[0] + probe(0, "load_entries") - base[1];
+    $display("tb: %s at cycle %0d: %0d entries by drains, %0d by loads, %0d drains past C", name,
+             cycle, probe(0, "entries") - base[0], probe(0, "load_entries") - base[1],
+             probe(0, "ooo_drains") - base[2]);
+    if (made != entries) begin
+      fail($sformatf("%s: %0d entries made, expected %0d", name, made, entries));
+      return;
+    end
+    if (probe(0, "ooo_drains") - base[2] >= stores)
+      fail($sformatf("%s: every store drained past the store to C", name));
+    last_load = uop_at(0, (probe(0, "entries") - base[0] >= entries) ? first_pc : last_pc);
+    if (last_load == null || last_load.done)
+      fail($sformatf("%s: the last fenced load completed with no entry to make", name));
+    ok = 1'b1;
+    home.release_hidden(line_c);
+  endtask
+
+  task test_rrb_full();
+    bit              ok;
+    longint unsigned full;
+    apbs[0].write(GRF_REG_CNT_CTRL, 32'h3);
+    held_behind_c("rrb_full", GRF_RRB_ENTRIES + 1, 3, GRF_RRB_ENTRIES, ok);
+    if (!ok) return;
+    if (probe(0, "full_cycles") == 0) fail("rrb_full never seen high with every entry made");
+    read_counter(0, GRF_EV_RRB_FULL, full);
+    $display("tb: rrb_full RRB_FULL %0d cycles", full);
+    if (full == 0) fail("RRB_FULL counter still 0 with operations waiting for an entry");
+    wait_finished("rrb_full", TB_RRB_WAIT);
+    settle("rrb_full");
+    report_counters();
+  endtask
+
+  // The SB's boundary pulse is only reported: the interface states the
+  // waiting drain and load, which are checked.
+  task test_group_full();
+    bit     ok;
+    longint boundaries;
+    boundaries = probe(0, "boundaries");
+    held_behind_c("group_full", GRF_RRB_GROUP + 1, 1, GRF_RRB_GROUP, ok);
+    if (!ok) return;
+    if (probe(0, "group_full") == 0) fail("rrb_group_full never seen high");
+    wait_finished("group_full", TB_RRB_WAIT);
+    $display("tb: group_full: %0d release-group boundaries seen (sb_boundary_valid)",
+             probe(0, "boundaries") - boundaries);
+    settle("group_full");
+    report_counters();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // AMO and LR/SC on a line that holds a parked request
+  // --------------------------------------------------------------------------
+
+  // Unit 0 makes an entry for X behind a store to C; unit 1 stores to X, and
+  // the SnpUnique parks. Unit 0 then runs an AMO (first round) or LR and SC
+  // (second round) on X. Neither may perform before the parked snoop is
+  // answered, and that needs C written.
+  task test_atomic_parked();
+    int       loc_c   [2];
+    int       loc_x   [2];
+    int       drain   [2];
+    tb_line_t line_c;
+    tb_line_t line_x;
+    longint   parks;
+    longint   start;
+    bit       ok;
+    if (ncores != 2) begin
+      fail("atomic_parked runs on two units");
+      return;
+    end
+    rrb_setup();
+    rrb_prog = new("atomic_parked", ncores);
+    for (int r = 0; r < 2; r++) begin
+      loc_c[r] = line_in_set($sformatf("C%0d", r), 9 + r, TB_PLACE_LOW);
+      loc_x[r] = line_in_set($sformatf("X%0d", r), 21 + r);
+      drain[r] = line_in_set($sformatf("drain%0d", r), 3 + r);
+    end
+    place(rrb_prog);
+
+    for (int r = 0; r < 2; r++) begin
+      int atomic_pc;
+      line_c = line_of_loc(loc_c[r]);
+      line_x = line_of_loc(loc_x[r]);
+      rrb_prog.code[0].push_back(gen.load(30, loc_x[r], 1'b0));
+      run_code("atomic_parked warm-up");
+
+      home.hidden_reads[line_c] = 8'b01;
+      start = probe(0, "entries");
+      rrb_prog.code[0].push_back(store_to(loc_c[r]));
+      rrb_prog.code[0].push_back(store_to(loc_x[r]));
+      run_code("atomic_parked stores");
+      wait_probe(0, "entries", start + 1, "entry for X", ok);
+      if (!ok) return;
+
+      parks = probe(0, "snoop_parks");
+      rrb_prog.code[1].push_back(store_to(loc_x[r]));
+      start_program(rrb_prog, 0);
+      wait_probe(0, "snoop_parks", parks + 1, "SnpUnique of X parked", ok);
+      if (!ok) return;
+      wait_finished("atomic_parked unit 1 store", TB_RRB_WAIT);
+      rrb_prog.code[1].delete();
+
+      atomic_pc = 0;
+      if (r == 0) begin
+        rrb_prog.code[0].push_back(gen.atomic(OP_AMO, GRF_AMO_SWAP, 5, loc_x[r],
+                                              gen.unique_value(rrb_prog.locs[loc_x[r]])));
+      end else begin
+        rrb_prog.code[0].push_back(gen.atomic(OP_LR, 0, 5, loc_x[r], 0));
+        rrb_prog.code[0].push_back(gen.atomic(OP_SC, 0, 6, loc_x[r],
+                                              gen.unique_value(rrb_prog.locs[loc_x[r]])));
+      end
+      start_program(rrb_prog, 0);
+      start = cycle;
+      while (cycle - start < 400) begin
+        tb_uop atomic;
+        @(posedge vifs[0].clk);
+        atomic = uop_at(0, atomic_pc);
+        if (atomic != null && atomic.done) begin
+          fail($sformatf("%s performed while the snoop of its line is parked",
+                         atomic.ins.text()));
+          break;
+        end
+      end
+      if (!line_busy(line_x)) fail("parked snoop answered before the store to C was written");
+      home.release_hidden(line_c);
+      wait_finished("atomic_parked", TB_RRB_WAIT);
+      rrb_prog.code[0].delete();
+    end
+    for (int c = 0; c < 2; c++) add_end(c, drain[c]);
+    run_code("atomic_parked end");
+    settle("atomic_parked");
+    check_park_worst("atomic_parked");
+    report_counters();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Flush while a request is parked
+  // --------------------------------------------------------------------------
+
+  // Unit 0 holds retirement and runs st A; st B; fence; ld Y, where A and B
+  // are owned and Y > B. The load completes and makes an entry whose pointer
+  // names the fence. Unit 1 stores to Y and the SnpUnique parks. Unit 0 is
+  // then flushed at st B and restarts with a store to W, whose read the home
+  // keeps back: W takes B's number. The pointer must move back to A, so the
+  // snoop is answered once A is written, with W still waiting.
+  task test_flush_parked();
+    int       loc_a;
+    int       loc_b;
+    int       loc_y;
+    int       loc_w;
+    int       drain   [2];
+    tb_line_t line_y;
+    tb_line_t line_w;
+    longint   parks;
+    longint   clamps;
+    int       waited;
+    bit       ok;
+    if (ncores != 2) begin
+      fail("flush_parked runs on two units");
+      return;
+    end
+    rrb_setup();
+    rrb_prog = new("flush_parked", ncores);
+    loc_a    = line_in_set("A", 9, TB_PLACE_LOW);
+    loc_b    = line_in_set("B", 10, TB_PLACE_LOW);
+    loc_y    = line_in_set("Y", 21);
+    loc_w    = line_in_set("W", 22);
+    for (int c = 0; c < 2; c++) drain[c] = line_in_set($sformatf("drain%0d", c), 3 + c);
+    line_y = line_of_loc(loc_y);
+    line_w = line_of_loc(loc_w);
+    place(rrb_prog);
+
+    rrb_prog.code[0].push_back(store_to(loc_a));
+    rrb_prog.code[0].push_back(store_to(loc_b));
+    rrb_prog.code[0].push_back(gen.load(30, loc_y, 1'b0));
+    add_end(0, drain[0]);
+    run_code("flush_parked warm-up");
+
+    // pc 0-3 run first; the flush restarts at pc 5
+    home.hidden_reads[line_w] = 8'b01;
+    cores[0].knobs.retire_stop = 100;
+    rrb_prog.code[0].push_back(store_to(loc_a));
+    rrb_prog.code[0].push_back(store_to(loc_b));
+    rrb_prog.code[0].push_back(gen.fence(4'b0011, 4'b0011));
+    rrb_prog.code[0].push_back(gen.load(1, loc_y, 1'b0));
+    begin
+      tb_instr instr;
+      instr        = gen.make(OP_J, TB_NONE, TB_NONE);
+      instr.target = 4;
+      rrb_prog.code[0].push_back(instr);
+    end
+    rrb_prog.code[0].push_back(store_to(loc_w));
+    add_end(0, drain[0]);
+    start_program(rrb_prog, 0);
+    wait_probe(0, "load_entries", probe(0, "load_entries") + 1, "load entry for Y", ok);
+    if (!ok) return;
+
+    parks = probe(0, "snoop_parks");
+    rrb_prog.code[1].push_back(store_to(loc_y));
+    cores[1].load(rrb_prog, 1);
+    wait_probe(0, "snoop_parks", parks + 1, "SnpUnique of Y parked", ok);
+    if (!ok) return;
+
+    clamps = probe(0, "flush_clamps");
+    cores[0].directed_restart_pc = 5;
+    cores[0].directed_flush_pc   = 1;
+    wait_cycles(4);
+    if (cores[0].directed_flush_pc != TB_NONE) fail("directed flush at st B not made");
+    if (probe(0, "flush_clamps") == clamps) fail("no sq_flush_valid for the flush at st B");
+    cores[0].knobs.retire_stop = 0;
+
+    wait_line_free(line_y, 2000, waited);
+    $display("tb: flush_parked snoop of Y answered %0d cycles after the flush", waited);
+    if (line_busy(line_y))
+      fail("snoop parked behind a flushed store not answered while the store with its number waits");
+    home.release_hidden(line_w);
+    wait_finished("flush_parked", TB_RRB_WAIT);
+    settle("flush_parked");
+    check_park_worst("flush_parked");
+    report_counters();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Mode change with the SB and the RRB in use
+  // --------------------------------------------------------------------------
+
+  // Unit 0 makes two entries behind a store to C, whose read the home keeps
+  // back, and a third store waits in the SB; unit 1's store to X1 parks in
+  // an entry. A MODE write to TSO stays pending while C is outstanding, and
+  // takes effect within the interface's bound after C's CompAck.
+  task test_mode_change();
+    int        loc_c;
+    int        loc_x    [3];
+    int        drain    [2];
+    tb_line_t  line_c;
+    tb_line_t  line_x1;
+    longint    parks;
+    longint    base;
+    longint    acked;
+    longint    active_at;
+    bit [31:0] status;
+    bit        ok;
+    int        bound;
+    if (ncores != 2) begin
+      fail("mode_change runs on two units");
+      return;
+    end
+    bound = 2 * GRF_SB_ENTRIES + GRF_PARK_ANSWER_BOUND;
+    rrb_setup();
+    rrb_prog = new("mode_change", ncores);
+    loc_c    = line_in_set("C", 9, TB_PLACE_LOW);
+    for (int k = 0; k < 3; k++) loc_x[k] = line_in_set($sformatf("X%0d", k + 1), 20 + k);
+    for (int c = 0; c < 2; c++) drain[c] = line_in_set($sformatf("drain%0d", c), 3 + c);
+    line_c  = line_of_loc(loc_c);
+    line_x1 = line_of_loc(loc_x[0]);
+    place(rrb_prog);
+
+    foreach (loc_x[k]) rrb_prog.code[0].push_back(gen.load(30, loc_x[k], 1'b0));
+    run_code("mode_change warm-up");
+
+    home.hidden_reads[line_c] = 8'b01;
+    base = probe(0, "entries");
+    rrb_prog.code[0].push_back(store_to(loc_c));
+    foreach (loc_x[k]) rrb_prog.code[0].push_back(store_to(loc_x[k]));
+    run_code("mode_change stores");
+    wait_probe(0, "entries", base + GRF_RRB_GROUP, "entries behind C", ok);
+    if (!ok) return;
+    parks = probe(0, "snoop_parks");
+    rrb_prog.code[1].push_back(store_to(loc_x[0]));
+    cores[1].load(rrb_prog, 1);
+    wait_probe(0, "snoop_parks", parks + 1, "SnpUnique of X1 parked", ok);
+    if (!ok) return;
+
+    set_mode(0, GRF_MODE_TSO, 1'b0);
+    mode = GRF_MODE_TSO;
+    for (int k = 0; k < 4; k++) begin
+      wait_cycles(100);
+      apbs[0].read(GRF_REG_MODE_STAT, status);
+      if (status[1:0] != GRF_MODE_TSO_RRB || !status[4])
+        fail($sformatf("MODE_STAT %h with the SB and RRB in use, expected TSO with RRB pending",
+                       status));
+    end
+    if (!line_busy(line_x1)) fail("parked snoop answered before C was written");
+
+    // C's CompAck is seen at the home; from it the change must complete
+    home.release_hidden(line_c);
+    home.last_compack.delete(line_c);
+    active_at = 0;
+    base      = cycle;
+    while (cycle - base < TB_RRB_WAIT) begin
+      apbs[0].read(GRF_REG_MODE_STAT, status);
+      if (status[1:0] == GRF_MODE_TSO && !status[4]) begin
+        active_at = cycle;
+        break;
+      end
+    end
+    acked = home.last_compack.exists(line_c) ? home.last_compack[line_c] : 0;
+    $display("tb: mode_change C acknowledged at %0d, TSO active at %0d", acked, active_at);
+    if (active_at == 0) fail("mode change to TSO never took effect");
+    else if (acked == 0) fail("no CompAck for C seen before the mode change took effect");
+    else if (active_at - acked > bound + 4)
+      fail($sformatf("mode change took effect %0d cycles after C's CompAck, bound %0d",
+                     active_at - acked, bound));
+    modes_seen[GRF_MODE_TSO]++;
+    wait_line_free(line_x1, 2000, active_at);
+    if (line_busy(line_x1)) fail("parked snoop not answered after the mode change");
+    wait_finished("mode_change", TB_RRB_WAIT);
+    for (int c = 0; c < 2; c++) add_end(c, drain[c]);
+    run_code("mode_change end");
+    settle("mode_change");
+    check_park_worst("mode_change");
     report_counters();
   endtask
 
