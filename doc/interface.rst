@@ -187,6 +187,15 @@ A snoop and a fill of the same line                cannot meet: the home does no
 An AMO and an older store to the same line         the AMO waits until the store is written
 A flush and a parked request                       the request stays parked; RRB pointers to removed
                                                    stores move to the youngest surviving store
+A SnpShared and an RRB entry that holds only       answered at once and nothing parks; a SnpUnique
+loads                                              of the same line parks
+An AMO, LR or SC and a parked request of its line  performs only after the parked request is
+                                                   answered
+An operation that would pin an eighth way of a     waits; a fill into the set takes the unpinned way
+set                                                or parks, and a prefetch whose victim would be
+                                                   pinned is dropped
+An operation that needs an RRB entry while every   waits: a store drains later in order and a load
+entry is taken or its release group is full        stays incomplete
 A mode write while stores drain                    takes effect in the first cycle the SB and RRB
                                                    are empty; the old mode rules apply until then
 Fill error on a load                               the load completes with GRF_EXC_ACCESS
@@ -195,6 +204,13 @@ Fill error on an AMO, LR or SC                     completes with GRF_EXC_ACCESS
 Fill error on a prefetch                           ignored
 Two store-type ops issued to one dword             written in program order
 =================================================  =================================================
+
+While a mode change is pending, MODE_STAT reads the old mode with bit 4 set.
+Once no SB entry waits for a fill, the change takes effect within
+2 x GRF_SB_ENTRIES + GRF_PARK_ANSWER_BOUND cycles (40), measured from the
+CompAck of the last store miss. The SB then drains in order at one entry in
+two cycles or better, and the last parked request is answered within
+GRF_PARK_ANSWER_BOUND cycles of the write that releases it.
 
 5 Coherence channels
 ====================

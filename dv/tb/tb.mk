@@ -174,7 +174,7 @@ test-top-litmus2-rvwmo:
 
 TB_TESTS_RRB_DIRECTED := top-dr19 top-rrb-snp-load top-rrb-pin7 top-rrb-dr5 top-rrb-full \
                          top-rrb-group-full top-rrb-atomic-parked top-rrb-flush-parked \
-                         top-rrb-mode-change
+                         top-rrb-mode-change top-rrb-dr1 top-rrb-dr3 top-rrb-p6 top-rrb-load-past
 
 # Seven pins in one set, or sixteen entries, need release groups larger than
 # the default of two.
@@ -212,3 +212,15 @@ test-top-rrb-flush-parked:
 
 test-top-rrb-mode-change:
 	$(call tb_run,rrb-mode-change,$(TB_SOURCES),69,tso,+test=mode_change)
+
+test-top-rrb-dr1:
+	$(call tb_run,rrb-dr1,$(TB_SOURCES),70,tso,+test=sb_fences_full)
+
+test-top-rrb-dr3:
+	$(call tb_run,rrb-dr3,$(TB_SOURCES),71,tso,+test=snoop_drain)
+
+test-top-rrb-p6:
+	$(call tb_run,rrb-p6,$(TB_SOURCES),72,tso,+test=released_drain)
+
+test-top-rrb-load-past:
+	$(call tb_run,rrb-load-past,$(TB_SOURCES),73,tso,+test=load_past_store)

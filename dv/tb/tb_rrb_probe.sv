@@ -34,8 +34,16 @@ package tb_rrb_probe_pkg;
     longint group_full_cycles;
   } tb_rrb_view_t;
 
-  tb_rrb_view_t view[UNITS];
-  logic [37:0]  entry_lines[UNITS][$];  // line of every entry made by a drain
+  typedef struct {
+    longint      cycle;
+    logic [37:0] line;
+    bit          ooo;
+  } tb_rrb_event_t;
+
+  tb_rrb_view_t  view[UNITS];
+  logic [37:0]   entry_lines[UNITS][$];  // line of every entry made by a drain
+  tb_rrb_event_t drains     [UNITS][$];  // drains in d0
+  tb_rrb_event_t snoops_m1  [UNITS][$];  // snoops in m1
 
   // Unit number from the instance path (g_unit[N])
   function automatic int unit_of(string path);
@@ -74,6 +82,9 @@ module tb_rrb_probe #(
     input logic [       WAY_W-1:0] sb_rrb_way_d0,
     input logic                  sb_drn_valid_d0,
     input logic                  sb_drn_ooo_d0,
+    input logic [      LINE_W-1:0] sb_drn_line_d0,
+    input logic                  dp_snp_line_valid_m1,
+    input logic [      LINE_W-1:0] dp_snp_line_m1,
     input logic                  sb_boundary_valid,
     input logic                  lq_rrb_valid,
     input logic                  rrb_lq_grant,
@@ -114,6 +125,8 @@ module tb_rrb_probe #(
         entry_lines[unit].push_back(sb_rrb_line_d0);
       end
       if (sb_drn_valid_d0 && sb_drn_ooo_d0) view[unit].ooo_drains++;
+      if (sb_drn_valid_d0) drains[unit].push_back('{view[unit].cycles, sb_drn_line_d0, sb_drn_ooo_d0});
+      if (dp_snp_line_valid_m1) snoops_m1[unit].push_back('{view[unit].cycles, dp_snp_line_m1, 1'b0});
       if (sb_boundary_valid) view[unit].boundaries++;
       if (lq_rrb_valid && rrb_lq_grant) view[unit].load_entries++;
       if (dp_park_valid_m1) view[unit].snoop_parks++;
@@ -155,6 +168,9 @@ bind grf_top tb_rrb_probe #(
     .sb_rrb_way_d0      (sb_rrb_way_d0),
     .sb_drn_valid_d0    (sb_drn_valid_d0),
     .sb_drn_ooo_d0      (sb_drn_ooo_d0),
+    .sb_drn_line_d0     (sb_drn_line_d0),
+    .dp_snp_line_valid_m1(dp_snp_line_valid_m1),
+    .dp_snp_line_m1     (dp_snp_line_m1),
     .sb_boundary_valid  (sb_boundary_valid),
     .lq_rrb_valid       (lq_rrb_valid),
     .rrb_lq_grant       (rrb_lq_grant),

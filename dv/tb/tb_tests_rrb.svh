@@ -221,6 +221,10 @@ class tb_tests_rrb extends tb_env;
     return instr;
   endfunction
 
+  static function int magnitude(int value);
+    return (value < 0) ? -value : value;
+  endfunction
+
   task check_park_worst(string what);
     longint unsigned worst;
     counter_max(GRF_EV_PARK_WORST, worst);
@@ -245,6 +249,10 @@ class tb_tests_rrb extends tb_env;
       "atomic_parked": test_atomic_parked();
       "flush_parked":  test_flush_parked();
       "mode_change":   test_mode_change();
+      "sb_fences_full": test_sb_fences_full();
+      "snoop_drain":   test_snoop_drain();
+      "released_drain": test_released_drain();
+      "load_past_store": test_load_past_store();
       default:  known = 1'b0;
     endcase
   endtask
@@ -1041,6 +1049,284 @@ class tb_tests_rrb extends tb_env;
     run_code("mode_change end");
     settle("mode_change");
     check_park_worst("mode_change");
+    report_counters();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // DR-1: store buffering with fences behind a full store buffer
+  // --------------------------------------------------------------------------
+
+  // Each unit first stores to sixteen lines that miss, which fills its SB,
+  // then runs st x; fence w,r; ld y (unit 1 with x and y swapped). Both
+  // loads reading the initial value is forbidden in TSO. x lies above y in
+  // even iterations and below it in odd ones.
+  task test_sb_fences_full();
+    int iterations;
+    if (ncores != 2) begin
+      fail("sb_fences_full runs on two units");
+      return;
+    end
+    if (!$value$plusargs("iters=%d", iterations)) iterations = 8;
+    rrb_setup();
+    home.knobs.lat_min = 40;
+    home.knobs.lat_max = 120;
+    for (int iteration = 0; iteration < iterations; iteration++) begin
+      int loc_x;
+      int loc_y;
+      int loc   [2];
+      int drain [2];
+      rrb_prog = new("sb_fences_full", ncores);
+      if (iteration % 2 == 0) begin
+        loc_y = line_in_set("y", 30 + iteration % 8, TB_PLACE_LOW);
+        loc_x = line_in_set("x", 20 + iteration % 8, TB_PLACE_HIGH);
+      end else begin
+        loc_x = line_in_set("x", 20 + iteration % 8, TB_PLACE_LOW);
+        loc_y = line_in_set("y", 30 + iteration % 8, TB_PLACE_HIGH);
+      end
+      loc = '{loc_x, loc_y};
+      for (int c = 0; c < 2; c++) drain[c] = line_in_set($sformatf("drain%0d", c), 3 + c);
+      for (int c = 0; c < 2; c++) begin
+        for (int k = 0; k < GRF_SB_ENTRIES; k++)
+          rrb_prog.code[c].push_back(store_to(line_in_set($sformatf("f%0d_%0d", c, k), 40 + k % 20)));
+      end
+      place(rrb_prog);
+
+      // Both lines start shared in both units
+      for (int c = 0; c < 2; c++) begin
+        rrb_prog.code[c].push_front(gen.load(30, loc_y, 1'b0));
+        rrb_prog.code[c].push_front(gen.load(30, loc_x, 1'b0));
+      end
+      for (int c = 0; c < 2; c++) begin
+        rrb_prog.code[c].push_back(store_to(loc[c]));
+        rrb_prog.code[c].push_back(gen.fence(4'b0001, 4'b0010));
+        rrb_prog.code[c].push_back(gen.load(1, loc[1-c], 1'b0));
+        add_end(c, drain[c]);
+      end
+      run_code("sb_fences_full", 4 * TB_RRB_WAIT);
+      if (cores[0].regs[1] == 0 && cores[1].regs[1] == 0)
+        fail($sformatf("iteration %0d: both loads read 0 behind their fences", iteration));
+      $display("tb: sb_fences_full iteration %0d: r1 %0h %0h", iteration, cores[0].regs[1],
+               cores[1].regs[1]);
+      settle("sb_fences_full");
+    end
+    report_counters();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // DR-3 and P-5: a snoop meets an out-of-order drain of its line
+  // --------------------------------------------------------------------------
+
+  // Unit 0 stores to C, whose read the home keeps back, then twice to X,
+  // which it owns; both X stores drain past C, the second joining the first
+  // one's entry. The home sends a SnpUnique of X a little later in each
+  // iteration, so that the snoop reaches m1 in the cycles around each drain.
+  // The distance in cycles between the snoop in m1 and the nearest drain of
+  // X in d0 (tb_rrb_probe) is counted.
+  task test_snoop_drain();
+    int iterations;
+    int near [int];
+    if (!$value$plusargs("iters=%d", iterations)) iterations = 24;
+    rrb_setup();
+    for (int iteration = 0; iteration < iterations; iteration++) begin
+      int       loc_c;
+      int       loc_x;
+      int       drain;
+      tb_line_t line_c;
+      tb_line_t line_x;
+      int       waited;
+      int       best;
+      longint   start;
+      rrb_prog = new("snoop_drain", ncores);
+      loc_c    = line_in_set("C", 9, TB_PLACE_LOW);
+      loc_x    = line_in_set("X", 21);
+      drain    = line_in_set("drain0", 3);
+      line_c   = line_of_loc(loc_c);
+      line_x   = line_of_loc(loc_x);
+      place(rrb_prog);
+      rrb_prog.code[0].push_back(gen.load(30, loc_x, 1'b0));
+      run_code("snoop_drain warm-up");
+
+      home.hidden_reads[line_c] = 8'b01;
+      tb_rrb_probe_pkg::drains[0].delete();
+      tb_rrb_probe_pkg::snoops_m1[0].delete();
+      rrb_prog.code[0].push_back(store_to(loc_c));
+      rrb_prog.code[0].push_back(store_to(loc_x));
+      rrb_prog.code[0].push_back(store_to(loc_x));
+      start_program(rrb_prog, 0);
+      wait_cycles(iteration);
+      home.recall(line_x, 1'b1);
+      wait_cycles(200);
+      home.release_hidden(line_c);
+      wait_finished("snoop_drain", TB_RRB_WAIT);
+      wait_line_free(line_x, 2000, waited);
+      if (line_busy(line_x)) fail("snoop of X not answered after C was written");
+
+      best = 1000;
+      for (int i = 0; i < tb_rrb_probe_pkg::snoops_m1[0].size(); i++) begin
+        if (tb_rrb_probe_pkg::snoops_m1[0][i].line != line_x) continue;
+        for (int k = 0; k < tb_rrb_probe_pkg::drains[0].size(); k++) begin
+          int distance;
+          if (tb_rrb_probe_pkg::drains[0][k].line != line_x) continue;
+          distance = int'(tb_rrb_probe_pkg::snoops_m1[0][i].cycle -
+                          tb_rrb_probe_pkg::drains[0][k].cycle);
+          if (magnitude(distance) < magnitude(best)) best = distance;
+        end
+      end
+      if (!near.exists(best)) near[best] = 0;
+      near[best]++;
+      foreach (rrb_prog.code[c]) rrb_prog.code[c].delete();
+      add_end(0, drain);
+      run_code("snoop_drain end");
+      settle("snoop_drain");
+    end
+    foreach (near[distance]) begin
+      $display("tb: snoop_drain: snoop in m1 %0d cycles after a drain of its line in d0: %0d runs",
+               distance, near[distance]);
+    end
+    if (!near.exists(1) && !near.exists(2))
+      fail("snoop_drain not built: no snoop reached m1 while a drain of its line was in d1 or d2");
+    check_park_worst("snoop_drain");
+    report_counters();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // P-6: in-order drains of the line of a released snoop
+  // --------------------------------------------------------------------------
+
+  // Unit 0 makes an entry for X behind a store to C; unit 1's store to X
+  // parks its SnpUnique there; unit 0 then stores N more times to X, and
+  // those stores wait in the SB to drain in order. When C is written the
+  // entry is released and the released snoop meets the X drains; it must
+  // still be answered within GRF_PARK_ANSWER_BOUND cycles.
+  task test_released_drain();
+    if (ncores != 2) begin
+      fail("released_drain runs on two units");
+      return;
+    end
+    rrb_setup();
+    for (int extra = 1; extra <= 4; extra++) begin
+      int       loc_c;
+      int       loc_x;
+      int       drain [2];
+      tb_line_t line_c;
+      tb_line_t line_x;
+      longint   parks;
+      longint   base;
+      int       waited;
+      bit       ok;
+      rrb_prog = new("released_drain", ncores);
+      loc_c    = line_in_set("C", 9, TB_PLACE_LOW);
+      loc_x    = line_in_set("X", 21);
+      for (int c = 0; c < 2; c++) drain[c] = line_in_set($sformatf("drain%0d", c), 3 + c);
+      line_c = line_of_loc(loc_c);
+      line_x = line_of_loc(loc_x);
+      place(rrb_prog);
+      rrb_prog.code[0].push_back(gen.load(30, loc_x, 1'b0));
+      run_code("released_drain warm-up");
+
+      home.hidden_reads[line_c] = 8'b01;
+      parks = probe(0, "snoop_parks");
+      base  = probe(0, "entries");
+      rrb_prog.code[0].push_back(store_to(loc_c));
+      rrb_prog.code[0].push_back(store_to(loc_x));
+      run_code("released_drain stores");
+      wait_probe(0, "entries", base + 1, "entry for X", ok);
+      if (!ok) return;
+      rrb_prog.code[1].push_back(store_to(loc_x));
+      cores[1].load(rrb_prog, 1);
+      wait_probe(0, "snoop_parks", parks + 1, "SnpUnique of X parked", ok);
+      if (!ok) return;
+      rrb_prog.code[1].delete();
+      for (int k = 0; k < extra; k++) rrb_prog.code[0].push_back(store_to(loc_x));
+      run_code("released_drain younger stores");
+      wait_cycles(100);
+      if (!line_busy(line_x)) fail("snoop of X answered before C was written");
+      home.release_hidden(line_c);
+      wait_line_free(line_x, 2000, waited);
+      if (line_busy(line_x)) fail("released snoop of X not answered");
+      wait_finished("released_drain", TB_RRB_WAIT);
+      for (int c = 0; c < 2; c++) add_end(c, drain[c]);
+      run_code("released_drain end");
+      settle("released_drain");
+    end
+    check_park_worst("released_drain");
+    report_counters();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Memory model 4, rule 1: two units, a load past a store that waits for an
+  // older load
+  // --------------------------------------------------------------------------
+
+  // Unit 1 stores to Y, whose read the home keeps back, then to A (A > Y),
+  // which drains past it and makes an entry. Unit 0 then runs ld A; st S;
+  // fence w,r; ld Y (Y > S). Its read of A finds A in unit 1's entry and the
+  // SnpShared parks. If ld Y completed past st S now, unit 1's later read of
+  // Y would park behind st S, which cannot retire before ld A: a cycle. Rule
+  // 1 keeps ld Y incomplete until ld A has performed.
+  task test_load_past_store();
+    int       loc_a;
+    int       loc_s;
+    int       loc_y;
+    int       drain [2];
+    tb_line_t line_y;
+    longint   parks;
+    longint   start;
+    bit       ok;
+    if (ncores != 2) begin
+      fail("load_past_store runs on two units");
+      return;
+    end
+    rrb_setup();
+    rrb_prog = new("load_past_store", ncores);
+    loc_s    = line_in_set("S", 9, TB_PLACE_LOW);
+    loc_y    = line_in_set("Y", 10, TB_PLACE_HIGH);
+    loc_a    = line_in_set("A", 11, TB_PLACE_HIGH);
+    for (int c = 0; c < 2; c++) drain[c] = line_in_set($sformatf("drain%0d", c), 3 + c);
+    line_y = line_of_loc(loc_y);
+    place(rrb_prog);
+
+    rrb_prog.code[0].push_back(gen.load(30, loc_y, 1'b0));
+    rrb_prog.code[0].push_back(store_to(loc_s));
+    rrb_prog.code[1].push_back(gen.load(30, loc_a, 1'b0));
+    run_code("load_past_store warm-up");
+
+    home.hidden_reads[line_y] = 8'b10;
+    rrb_prog.code[1].push_back(store_to(loc_y));
+    rrb_prog.code[1].push_back(store_to(loc_a));
+    start = probe(1, "entries");
+    run_code("load_past_store unit 1");
+    wait_probe(1, "entries", start + 1, "unit 1 entry for A", ok);
+    if (!ok) return;
+
+    parks = probe(1, "snoop_parks");
+    rrb_prog.code[0].push_back(gen.load(1, loc_a, 1'b0));
+    rrb_prog.code[0].push_back(store_to(loc_s));
+    rrb_prog.code[0].push_back(gen.fence(4'b0001, 4'b0010));
+    rrb_prog.code[0].push_back(gen.load(2, loc_y, 1'b0));
+    add_end(0, drain[0]);
+    cores[0].load(rrb_prog, 0);
+    wait_probe(1, "snoop_parks", parks + 1, "unit 0's read of A parked in unit 1", ok);
+    if (!ok) return;
+    start = cycle;
+    while (cycle - start < 300) begin
+      tb_uop load_y;
+      @(posedge vifs[0].clk);
+      load_y = uop_at(0, 3);
+      if (load_y != null && load_y.done) begin
+        fail("ld Y completed past st S while the older ld A had not performed");
+        break;
+      end
+    end
+    home.release_hidden(line_y);
+    wait_finished("load_past_store", TB_RRB_WAIT);
+    for (int c = 0; c < 2; c++) begin
+      foreach (rrb_prog.code[c]) rrb_prog.code[c].delete();
+    end
+    for (int c = 0; c < 2; c++) add_end(c, drain[c]);
+    run_code("load_past_store end");
+    settle("load_past_store");
+    check_park_worst("load_past_store");
     report_counters();
   endtask
 
