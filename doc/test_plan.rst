@@ -40,6 +40,14 @@ AXI device    One device for each instance with random ready and latency and
 APB master    Register reads and writes with setup and access phases.
 ============  ================================================================
 
+Directed tests of the RRB also watch a few unit-to-unit signals of the
+microarchitecture (section 4) through ``tb_rrb_probe``, which is bound into
+every ``grf_top``: load hits and their ways, entries made, snoops and
+replacements parked, victim choices, drains and snoops in the pipes. The home
+can keep a unit's reads of one line out of its directory, or hold them
+unstarted, until the test lets them go, so that the order in which units get
+a line and the time of each fill are fixed by the test.
+
 Programs come from three sources. Litmus tests are read from
 ``dv/tests/cases/litmus`` and packed for the testbench by ``dv/tb/tb_litmus.py``.
 Random programs mix loads, stores, AMOs, LR/SC pairs, fences, FENCE.TSO and
@@ -86,9 +94,10 @@ Single writable copy                   Home: E or M granted only with no other h
 Snoop answered exactly once            Home: one response, data beats as the response says
 WriteBack and read rules               Home: no read of a line while its WriteBack waits for
                                        WbAck, txn encodings, no txn reuse before its end
-CompAck timing                         Home: within 200 cycles of the second beat while no
-                                       channel is starved or out of credits, within 8 after an
-                                       error fill
+CompAck timing                         Home: within GRF_COMPACK_BOUND cycles of the second
+                                       beat, counting cycles in which the unit holds an RSP-out
+                                       and a DAT-out credit, error fills included; a read still
+                                       without CompAck past the bound fails at once
 Device order and payload               AXI model: one access at a time, loads at the ROB head,
                                        stores after commit in program order, WSTRB and data
 Port rules                             ``tb_grf_port_check``: quiet in reset, known outputs,
@@ -134,7 +143,36 @@ top-directed-wmo          2      The same in RVWMO
 top-fig-store             2      Store stream and store hits (section 5)
 top-fig-lock              4      Lock hand-off in TSO and in TSO with the RRB (section 5)
 top-fig-wayreads          2      Strided, pointer-chasing and random loads (section 5)
+top-litmus2-tso           2      Every litmus test of at most two threads, 20 iterations, TSO
+top-litmus2-rrb           2      The same in TSO with the RRB
+top-litmus2-rvwmo         2      The same in RVWMO
+top-dr19                  2      Each unit parks a fill behind the other unit's store (DR-19)
+top-rrb-snp-load          2      SnpShared of a line with a load entry, then SnpUnique of it
+top-rrb-pin7              2      Seven ways of a set pinned: eighth store waits, fill takes the
+                                 free way, prefetch with a pinned victim dropped
+top-rrb-dr5               2      Seven ways pinned, a store merges into a load miss whose fill
+                                 parks (DR-5)
+top-rrb-full              2      Sixteen entries made; the next store drains in order and the
+                                 fenced loads wait
+top-rrb-group-full        2      Release group full: the next store drains in order and the
+                                 fenced load waits
+top-rrb-atomic-parked     2      AMO, then LR and SC, on a line with a parked snoop
+top-rrb-flush-parked      2      Flush of the store an entry's pointer names, its number
+                                 reused by a store that waits, with a snoop parked
+top-rrb-mode-change       2      MODE write with SB and RRB entries and a parked snoop
+top-rrb-dr1               2      Store buffering with fences behind a full SB (DR-1), 8 runs
+top-rrb-dr3               2      SnpUnique swept across two out-of-order drains of its line
+top-rrb-p6                2      Released snoop meeting 1 to 4 in-order drains of its line
+top-rrb-load-past         2      Fenced load behind a store that waits for an unperformed load,
+                                 two units (memory model 4, rule 1)
 ========================  =====  ================================================================
+
+The tests ``top-rrb-*`` and ``top-dr19`` run in TSO with the RRB and with the
+prefetcher off, except where they turn it on. ``top-rrb-pin7``,
+``top-rrb-dr5`` and ``top-rrb-full`` are built with release groups of 16
+entries (GRF_RRB_GROUP_CFG), because groups of two never hold more than two
+entries at once. On two units the litmus tests with more than two threads
+(IRIW, IRIW with fences and the four-unit lock) are left out.
 
 In every litmus iteration the locations are placed on fresh pages, so their
 address order changes from one iteration to the next, and some lines are
@@ -156,17 +194,27 @@ The design review findings are covered as listed below.
 Case    Tests
 ======  ==========================================================================
 DR-1    SB+fences in top-litmus-rrb with the store buffer filled first;
-        lock hand-off with AMOs waiting in the SQ
+        lock hand-off with AMOs waiting in the SQ; top-rrb-dr1, the SB full
+        of missing stores
 DR-2    MP in top-litmus-rrb, where issue delays leave older loads late
-DR-3    Random runs in TSO with the RRB (no directed case at the ports)
+DR-3    Random runs in TSO with the RRB; top-rrb-dr3, which sweeps the snoop
+        across the drains and prints how close they met
 DR-4    The store-then-AMO litmus test in every mode
-DR-5    top-random-set, which pins ways of one set, with the watchdog
+DR-5    top-random-set, which pins ways of one set, with the watchdog;
+        top-rrb-dr5, seven ways pinned and a store merged into a load miss
 DR-6    top-fill-err in every mode
 DR-7    top-random-set, which evicts dirty lines under parked requests
 DR-8    top-fig-store, 600 ascending lines (4,800 stores)
 DR-9    PARK_WORST read in top-fig-lock and in the random runs with the RRB
 DR-11   top-fig-wayreads with random page placement
 DR-12   top-fig-store, stores alternating between two owned lines
+DR-19   top-dr19, fills parked on two units behind each other's stores
+MM 4.1  top-rrb-load-past
+P-3     top-rrb-dr3 only: the snoop meets the drains, but no drain is made
+        to fail its state check in that cycle
+P-5     top-rrb-dr3, whose second drain joins the entry while the snoop
+        arrives; the exact d0 to d1 race is not forced
+P-6     top-rrb-p6, released snoop and in-order drains of its line
 ======  ==========================================================================
 
 4 Cover points
