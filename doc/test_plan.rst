@@ -198,7 +198,8 @@ DR-1    SB+fences in top-litmus-rrb with the store buffer filled first;
         of missing stores
 DR-2    MP in top-litmus-rrb, where issue delays leave older loads late
 DR-3    Random runs in TSO with the RRB; top-rrb-dr3, which sweeps the snoop
-        across the drains and prints how close they met
+        across the drains and fails unless one snoop reaches m1 while a drain
+        of its line is in d1
 DR-4    The store-then-AMO litmus test in every mode
 DR-5    top-random-set, which pins ways of one set, with the watchdog;
         top-rrb-dr5, seven ways pinned and a store merged into a load miss

@@ -1116,16 +1116,16 @@ class tb_tests_rrb extends tb_env;
   // DR-3 and P-5: a snoop meets an out-of-order drain of its line
   // --------------------------------------------------------------------------
 
-  // Unit 0 stores to C, whose read the home keeps back, then twice to X,
-  // which it owns; both X stores drain past C, the second joining the first
-  // one's entry. The home sends a SnpUnique of X a little later in each
+  // Unit 0 stores to C, whose read the home keeps back, then once or twice
+  // to X, which it owns; the X stores drain past C, a second one joining the
+  // first one's entry. The home sends a SnpUnique of X a cycle later in each
   // iteration, so that the snoop reaches m1 in the cycles around each drain.
   // The distance in cycles between the snoop in m1 and the nearest drain of
   // X in d0 (tb_rrb_probe) is counted.
   task test_snoop_drain();
     int iterations;
     int near [int];
-    if (!$value$plusargs("iters=%d", iterations)) iterations = 24;
+    if (!$value$plusargs("iters=%d", iterations)) iterations = 48;
     rrb_setup();
     for (int iteration = 0; iteration < iterations; iteration++) begin
       int       loc_c;
@@ -1151,9 +1151,9 @@ class tb_tests_rrb extends tb_env;
       tb_rrb_probe_pkg::snoops_m1[0].delete();
       rrb_prog.code[0].push_back(store_to(loc_c));
       rrb_prog.code[0].push_back(store_to(loc_x));
-      rrb_prog.code[0].push_back(store_to(loc_x));
+      if (iteration % 2 == 1) rrb_prog.code[0].push_back(store_to(loc_x));
       start_program(rrb_prog, 0);
-      wait_cycles(iteration);
+      wait_cycles(iteration / 2);
       home.recall(line_x, 1'b1);
       wait_cycles(200);
       home.release_hidden(line_c);
@@ -1183,8 +1183,8 @@ class tb_tests_rrb extends tb_env;
       $display("tb: snoop_drain: snoop in m1 %0d cycles after a drain of its line in d0: %0d runs",
                distance, near[distance]);
     end
-    if (!near.exists(1) && !near.exists(2))
-      fail("snoop_drain not built: no snoop reached m1 while a drain of its line was in d1 or d2");
+    if (!near.exists(1))
+      fail("snoop_drain not built: no snoop reached m1 while a drain of its line was in d1");
     check_park_worst("snoop_drain");
     report_counters();
   endtask
