@@ -162,6 +162,8 @@ top-rrb-flush-parked      2      Flush of the store an entry's pointer names, it
 top-rrb-mode-change       2      MODE write with SB and RRB entries and a parked snoop
 top-rrb-dr1               2      Store buffering with fences behind a full SB (DR-1), 8 runs
 top-rrb-dr3               2      SnpUnique swept across two out-of-order drains of its line
+top-rrb-p5                2      A drain joins an entry as a SnpShared parks there, C's release
+                                 swept around the park
 top-rrb-p6                2      Released snoop meeting 1 to 4 in-order drains of its line
 top-rrb-load-past         2      Fenced load behind a store that waits for an unperformed load,
                                  two units (memory model 4, rule 1)
@@ -213,8 +215,9 @@ DR-19   top-dr19, fills parked on two units behind each other's stores
 MM 4.1  top-rrb-load-past
 P-3     top-rrb-dr3 only: the snoop meets the drains, but no drain is made
         to fail its state check in that cycle
-P-5     top-rrb-dr3, whose second drain joins the entry while the snoop
-        arrives; the exact d0 to d1 race is not forced
+P-5     top-rrb-p5. The nearest park seen is four cycles after the joining
+        drain's d0, not in its d1: a snoop timed any closer held the drain
+        back instead. The entry's release is swept across the park.
 P-6     top-rrb-p6, released snoop and in-order drains of its line
 ======  ==========================================================================
 

@@ -174,7 +174,8 @@ test-top-litmus2-rvwmo:
 
 TB_TESTS_RRB_DIRECTED := top-dr19 top-rrb-snp-load top-rrb-pin7 top-rrb-dr5 top-rrb-full \
                          top-rrb-group-full top-rrb-atomic-parked top-rrb-flush-parked \
-                         top-rrb-mode-change top-rrb-dr1 top-rrb-dr3 top-rrb-p6 top-rrb-load-past
+                         top-rrb-mode-change top-rrb-dr1 top-rrb-dr3 top-rrb-p5 top-rrb-p6 \
+                         top-rrb-load-past
 
 # Seven pins in one set, or sixteen entries, need release groups larger than
 # the default of two.
@@ -218,6 +219,9 @@ test-top-rrb-dr1:
 
 test-top-rrb-dr3:
 	$(call tb_run,rrb-dr3,$(TB_SOURCES),71,tso,+test=snoop_drain)
+
+test-top-rrb-p5:
+	$(call tb_run,rrb-p5,$(TB_SOURCES),74,tso,+test=drain_join)
 
 test-top-rrb-p6:
 	$(call tb_run,rrb-p6,$(TB_SOURCES),72,tso,+test=released_drain)

@@ -44,6 +44,8 @@ package tb_rrb_probe_pkg;
   logic [37:0]   entry_lines[UNITS][$];  // line of every entry made by a drain
   tb_rrb_event_t drains     [UNITS][$];  // drains in d0
   tb_rrb_event_t snoops_m1  [UNITS][$];  // snoops in m1
+  tb_rrb_event_t parks_m1   [UNITS][$];  // snoops parked in m1
+  tb_rrb_event_t releases   [UNITS][$];  // released snoops taken by the pipe
 
   // Unit number from the instance path (g_unit[N])
   function automatic int unit_of(string path);
@@ -89,6 +91,9 @@ module tb_rrb_probe #(
     input logic                  lq_rrb_valid,
     input logic                  rrb_lq_grant,
     input logic                  dp_park_valid_m1,
+    input logic                  rrb_rel_valid,
+    input logic [      LINE_W-1:0] rrb_rel_line,
+    input logic                  dp_rel_ready,
     input logic                  coh_repl_park_valid,
     input logic                  mshr_repl_withdraw,
     input logic                  rrb_repl_rel_valid,
@@ -129,7 +134,11 @@ module tb_rrb_probe #(
       if (dp_snp_line_valid_m1) snoops_m1[unit].push_back('{view[unit].cycles, dp_snp_line_m1, 1'b0});
       if (sb_boundary_valid) view[unit].boundaries++;
       if (lq_rrb_valid && rrb_lq_grant) view[unit].load_entries++;
-      if (dp_park_valid_m1) view[unit].snoop_parks++;
+      if (dp_park_valid_m1) begin
+        view[unit].snoop_parks++;
+        parks_m1[unit].push_back('{view[unit].cycles, dp_snp_line_m1, 1'b0});
+      end
+      if (rrb_rel_valid && dp_rel_ready) releases[unit].push_back('{view[unit].cycles, rrb_rel_line, 1'b0});
       if (coh_repl_park_valid) view[unit].repl_parks++;
       if (mshr_repl_withdraw) view[unit].repl_withdraws++;
       if (rrb_repl_rel_valid) view[unit].repl_releases++;
@@ -175,6 +184,9 @@ bind grf_top tb_rrb_probe #(
     .lq_rrb_valid       (lq_rrb_valid),
     .rrb_lq_grant       (rrb_lq_grant),
     .dp_park_valid_m1   (dp_park_valid_m1),
+    .rrb_rel_valid      (rrb_rel_valid),
+    .rrb_rel_line       (rrb_rel_line),
+    .dp_rel_ready       (dp_rel_ready),
     .coh_repl_park_valid(coh_repl_park_valid),
     .mshr_repl_withdraw (mshr_repl_withdraw),
     .rrb_repl_rel_valid (rrb_repl_rel_valid),

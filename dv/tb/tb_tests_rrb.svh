@@ -253,6 +253,7 @@ class tb_tests_rrb extends tb_env;
       "snoop_drain":   test_snoop_drain();
       "released_drain": test_released_drain();
       "load_past_store": test_load_past_store();
+      "drain_join":    test_drain_join();
       default:  known = 1'b0;
     endcase
   endtask
@@ -1327,6 +1328,162 @@ class tb_tests_rrb extends tb_env;
     run_code("load_past_store end");
     settle("load_past_store");
     check_park_worst("load_past_store");
+    report_counters();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // P-5: a drain joins an entry in the cycle a snoop parks there
+  // --------------------------------------------------------------------------
+
+  // One run. Unit 0: st C; st X; st D; ld T; st X (data from T). C and D lie
+  // below X and their reads are kept back by the home; the first X store
+  // drains past C and makes X's entry (pointer C). T's fill is let go at 100,
+  // so the second X store drains past D some cycles later and joins the
+  // entry, moving its pointer to D. Unit 1 runs ld X; fence r,r; ld D from
+  // SNOOP_AT, and its read of X reaches unit 0 as a SnpShared, which parks
+  // in X's entry. C's read is let go at RELEASE_AT and D's at 450.
+  // If unit 1 sees the second X store it must also see the store to D.
+  task join_run(int snoop_at, int release_at, output longint drain_d0, output longint parked,
+                output longint released);
+    int              loc_c;
+    int              loc_d;
+    int              loc_x;
+    int              loc_t;
+    int              drain [2];
+    tb_line_t        line_c;
+    tb_line_t        line_d;
+    tb_line_t        line_x;
+    tb_line_t        line_t;
+    longint          start;
+    int              waited;
+    int              seen;
+    tb_instr         instr;
+    longint unsigned second_x;
+    longint unsigned value_d;
+    rrb_prog = new("drain_join", ncores);
+    loc_c    = line_in_set("C", 9, TB_PLACE_LOW);
+    loc_d    = line_in_set("D", 10, TB_PLACE_LOW);
+    loc_x    = line_in_set("X", 21);
+    loc_t    = line_in_set("T", 22);
+    for (int c = 0; c < 2; c++) drain[c] = line_in_set($sformatf("drain%0d", c), 3 + c);
+    rrb_prog.locs[loc_t].init = 64'h71;
+    line_c   = line_of_loc(loc_c);
+    line_d   = line_of_loc(loc_d);
+    line_x   = line_of_loc(loc_x);
+    line_t   = line_of_loc(loc_t);
+    place(rrb_prog);
+    rrb_prog.code[0].push_back(gen.load(30, loc_x, 1'b0));
+    run_code("drain_join warm-up");
+
+    home.hidden_reads[line_c] = 8'b01;
+    home.hidden_reads[line_d] = 8'b01;
+    home.held_reads[line_t]   = 8'b01;
+    tb_rrb_probe_pkg::drains[0].delete();
+    tb_rrb_probe_pkg::parks_m1[0].delete();
+    tb_rrb_probe_pkg::releases[0].delete();
+    rrb_prog.code[0].push_back(store_to(loc_c));
+    rrb_prog.code[0].push_back(store_to(loc_x));
+    rrb_prog.code[0].push_back(store_to(loc_d));
+    value_d = rrb_prog.code[0][$].src_imm;
+    rrb_prog.code[0].push_back(gen.load(5, loc_t, 1'b0));
+    instr         = store_to(loc_x);
+    instr.src_reg = 5;
+    rrb_prog.code[0].push_back(instr);
+    second_x = 64'h71;
+    rrb_prog.code[1].push_back(gen.load(1, loc_x, 1'b0));
+    rrb_prog.code[1].push_back(gen.fence(4'b0010, 4'b0010));
+    rrb_prog.code[1].push_back(gen.load(2, loc_d, 1'b0));
+
+    start = tb_rrb_probe_pkg::view[0].cycles;
+    cores[0].load(rrb_prog, 0);
+    for (int t = 0; t <= 450; t++) begin
+      if (t == 100) home.held_reads.delete(line_t);
+      if (t == snoop_at) cores[1].load(rrb_prog, 1);
+      if (t == release_at) home.release_hidden(line_c);
+      if (t == 450) home.release_hidden(line_d);
+      @(posedge vifs[0].clk);
+    end
+    wait_finished("drain_join", TB_RRB_WAIT);
+    wait_line_free(line_x, 2000, waited);
+    if (line_busy(line_x)) fail("snoop of X not answered");
+    if (cores[1].regs[1] == second_x && cores[1].regs[2] != value_d) begin
+      fail($sformatf(
+           "snoop at %0d, C at %0d: unit 1 read the second X store but not the older store to D",
+           snoop_at,
+           release_at
+           ));
+    end
+
+    drain_d0 = 0;
+    parked   = 0;
+    released = 0;
+    seen     = 0;
+    for (int k = 0; k < tb_rrb_probe_pkg::drains[0].size(); k++) begin
+      if (tb_rrb_probe_pkg::drains[0][k].line != line_x) continue;
+      seen++;
+      if (seen == 2) drain_d0 = tb_rrb_probe_pkg::drains[0][k].cycle - start;
+    end
+    for (int k = 0; k < tb_rrb_probe_pkg::parks_m1[0].size(); k++)
+      if (tb_rrb_probe_pkg::parks_m1[0][k].line == line_x && parked == 0)
+        parked = tb_rrb_probe_pkg::parks_m1[0][k].cycle - start;
+    for (int k = 0; k < tb_rrb_probe_pkg::releases[0].size(); k++)
+      if (tb_rrb_probe_pkg::releases[0][k].line == line_x && released == 0)
+        released = tb_rrb_probe_pkg::releases[0][k].cycle - start;
+
+    foreach (rrb_prog.code[c]) rrb_prog.code[c].delete();
+    for (int c = 0; c < 2; c++) add_end(c, drain[c]);
+    run_code("drain_join end");
+    settle("drain_join");
+  endtask
+
+  // The unit 1 start whose SnpShared parks closest after the joining drain's
+  // d0 is found first, with C held; the P-5 window is a park in the drain's
+  // d1. C's release is then swept so that the entry is released in the
+  // cycles around that park. Each run checks unit 1's values, the trace and
+  // the snoop's answer; how close the runs came is printed.
+  task test_drain_join();
+    int     best_start;
+    int     best_gap;
+    int     hits;
+    int     closest;
+    longint drain_d0;
+    longint parked;
+    longint released;
+    if (ncores != 2) begin
+      fail("drain_join runs on two units");
+      return;
+    end
+    rrb_setup();
+    home.knobs.lat_max = home.knobs.lat_min;
+    best_start = TB_NONE;
+    best_gap   = 1000;
+    for (int snoop_at = 90; snoop_at < 130; snoop_at++) begin
+      join_run(snoop_at, 400, drain_d0, parked, released);
+      $display("tb: drain_join: unit 1 starts at %0d: joining drain in d0 at %0d, park at %0d",
+               snoop_at, drain_d0, parked);
+      if (drain_d0 != 0 && parked > drain_d0 && parked - drain_d0 < best_gap) begin
+        best_gap   = int'(parked - drain_d0);
+        best_start = snoop_at;
+      end
+    end
+    if (best_start == TB_NONE) begin
+      fail("drain_join not built: no snoop parked after a joining drain");
+      return;
+    end
+    $display("FIGURE drain_join_park_after_d0 %0d", best_gap);
+
+    closest = 1000;
+    hits    = 0;
+    for (int release_at = 60; release_at < 140; release_at += 2) begin
+      join_run(best_start, release_at, drain_d0, parked, released);
+      if (parked != 0 && released != 0) begin
+        if (magnitude(int'(released - parked)) < closest) closest = magnitude(int'(released - parked));
+        if (magnitude(int'(released - parked)) <= 3) hits++;
+      end
+    end
+    $display("FIGURE drain_join_release_near_park %0d", hits);
+    $display("FIGURE drain_join_closest_release %0d", closest);
+    check_park_worst("drain_join");
     report_counters();
   endtask
 
