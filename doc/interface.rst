@@ -374,3 +374,44 @@ n   Name              Counts
 16  CYCLES            cycles
 17  MISS_MAX          largest number of MSHRs in use
 ==  ================  =======================================================
+
+8 Port timing
+=============
+
+8.1 Port budgets
+----------------
+
+Every port but ``clk`` and ``rst_n`` is timed against ``clk`` (period T of
+2500 ps, clock uncertainty 50 ps). An input arrives its maximum delay after
+the clock edge, and an output must be stable its maximum delay before the next
+edge. The minimum delays set the hold checks at the ports. Each input is
+driven by a ``BUFx2_ASAP7_75t_R`` cell and each output drives 4 fF. The
+budgets of the ports are listed below by interface, as fractions of T and in
+ps.
+
+==========  ===  ========================================================  ===============  =============
+Group       Dir  Ports                                                     Max delay        Min delay
+==========  ===  ========================================================  ===============  =============
+core_in     in   ``core_*``                                                0.50 T (1250)    0.02 T (50)
+core_out    out  ``lsu_core_ready``, ``lsu_lq_*``, ``lsu_sq_*``,           0.50 T (1250)    0.02 T (50)
+                 ``lsu_ssn_next``, ``lsu_ld_*``, ``lsu_st_*``,
+                 ``lsu_squash_*``
+chan_in     in   ``home_*``                                                0.50 T (1250)    0.02 T (50)
+chan_out    out  ``lsu_req_*``, ``lsu_rsp_*``, ``lsu_dat_*``,              0.50 T (1250)    0.02 T (50)
+                 ``lsu_snp_credit``, ``lsu_rspin_credit``,
+                 ``lsu_datin_credit``
+axi_in      in   ``m_axi_awready``, ``m_axi_wready``, ``m_axi_arready``,   0.50 T (1250)    0.02 T (50)
+                 ``m_axi_b*`` but ``m_axi_bready``,
+                 ``m_axi_r*`` but ``m_axi_rready``
+axi_out     out  every other ``m_axi_*`` port                              0.50 T (1250)    0.02 T (50)
+apb_in      in   ``apb_psel``, ``apb_penable``, ``apb_pwrite``,            0.50 T (1250)    0.02 T (50)
+                 ``apb_paddr``, ``apb_pwdata``
+apb_out     out  ``apb_prdata``, ``apb_pready``, ``apb_pslverr``,          0.50 T (1250)    0.02 T (50)
+                 ``lsu_irq``
+==========  ===  ========================================================  ===============  =============
+
+With these budgets an input reaches its first register
+through at most 1.2 ns of logic, and an output leaves its last register
+through at most 1.2 ns. ``rst_n`` is asynchronous and is not timed, because it
+reaches only the reset synchronizer (section 2), whose release is timed as
+usual.

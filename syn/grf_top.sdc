@@ -15,32 +15,65 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty $clk_uncertainty [get_clocks clk]
 
 # ----------------------------------------------------------------------------
-# Ports
+# Port budgets
 # ----------------------------------------------------------------------------
 
-set io_max_delay [expr {0.4 * $clk_period}]
-set io_min_delay 20
-set port_load    4
+# Delay outside the block as a fraction of the period, by interface. An input
+# arrives its max fraction into the cycle, and an output must be stable its
+# max fraction before the next edge. The table matches the port-budget table
+# of the interface specification.
+#
+#   group          dir  max   min   ports
+set port_budgets {
+  {core_in         in   0.50  0.02  {core_*}}
+  {core_out        out  0.50  0.02  {lsu_core_ready lsu_lq_* lsu_sq_* lsu_ssn_next
+                                     lsu_ld_* lsu_st_* lsu_squash_*}}
+  {chan_in         in   0.50  0.02  {home_*}}
+  {chan_out        out  0.50  0.02  {lsu_req_* lsu_rsp_* lsu_dat_* lsu_snp_credit
+                                     lsu_rspin_credit lsu_datin_credit}}
+  {axi_in          in   0.50  0.02  {m_axi_awready m_axi_wready m_axi_bid m_axi_bresp
+                                     m_axi_bvalid m_axi_arready m_axi_rid m_axi_rdata
+                                     m_axi_rresp m_axi_rlast m_axi_rvalid}}
+  {axi_out         out  0.50  0.02  {m_axi_awid m_axi_awaddr m_axi_awlen m_axi_awsize
+                                     m_axi_awburst m_axi_awlock m_axi_awcache
+                                     m_axi_awprot m_axi_awqos m_axi_awvalid
+                                     m_axi_wdata m_axi_wstrb m_axi_wlast m_axi_wvalid
+                                     m_axi_bready m_axi_arid m_axi_araddr m_axi_arlen
+                                     m_axi_arsize m_axi_arburst m_axi_arlock
+                                     m_axi_arcache m_axi_arprot m_axi_arqos
+                                     m_axi_arvalid m_axi_rready}}
+  {apb_in          in   0.50  0.02  {apb_psel apb_penable apb_pwrite apb_paddr
+                                     apb_pwdata}}
+  {apb_out         out  0.50  0.02  {apb_prdata apb_pready apb_pslverr lsu_irq}}
+}
 
-set data_inputs [all_inputs -no_clocks]
-set reset_port  [get_ports -quiet rst_n]
+foreach budget $port_budgets {
+  lassign $budget group direction max_fraction min_fraction patterns
+  set max_delay [expr {$max_fraction * $clk_period}]
+  set min_delay [expr {$min_fraction * $clk_period}]
+  set ports [get_ports $patterns]
+  if {$direction eq "in"} {
+    set_input_delay -max $max_delay -clock clk $ports
+    set_input_delay -min $min_delay -clock clk $ports
+  } else {
+    set_output_delay -max $max_delay -clock clk $ports
+    set_output_delay -min $min_delay -clock clk $ports
+  }
+}
 
-set_input_delay  -max $io_max_delay -clock clk $data_inputs
-set_input_delay  -min $io_min_delay -clock clk $data_inputs
-set_output_delay -max $io_max_delay -clock clk [all_outputs]
-set_output_delay -min $io_min_delay -clock clk [all_outputs]
+# ----------------------------------------------------------------------------
+# Port loads
+# ----------------------------------------------------------------------------
 
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set port_load 4
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load $port_load [all_outputs]
 
 # ----------------------------------------------------------------------------
 # Exceptions
 # ----------------------------------------------------------------------------
 
-# rst_n is asynchronous. At the top it reaches only the reset synchronizer,
-# whose release to the rest of the block is timed as usual. A unit that is
-# synthesized alone takes that release on its own rst_n, so its recovery
-# checks are timed only at the top.
-if {[llength $reset_port] > 0} {
-  set_false_path -from $reset_port
-}
+# rst_n is asynchronous and reaches only the reset synchronizer, whose release
+# to the rest of the block is timed as usual.
+set_false_path -from [get_ports rst_n]
