@@ -415,3 +415,20 @@ through at most 1.2 ns of logic, and an output leaves its last register
 through at most 1.2 ns. ``rst_n`` is asynchronous and is not timed, because it
 reaches only the reset synchronizer (section 2), whose release is timed as
 usual.
+
+8.2 Budgets of units synthesized alone
+--------------------------------------
+
+A unit synthesized alone keeps the budget of the table above on every port
+that is connected to a port of ``grf_top``. A port between two units takes its
+budget from the driver. A signal that leaves its unit straight from a register
+in every bit arrives 0.15 T into the cycle at the receiver, which leaves the
+driver 0.15 T for clock-to-output and wire (output delay 0.85 T). Any other
+signal gets half the cycle on each side (0.50 T for both the output and the
+input delay). An output that is both a port of ``grf_top`` and read by another
+unit takes the larger output delay of the two, and an output that nothing
+reads is given 0.50 T. Every minimum delay is 0.02 T, and the ``rst_n`` of a
+unit is the release of the reset synchronizer, so its recovery checks are
+timed only in the top. The budget files of the units are generated from the
+table and from the connections of ``grf_top``, and ``make synth-budgets-check``
+fails when they are out of date.

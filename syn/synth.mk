@@ -23,8 +23,12 @@ SYNTH_LIBS         = $(strip $(SYNTH_CELL_LIBS) $(foreach macro,$(SYNTH_MACROS),
 SYNTH_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_CLOCK_GATE := ICGx1_ASAP7_75t_R
 
-SYNTH_SDC   := syn/grf_top.sdc
-SYNTH_RESET := rst_n
+# The top reads the port-budget table. A unit alone reads the budgets derived
+# from it and from the connections of grf_top by syn/unit_budgets.py.
+SYNTH_TOP_SDC  := syn/grf_top.sdc
+SYNTH_UNIT_SDC := syn/units
+SYNTH_SDC       = $(if $(filter top,$*),$(SYNTH_TOP_SDC),$(SYNTH_UNIT_SDC)/grf_$*.sdc)
+SYNTH_RESET    := rst_n
 
 # ----------------------------------------------------------------------------
 # Blocks
@@ -43,7 +47,7 @@ SYNTH_SECTIONS := ^cells ^area ^worst\ slack ^worst\ negative\ slack ^layout\ es
                   ^worst\ slack\ reg\ to\ reg ^part ^Worst\ paths\ of\ the\ block \
                   ^Worst\ paths\ of\ the\ block\ from\ registers
 
-.PHONY: synth
+.PHONY: synth synth-budgets synth-budgets-check
 synth: $(foreach list,$(SYNTH_LISTS),synth-$(call synth_name,$(list)))
 	@if [ -z "$(SYNTH_LISTS)" ]; then echo "synth: no file list in rtl/"; exit 1; fi
 	@printf '%-8s %8s %10s %10s %10s %10s %10s\n' block cells registers "area um2" "wns ps" "reg-reg" "estimate"
@@ -62,6 +66,7 @@ synth: $(foreach list,$(SYNTH_LISTS),synth-$(call synth_name,$(list)))
 synth-%:
 	@list=$(or $(wildcard rtl/$*.f),$(wildcard rtl/grf_$*.f)); \
 	if [ -z "$$list" ]; then echo "synth: no file list for $*"; exit 1; fi; \
+	if [ ! -f $(SYNTH_SDC) ]; then echo "synth: no constraints $(SYNTH_SDC)"; exit 1; fi; \
 	if [ $(words $(SYNTH_CELL_LIBS)) -ne $(words $(SYNTH_CELL_GROUPS)) ]; then \
 	  echo "synth: cell libraries of $(SYNTH_CELL_GROUPS) not all found in $(SYNTH_LIB_DIR)"; exit 1; \
 	fi; \
@@ -75,3 +80,15 @@ synth-%:
 	for section in $(SYNTH_SECTIONS); do \
 	  grep -q "$$section" $$dir/summary.txt || { echo "synth: grf_$* summary lacks $$section"; exit 1; }; \
 	done
+
+# ----------------------------------------------------------------------------
+# Unit budgets
+# ----------------------------------------------------------------------------
+
+# Rewrites syn/units from the SDC of the top and the connections of grf_top
+synth-budgets:
+	python3 syn/unit_budgets.py --out $(SYNTH_UNIT_SDC)
+
+# Fails where syn/units no longer matches the SDC or the connections
+synth-budgets-check:
+	python3 syn/unit_budgets.py --out $(SYNTH_UNIT_SDC) --check
