@@ -126,6 +126,12 @@ localparam integer GRF_ROB_TAG_W     = 8;                          // 7-bit inde
 localparam integer GRF_SSN_W         = `GRF_SSN_W_CFG;             // store sequence number
 localparam integer GRF_SSN_WINDOW    = 1 << (GRF_SSN_W - 1);       // live numbers at most
 localparam integer GRF_LD_PORTS      = 2;
+localparam integer GRF_SOP_W         = 3;                          // GRF_SOP_*
+localparam integer GRF_AMO_OP_W      = 4;                          // GRF_AMO_*
+localparam integer GRF_FENCE_SET_W   = 4;                          // {I, O, R, W}
+localparam integer GRF_ST_POS_W      = 2;                          // loads of the cycle ahead of it
+localparam integer GRF_ACCESS_SIZE_W = 2;                          // GRF_SIZE_*
+localparam integer GRF_EXC_W         = 2;                          // GRF_EXC_*
 
 // ----------------------------------------------------------------------------
 // Coherence channels
@@ -139,12 +145,24 @@ localparam integer GRF_SNP_CREDITS   = GRF_SNPQ_ENTRIES;           // held by th
 localparam integer GRF_RSPIN_CREDITS = 4;
 localparam integer GRF_DATIN_CREDITS = 4;
 localparam integer GRF_CREDIT_W      = 4;
+localparam integer GRF_REQ_OPCODE_W  = 2;                          // GRF_REQ_*
+localparam integer GRF_SNPRESP_W     = 3;                          // GRF_SNPRESP_*
+localparam integer GRF_GRANT_W       = 2;                          // GRF_GRANT_*
 
 // ----------------------------------------------------------------------------
 // Device master and register port
 // ----------------------------------------------------------------------------
 localparam integer GRF_AXI_ID_W      = 4;
 localparam integer GRF_AXI_DATA_W    = 64;
+localparam integer GRF_AXI_ADDR_W    = GRF_PA_W;
+localparam integer GRF_AXI_STRB_W    = GRF_AXI_DATA_W / 8;
+localparam integer GRF_AXI_LEN_W     = 8;
+localparam integer GRF_AXI_SIZE_W    = 3;
+localparam integer GRF_AXI_BURST_W   = 2;
+localparam integer GRF_AXI_CACHE_W   = 4;
+localparam integer GRF_AXI_PROT_W    = 3;
+localparam integer GRF_AXI_QOS_W     = 4;
+localparam integer GRF_AXI_RESP_W    = 2;
 localparam integer GRF_APB_ADDR_W    = 12;
 localparam integer GRF_APB_DATA_W    = 32;
 localparam integer GRF_DEVQ_ENTRIES  = 4;
