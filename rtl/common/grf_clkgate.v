@@ -4,11 +4,16 @@
 // ============================================================================
 
 module grf_clkgate (
-    input  clk,
-    input  enable,
-    input  test_enable,
-    output clk_gated
+    clk,
+    enable,
+    test_enable,
+    clk_gated
 );
+
+  input clk;
+  input enable;
+  input test_enable;
+  output clk_gated;
 
 `ifdef SYNTHESIS
   ICGx1_ASAP7_75t_R u_icg (

@@ -9,13 +9,20 @@ module grf_ram_sp #(
     parameter LANES      = 1,
     parameter ADDR_WIDTH = $clog2(DEPTH)
 ) (
-    input                   clk,
-    input                   ce,
-    input  [     LANES-1:0] we,
-    input  [ADDR_WIDTH-1:0] addr,
-    input  [     WIDTH-1:0] wdata,
-    output [     WIDTH-1:0] rdata
+    clk,
+    ce,
+    we,
+    addr,
+    wdata,
+    rdata
 );
+
+  input clk;
+  input ce;
+  input [LANES-1:0] we;
+  input [ADDR_WIDTH-1:0] addr;
+  input [WIDTH-1:0] wdata;
+  output [WIDTH-1:0] rdata;
 
   localparam LANE_WIDTH = WIDTH / LANES;
   localparam FLOP_MAX_BITS = 4096;

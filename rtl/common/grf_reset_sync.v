@@ -4,10 +4,14 @@
 // ============================================================================
 
 module grf_reset_sync (
-    input  clk,
-    input  rst_n_in,
-    output rst_n_out
+    clk,
+    rst_n_in,
+    rst_n_out
 );
+
+  input clk;
+  input rst_n_in;
+  output rst_n_out;
 
   reg meta_q;
   reg sync_q;
