@@ -1125,7 +1125,7 @@ class tb_tests_rrb extends tb_env;
   // X in d0 (tb_rrb_probe) is counted.
   task test_snoop_drain();
     int iterations;
-    int near [int];
+    int meetings [int];
     if (!$value$plusargs("iters=%d", iterations)) iterations = 48;
     rrb_setup();
     for (int iteration = 0; iteration < iterations; iteration++) begin
@@ -1173,18 +1173,18 @@ class tb_tests_rrb extends tb_env;
           if (magnitude(distance) < magnitude(best)) best = distance;
         end
       end
-      if (!near.exists(best)) near[best] = 0;
-      near[best]++;
+      if (!meetings.exists(best)) meetings[best] = 0;
+      meetings[best]++;
       foreach (rrb_prog.code[c]) rrb_prog.code[c].delete();
       add_end(0, drain);
       run_code("snoop_drain end");
       settle("snoop_drain");
     end
-    foreach (near[distance]) begin
+    foreach (meetings[distance]) begin
       $display("tb: snoop_drain: snoop in m1 %0d cycles after a drain of its line in d0: %0d runs",
-               distance, near[distance]);
+               distance, meetings[distance]);
     end
-    if (!near.exists(1))
+    if (!meetings.exists(1))
       fail("snoop_drain not built: no snoop reached m1 while a drain of its line was in d1");
     check_park_worst("snoop_drain");
     report_counters();
