@@ -414,8 +414,9 @@ copy of ``grf_dpipe_mp``.
 The proofs run in ``make formal`` with SymbiYosys, at small sizes set with
 the ``_CFG`` defines. The four properties of the requirements and the proofs
 that cover them are listed below. The run times are wall-clock times of one
-run on a shared machine. ``make formal-snoop`` runs the once and cover tasks
-side by side in 3 min 0 s, and the cover task reaches all four cover points.
+run on a shared machine, and they vary with its load. ``make formal-snoop``
+runs the once and cover tasks side by side in 3 min 0 s, and the cover task
+reaches all four cover points. A whole ``make formal`` took 5 min 10 s.
 
 ========================================  ======================================  ==============  ===================  ==========
 Property                                  Proof (file, task)                      Engine          Depth                Time
