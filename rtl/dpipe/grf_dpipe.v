@@ -150,6 +150,7 @@ module grf_dpipe (
     dp_vicq_valid_ways_m1,
     dp_vicq_plru_m1,
     dp_vicq_prefetch_m1,
+    dp_vicq_reserved_m1,
     coh_vic_valid_m2,
     coh_vic_way_m2,
     coh_vic_park_m2,
@@ -377,6 +378,7 @@ module grf_dpipe (
   output wire [GRF_WAYS-1:0] dp_vicq_valid_ways_m1;
   output wire [GRF_PLRU_W-1:0] dp_vicq_plru_m1;
   output wire dp_vicq_prefetch_m1;
+  output wire [GRF_WAYS-1:0] dp_vicq_reserved_m1;
   input wire coh_vic_valid_m2;
   input wire [GRF_WAY_W-1:0] coh_vic_way_m2;
   input wire coh_vic_park_m2;
@@ -894,6 +896,7 @@ module grf_dpipe (
       .dp_vicq_valid_ways_m1(dp_vicq_valid_ways_m1),
       .dp_vicq_plru_m1      (dp_vicq_plru_m1),
       .dp_vicq_prefetch_m1  (dp_vicq_prefetch_m1),
+      .dp_vicq_reserved_m1  (dp_vicq_reserved_m1),
       .coh_vic_valid_m2     (coh_vic_valid_m2),
       .coh_vic_way_m2       (coh_vic_way_m2),
       .coh_vic_park_m2      (coh_vic_park_m2),

@@ -100,6 +100,7 @@ module grf_dpipe_mp (
     dp_vicq_valid_ways_m1,
     dp_vicq_plru_m1,
     dp_vicq_prefetch_m1,
+    dp_vicq_reserved_m1,
     coh_vic_valid_m2,
     coh_vic_way_m2,
     coh_vic_park_m2,
@@ -302,6 +303,7 @@ module grf_dpipe_mp (
   output wire [GRF_WAYS-1:0] dp_vicq_valid_ways_m1;
   output wire [GRF_PLRU_W-1:0] dp_vicq_plru_m1;
   output wire dp_vicq_prefetch_m1;
+  output wire [GRF_WAYS-1:0] dp_vicq_reserved_m1;
   input wire coh_vic_valid_m2;
   input wire [GRF_WAY_W-1:0] coh_vic_way_m2;
   input wire coh_vic_park_m2;
@@ -655,6 +657,7 @@ module grf_dpipe_mp (
   assign dp_vicq_valid_ways_m1 = m1_way_valid | m1_reserved;
   assign dp_vicq_plru_m1 = plru_q[m1_set*GRF_PLRU_W+:GRF_PLRU_W];
   assign dp_vicq_prefetch_m1 = m1_prefetch;
+  assign dp_vicq_reserved_m1 = m1_reserved;
 
   // A snoop that meets an in-order drain in d1 goes around again behind it
   always @(posedge clk or negedge rst_n) begin
