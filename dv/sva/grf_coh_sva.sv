@@ -12,7 +12,9 @@ module grf_coh_sva #(
     parameter int WAYS          = 8,
     parameter int WAY_W         = 3,
     parameter int SNPQ_ENTRIES  = 8,
-    parameter int SNOOP_HOLD    = 64
+    parameter int SNOOP_HOLD    = 64,
+    parameter int COMPACK_BOUND = 128,
+    parameter int READ_TXNS     = 8
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -30,6 +32,8 @@ module grf_coh_sva #(
     input logic             home_rspin_valid,
     input logic             lsu_rspin_credit,
     input logic             home_dat_valid,
+    input logic [      3:0] home_dat_txn,
+    input logic             home_dat_beat,
     input logic             lsu_datin_credit,
     input logic             mshr_req_valid,
     input logic             coh_req_ready,
@@ -45,6 +49,7 @@ module grf_coh_sva #(
     input logic             coh_snp_res_ready,
     input logic             coh_park_lat_valid,
     input logic             dp_vicq_valid_m1,
+    input logic [ WAYS-1:0] dp_vicq_reserved_m1,
     input logic [ WAYS-1:0] rrb_pin_mask,
     input logic             coh_vic_valid_m2,
     input logic [WAY_W-1:0] coh_vic_way_m2,
@@ -60,7 +65,8 @@ module grf_coh_sva #(
     input logic [      5:0] coh_snp_id,
     input logic [      5:0] dp_snp_res_id_m3,
     input logic [      5:0] lsu_rsp_id,
-    input logic             rsp_available
+    input logic             rsp_available,
+    input logic             dat_available
 );
 
   // --------------------------------------------------------------------------
@@ -312,10 +318,24 @@ module grf_coh_sva #(
   // --------------------------------------------------------------------------
 
   a_vic_follows_query :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 coh_vic_valid_m2 == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 coh_vic_valid_m2 |-> $past(
       dp_vicq_valid_m1
   ))
-  else $error("grf_coh: victim answer does not follow its query");
+  else $error("grf_coh: victim answer without a query");
+
+  logic [WAYS-1:0] reserved_m2;
+
+  always_ff @(posedge clk) reserved_m2 <= dp_vicq_reserved_m1;
+
+  a_vic_not_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      coh_vic_valid_m2 |-> !reserved_m2[coh_vic_way_m2])
+  else $error("grf_coh: way %0d reserved by another fill chosen as victim", coh_vic_way_m2);
+
+  a_vic_answer_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 $past(dp_vicq_valid_m1 && dp_vicq_reserved_m1 == '0) |-> coh_vic_valid_m2)
+  else $error("grf_coh: no victim answer with no way reserved");
 
   a_vic_park_or_drop :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -340,6 +360,55 @@ module grf_coh_sva #(
       coh_repl_park_valid == (coh_vic_valid_m2 && coh_vic_park_m2))
   else $error("grf_coh: replacement park without its victim answer");
 
+  // --------------------------------------------------------------------------
+  // CompAck bound
+  // --------------------------------------------------------------------------
+
+  // Counted from the second fill beat on DAT in, over the cycles in which the
+  // unit holds both an RSP-out and a DAT-out credit.
+  logic [1:0] fill_beats[READ_TXNS];
+  int         ck_wait   [READ_TXNS];
+  logic       ck_late;
+
+  wire        ck_flit = lsu_rsp_valid && lsu_rsp_opcode;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < READ_TXNS; t++) begin
+        fill_beats[t] <= 2'd0;
+        ck_wait[t]    <= 0;
+      end
+    end else begin
+      for (int t = 0; t < READ_TXNS; t++) begin
+        if (ck_flit && lsu_rsp_id == t) begin
+          fill_beats[t] <= 2'd0;
+          ck_wait[t]    <= 0;
+        end else if (home_dat_valid && home_dat_txn == t) begin
+          fill_beats[t] <= fill_beats[t] + 2'd1;
+          ck_wait[t]    <= 0;
+        end else if (fill_beats[t] == 2'd2 && rsp_available && dat_available) begin
+          ck_wait[t] <= ck_wait[t] + 1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    ck_late = 1'b0;
+    for (int t = 0; t < READ_TXNS; t++) begin
+      if (fill_beats[t] == 2'd2 && ck_wait[t] > COMPACK_BOUND) ck_late = 1'b1;
+    end
+  end
+
+  a_compack_after_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ck_flit |-> lsu_rsp_id < READ_TXNS && fill_beats[lsu_rsp_id[2:0]] == 2'd2)
+  else $error("grf_coh: CompAck for txn %0d before both fill beats", lsu_rsp_id);
+
+  a_compack_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !ck_late)
+  else $error("grf_coh: CompAck not sent within %0d credit cycles of its fill", COMPACK_BOUND);
+
 endmodule
 
 bind grf_coh grf_coh_sva #(
@@ -352,7 +421,9 @@ bind grf_coh grf_coh_sva #(
     .WAYS         (GRF_WAYS),
     .WAY_W        (GRF_WAY_W),
     .SNPQ_ENTRIES (GRF_SNPQ_ENTRIES),
-    .SNOOP_HOLD   (GRF_LR_SNOOP_HOLD)
+    .SNOOP_HOLD   (GRF_LR_SNOOP_HOLD),
+    .COMPACK_BOUND(GRF_COMPACK_BOUND),
+    .READ_TXNS    (GRF_MSHR_ENTRIES)
 ) u_grf_coh_sva (
     .resp_count   (u_rsp.resp_count_q),
     .sdat_count   (u_rsp.sdat_count_q),
@@ -360,5 +431,6 @@ bind grf_coh grf_coh_sva #(
     .fill_count   (fill_count_q),
     .snpq_count   (u_snpq.count_q),
     .rsp_available(u_rsp.rsp_available),
+    .dat_available(u_rsp.dat_available),
     .*
 );

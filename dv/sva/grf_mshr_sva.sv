@@ -358,3 +358,56 @@ bind grf_mshr grf_mshr_sva #(
     .wb_head_slot(u_wbb.head_slot),
     .*
 );
+
+// ----------------------------------------------------------------------------
+// Park limit of one MSHR
+// ----------------------------------------------------------------------------
+
+module grf_mshr_entry_sva #(
+    parameter int PARK_LIMIT = 32
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [2:0] phase_q,
+    input logic       park,
+    input logic       park_spent,
+    input logic       want_withdraw,
+    input logic       withdraw_grant,
+    input logic       rrb_release
+);
+
+  localparam logic [2:0] PH_WAIT = 3'd2;
+  localparam logic [2:0] PH_PARK = 3'd3;
+
+  int parked_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) parked_cycles <= 0;
+    else if (phase_q == PH_PARK) parked_cycles <= parked_cycles + 1;
+    else parked_cycles <= 0;
+  end
+
+  a_park_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) parked_cycles <= PARK_LIMIT)
+  else $error("grf_mshr: replacement parked for more than %0d cycles", PARK_LIMIT);
+
+  a_no_park_when_spent :
+  assert property (@(posedge clk) disable iff (!rst_n) park && phase_q == PH_WAIT |-> !park_spent)
+  else $error("grf_mshr: fill parked again after its park ran out");
+
+  a_withdraw_granted_when_wanted :
+  assert property (@(posedge clk) disable iff (!rst_n) withdraw_grant |-> want_withdraw)
+  else $error("grf_mshr: withdrawal granted to an MSHR that did not ask");
+
+  a_park_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase_q == PH_PARK && (withdraw_grant || rrb_release) |=> phase_q == PH_WAIT)
+  else $error("grf_mshr: park not left on release or withdrawal");
+
+endmodule
+
+bind grf_mshr_entry grf_mshr_entry_sva #(
+    .PARK_LIMIT(GRF_REPL_PARK_LIMIT)
+) u_grf_mshr_entry_sva (
+    .*
+);

@@ -80,6 +80,7 @@ module grf_coh (
     dp_vicq_valid_ways_m1,
     dp_vicq_plru_m1,
     dp_vicq_prefetch_m1,
+    dp_vicq_reserved_m1,
     coh_pin_q_set,
     coh_mshr_q_idx,
     rrb_pin_mask,
@@ -89,6 +90,7 @@ module grf_coh (
     mshr_q_kept,
     mshr_q_has_store,
     mshr_q_store_ssn,
+    mshr_q_park_spent,
     coh_vic_valid_m2,
     coh_vic_way_m2,
     coh_vic_park_m2,
@@ -195,6 +197,7 @@ module grf_coh (
   input [GRF_WAYS-1:0] dp_vicq_valid_ways_m1;
   input [GRF_PLRU_W-1:0] dp_vicq_plru_m1;
   input dp_vicq_prefetch_m1;
+  input [GRF_WAYS-1:0] dp_vicq_reserved_m1;
   output [GRF_SET_W-1:0] coh_pin_q_set;
   output [GRF_MSHR_IDX_W-1:0] coh_mshr_q_idx;
   input [GRF_WAYS-1:0] rrb_pin_mask;
@@ -204,6 +207,7 @@ module grf_coh (
   input mshr_q_kept;
   input mshr_q_has_store;
   input [GRF_SSN_W-1:0] mshr_q_store_ssn;
+  input mshr_q_park_spent;
   output coh_vic_valid_m2;
   output [GRF_WAY_W-1:0] coh_vic_way_m2;
   output coh_vic_park_m2;
@@ -394,6 +398,7 @@ module grf_coh (
       .dp_vicq_valid_ways_m1(dp_vicq_valid_ways_m1),
       .dp_vicq_plru_m1      (dp_vicq_plru_m1),
       .dp_vicq_prefetch_m1  (dp_vicq_prefetch_m1),
+      .dp_vicq_reserved_m1  (dp_vicq_reserved_m1),
       .coh_pin_q_set        (coh_pin_q_set),
       .coh_mshr_q_idx       (coh_mshr_q_idx),
       .rrb_pin_mask         (rrb_pin_mask),
@@ -403,6 +408,7 @@ module grf_coh (
       .mshr_q_kept          (mshr_q_kept),
       .mshr_q_has_store     (mshr_q_has_store),
       .mshr_q_store_ssn     (mshr_q_store_ssn),
+      .mshr_q_park_spent    (mshr_q_park_spent),
       .coh_vic_valid_m2     (coh_vic_valid_m2),
       .coh_vic_way_m2       (coh_vic_way_m2),
       .coh_vic_park_m2      (coh_vic_park_m2),

@@ -46,9 +46,11 @@ module grf_coh_rsp (
   localparam integer LAT_W = 8;
 
   localparam integer CK_WAIT_W = 3;
+  localparam integer PASS_W = 2;
 
   localparam [LAT_W-1:0] LAT_MAX = {LAT_W{1'b1}};
   localparam [CK_WAIT_W-1:0] CK_PATIENCE = 3'd4;
+  localparam [PASS_W-1:0] REL_PASS_MAX = GRF_RRB_GROUP[PASS_W-1:0];
 
   input clk;
   input rst_n;
@@ -156,14 +158,19 @@ module grf_coh_rsp (
   // A CompAck that has lost CK_PATIENCE cycles in a row goes ahead of the
   // snoop responses once, so that a stream of snoops cannot hold it back. A
   // released parked snoop still goes first, because its answer time is
-  // bounded, and at most one release group can be waiting.
+  // bounded. At most one release group is waiting at a time, so an urgent
+  // CompAck lets at most one group's worth of released responses pass and
+  // then goes regardless. The cap never acts while the RRB keeps its group
+  // rule, and it bounds the CompAck inside this unit.
   //
   // A CompAck that is not yet urgent leaves the last credit to the snoop
   // responses. Otherwise a burst of CompAcks can take every credit just
   // before a released snoop reaches RSP out, which then waits for the home.
   reg [CK_WAIT_W-1:0] ck_wait_q;
+  reg [PASS_W-1:0] rel_passed_q;
   wire ck_urgent = compack_valid && (ck_wait_q == CK_PATIENCE);
-  wire rel_first = resp_empty ? (accept && snp_res_rel) : resp_rel_q[resp_head_q];
+  wire rel_waiting = resp_empty ? (accept && snp_res_rel) : resp_rel_q[resp_head_q];
+  wire rel_first = rel_waiting && (rel_passed_q != REL_PASS_MAX);
   wire snoop_turn = !ck_urgent || rel_first;
   wire ck_turn = (ck_urgent && !rel_first) || (resp_empty && !accept && (ck_urgent || rsp_spare));
 
@@ -190,6 +197,7 @@ module grf_coh_rsp (
       park_lat_valid <= 1'b0;
       park_lat       <= {LAT_W{1'b0}};
       ck_wait_q      <= {CK_WAIT_W{1'b0}};
+      rel_passed_q   <= {PASS_W{1'b0}};
       resp_head_q    <= {RESP_IDX_W{1'b0}};
       resp_tail_q    <= {RESP_IDX_W{1'b0}};
       resp_count_q   <= {(RESP_IDX_W + 1) {1'b0}};
@@ -206,6 +214,11 @@ module grf_coh_rsp (
         ck_wait_q <= {CK_WAIT_W{1'b0}};
       end else if (rsp_available && !ck_urgent) begin
         ck_wait_q <= ck_wait_q + 1'b1;
+      end
+      if (!ck_urgent || send_compack) begin
+        rel_passed_q <= {PASS_W{1'b0}};
+      end else if (send_queued || send_bypass) begin
+        rel_passed_q <= rel_passed_q + 1'b1;
       end
       if (send_queued) begin
         rsp_opcode <= GRF_RSP_SNPRESP;

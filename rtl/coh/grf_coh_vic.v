@@ -11,6 +11,7 @@ module grf_coh_vic (
     dp_vicq_valid_ways_m1,
     dp_vicq_plru_m1,
     dp_vicq_prefetch_m1,
+    dp_vicq_reserved_m1,
     coh_pin_q_set,
     coh_mshr_q_idx,
     rrb_pin_mask,
@@ -20,6 +21,7 @@ module grf_coh_vic (
     mshr_q_kept,
     mshr_q_has_store,
     mshr_q_store_ssn,
+    mshr_q_park_spent,
     coh_vic_valid_m2,
     coh_vic_way_m2,
     coh_vic_park_m2,
@@ -41,6 +43,7 @@ module grf_coh_vic (
   input [GRF_WAYS-1:0] dp_vicq_valid_ways_m1;
   input [GRF_PLRU_W-1:0] dp_vicq_plru_m1;
   input dp_vicq_prefetch_m1;
+  input [GRF_WAYS-1:0] dp_vicq_reserved_m1;
   output [GRF_SET_W-1:0] coh_pin_q_set;
   output [GRF_MSHR_IDX_W-1:0] coh_mshr_q_idx;
   input [GRF_WAYS-1:0] rrb_pin_mask;
@@ -50,6 +53,7 @@ module grf_coh_vic (
   input mshr_q_kept;
   input mshr_q_has_store;
   input [GRF_SSN_W-1:0] mshr_q_store_ssn;
+  input mshr_q_park_spent;
   output reg coh_vic_valid_m2;
   output reg [GRF_WAY_W-1:0] coh_vic_way_m2;
   output reg coh_vic_park_m2;
@@ -121,26 +125,36 @@ module grf_coh_vic (
   // Choice in m1
   // --------------------------------------------------------------------------
 
-  wire [GRF_WAYS-1:0] invalid_ways = ~dp_vicq_valid_ways_m1 & ~rrb_pin_mask;
+  // Ways that another fill has already claimed are never candidates. With no
+  // candidate left the query gets no answer and the pipe retries the fill.
+  wire [GRF_WAYS-1:0] candidate_ways = ~dp_vicq_reserved_m1;
+  wire [GRF_WAYS-1:0] invalid_ways = ~dp_vicq_valid_ways_m1 & ~rrb_pin_mask & candidate_ways;
+  wire [GRF_WAYS-1:0] unpinned_ways = ~rrb_pin_mask & candidate_ways;
   wire [GRF_WAY_W-1:0] invalid_way = plru_walk(dp_vicq_plru_m1, invalid_ways);
-  wire [GRF_WAY_W-1:0] plru_way = plru_walk(dp_vicq_plru_m1, {GRF_WAYS{1'b1}});
-  wire [GRF_WAY_W-1:0] unpinned_way = plru_walk(dp_vicq_plru_m1, ~rrb_pin_mask);
+  wire [GRF_WAY_W-1:0] plru_way = plru_walk(dp_vicq_plru_m1, candidate_ways);
+  wire [GRF_WAY_W-1:0] unpinned_way = plru_walk(dp_vicq_plru_m1, unpinned_ways);
   wire [GRF_SSN_W-1:0] plru_ptr = rrb_pin_ptr[plru_way*GRF_SSN_W+:GRF_SSN_W];
   wire [GRF_RRB_IDX_W-1:0] plru_entry = rrb_pin_idx[plru_way*GRF_RRB_IDX_W+:GRF_RRB_IDX_W];
 
   wire plru_pinned = rrb_pin_mask[plru_way];
   wire store_blocks = mshr_q_has_store && ssn_at_or_before(mshr_q_store_ssn, plru_ptr);
-  wire may_park = !mshr_q_kept && !store_blocks && !rrb_pin_slot_busy[plru_way];
+  wire may_park = !mshr_q_kept && !mshr_q_park_spent && !store_blocks &&
+      !rrb_pin_slot_busy[plru_way];
 
   reg [GRF_WAY_W-1:0] way_m1;
+  reg found_m1;
   reg park_m1;
   reg drop_m1;
 
   always @(*) begin
-    park_m1 = 1'b0;
-    drop_m1 = 1'b0;
+    found_m1 = 1'b1;
+    park_m1  = 1'b0;
+    drop_m1  = 1'b0;
     if (|invalid_ways) begin
       way_m1 = invalid_way;
+    end else if (~|candidate_ways) begin
+      way_m1   = plru_way;
+      found_m1 = 1'b0;
     end else if (!plru_pinned) begin
       way_m1 = plru_way;
     end else if (dp_vicq_prefetch_m1) begin
@@ -150,7 +164,8 @@ module grf_coh_vic (
       way_m1  = plru_way;
       park_m1 = 1'b1;
     end else begin
-      way_m1 = unpinned_way;
+      way_m1   = unpinned_way;
+      found_m1 = |unpinned_ways;
     end
   end
 
@@ -169,7 +184,7 @@ module grf_coh_vic (
       coh_repl_park_mshr  <= {GRF_MSHR_IDX_W{1'b0}};
       coh_repl_park_ptr   <= {GRF_SSN_W{1'b0}};
     end else begin
-      coh_vic_valid_m2    <= dp_vicq_valid_m1;
+      coh_vic_valid_m2    <= dp_vicq_valid_m1 && found_m1;
       coh_repl_park_valid <= dp_vicq_valid_m1 && park_m1;
       if (dp_vicq_valid_m1) begin
         coh_vic_way_m2     <= way_m1;

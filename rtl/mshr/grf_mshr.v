@@ -67,6 +67,7 @@ module grf_mshr (
     mshr_q_kept,
     mshr_q_has_store,
     mshr_q_store_ssn,
+    mshr_q_park_spent,
     coh_repl_park_valid,
     coh_repl_park_mshr,
     coh_repl_park_ptr,
@@ -166,6 +167,7 @@ module grf_mshr (
   output mshr_q_kept;
   output mshr_q_has_store;
   output [GRF_SSN_W-1:0] mshr_q_store_ssn;
+  output mshr_q_park_spent;
   input coh_repl_park_valid;
   input [GRF_MSHR_IDX_W-1:0] coh_repl_park_mshr;
   input [GRF_SSN_W-1:0] coh_repl_park_ptr;
@@ -233,6 +235,7 @@ module grf_mshr (
   wire [GRF_MSHR_ENTRIES-1:0] entry_want_req;
   wire [GRF_MSHR_ENTRIES-1:0] entry_want_offer;
   wire [GRF_MSHR_ENTRIES*GRF_BEATS-1:0] entry_arrived;
+  wire [GRF_MSHR_ENTRIES-1:0] entry_park_spent;
   wire [GRF_MSHR_ENTRIES-1:0] entry_want_withdraw;
   wire [GRF_MSHR_ENTRIES-1:0] entry_want_err;
   wire [GRF_MSHR_ENTRIES-1:0] entry_want_compack;
@@ -370,6 +373,7 @@ module grf_mshr (
           .want_req      (entry_want_req[e]),
           .want_offer    (entry_want_offer[e]),
           .arrived       (entry_arrived[e*GRF_BEATS+:GRF_BEATS]),
+          .park_spent    (entry_park_spent[e]),
           .want_withdraw (entry_want_withdraw[e]),
           .want_err      (entry_want_err[e]),
           .want_compack  (entry_want_compack[e]),
@@ -598,9 +602,10 @@ module grf_mshr (
   // Queries and status
   // --------------------------------------------------------------------------
 
-  assign mshr_q_kept      = entry_kept[coh_mshr_q_idx];
-  assign mshr_q_has_store = entry_has_store[coh_mshr_q_idx];
-  assign mshr_q_store_ssn = entry_store_ssn[coh_mshr_q_idx*GRF_SSN_W+:GRF_SSN_W];
+  assign mshr_q_kept       = entry_kept[coh_mshr_q_idx];
+  assign mshr_q_has_store  = entry_has_store[coh_mshr_q_idx];
+  assign mshr_q_store_ssn  = entry_store_ssn[coh_mshr_q_idx*GRF_SSN_W+:GRF_SSN_W];
+  assign mshr_q_park_spent = entry_park_spent[coh_mshr_q_idx];
 
   reg [COUNT_W-1:0] busy_count;
   integer i;

@@ -44,6 +44,7 @@ module grf_mshr_entry (
     want_req,
     want_offer,
     arrived,
+    park_spent,
     want_withdraw,
     want_err,
     want_compack,
@@ -56,6 +57,7 @@ module grf_mshr_entry (
   localparam integer PORTS = 4;
   localparam integer PHASE_W = 3;
   localparam integer TIMER_W = 5;
+  localparam integer PARK_W = 6;
 
   localparam [PHASE_W-1:0] PH_FREE = 3'd0;
   localparam [PHASE_W-1:0] PH_REQ = 3'd1;
@@ -70,6 +72,10 @@ module grf_mshr_entry (
   // The ACK phase and the CompAck register each add a cycle, so the count
   // stops three short to raise mshr_compack_valid on time.
   localparam [TIMER_W-1:0] COMPACK_DUE = GRF_COMPACK_TIMEOUT[TIMER_W-1:0] - 5'd3;
+  // The withdrawal waits for its turn among the MSHRs and is seen by the RRB
+  // a cycle after the grant, so the timer asks that many cycles early.
+  localparam integer PARK_ASK_INT = GRF_REPL_PARK_LIMIT - GRF_MSHR_ENTRIES - 1;
+  localparam [PARK_W-1:0] PARK_ASK = PARK_ASK_INT[PARK_W-1:0];
 
   input clk;
   input rst_n;
@@ -112,6 +118,7 @@ module grf_mshr_entry (
   output want_req;
   output want_offer;
   output [GRF_BEATS-1:0] arrived;
+  output park_spent;
   output want_withdraw;
   output want_err;
   output want_compack;
@@ -136,6 +143,8 @@ module grf_mshr_entry (
   reg [      GRF_SSN_W-1:0] park_ptr_q;
   reg                       used_q;
   reg [        TIMER_W-1:0] timer_q;
+  reg [         PARK_W-1:0] park_timer_q;
+  reg                       park_spent_q;
   reg [     GRF_LINE_W-1:0] data_q;
 
   // --------------------------------------------------------------------------
@@ -203,6 +212,7 @@ module grf_mshr_entry (
   wire mergeable = (phase_q == PH_REQ) || (phase_q == PH_WAIT) || (phase_q == PH_PARK);
   wire drop_abandons = prefetch_q && !attach_demand;
   wire upgrade_ready = upgrade_q && !error_q && (grant_q == GRF_GRANT_S);
+  wire park_expired = (park_timer_q == PARK_ASK);
 
   // Merges close once a pass with every beat is taken, so that a waiter never
   // attaches after the fill broadcast it waits for. A pass that the pipe
@@ -221,7 +231,9 @@ module grf_mshr_entry (
   assign want_req = (phase_q == PH_REQ);
   assign want_offer = (phase_q == PH_WAIT) && (|arrived_q);
   assign arrived = arrived_q;
-  assign want_withdraw = (phase_q == PH_PARK) && (kept_q || (has_store_q && ssn_at_or_before(
+  assign park_spent = park_spent_q;
+  assign want_withdraw = (phase_q == PH_PARK) && (kept_q || park_expired || (has_store_q &&
+      ssn_at_or_before(
       store_ssn_q, park_ptr_q
   )));
   assign want_err = (phase_q == PH_ERR) && (arrived_q == ALL_BEATS);
@@ -234,35 +246,39 @@ module grf_mshr_entry (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_q     <= PH_FREE;
-      line_q      <= {GRF_LINE_ADDR_W{1'b0}};
-      unique_q    <= 1'b0;
-      prefetch_q  <= 1'b0;
-      kept_q      <= 1'b0;
-      has_store_q <= 1'b0;
-      store_ssn_q <= {GRF_SSN_W{1'b0}};
-      upgrade_q   <= 1'b0;
-      arrived_q   <= {GRF_BEATS{1'b0}};
-      closed_q    <= 1'b0;
-      error_q     <= 1'b0;
-      grant_q     <= 2'd0;
-      park_ptr_q  <= {GRF_SSN_W{1'b0}};
-      used_q      <= 1'b0;
-      timer_q     <= {TIMER_W{1'b0}};
+      phase_q      <= PH_FREE;
+      line_q       <= {GRF_LINE_ADDR_W{1'b0}};
+      unique_q     <= 1'b0;
+      prefetch_q   <= 1'b0;
+      kept_q       <= 1'b0;
+      has_store_q  <= 1'b0;
+      store_ssn_q  <= {GRF_SSN_W{1'b0}};
+      upgrade_q    <= 1'b0;
+      arrived_q    <= {GRF_BEATS{1'b0}};
+      closed_q     <= 1'b0;
+      error_q      <= 1'b0;
+      grant_q      <= 2'd0;
+      park_ptr_q   <= {GRF_SSN_W{1'b0}};
+      used_q       <= 1'b0;
+      timer_q      <= {TIMER_W{1'b0}};
+      park_timer_q <= {PARK_W{1'b0}};
+      park_spent_q <= 1'b0;
     end else if (alloc) begin
-      phase_q     <= PH_REQ;
-      line_q      <= alloc_line;
-      unique_q    <= attach_store;
-      prefetch_q  <= !attach_demand;
-      kept_q      <= attach_oldest;
-      has_store_q <= attach_store;
-      store_ssn_q <= attach_ssn;
-      upgrade_q   <= 1'b0;
-      arrived_q   <= {GRF_BEATS{1'b0}};
-      closed_q    <= 1'b0;
-      error_q     <= 1'b0;
-      used_q      <= 1'b0;
-      timer_q     <= {TIMER_W{1'b0}};
+      phase_q      <= PH_REQ;
+      line_q       <= alloc_line;
+      unique_q     <= attach_store;
+      prefetch_q   <= !attach_demand;
+      kept_q       <= attach_oldest;
+      has_store_q  <= attach_store;
+      store_ssn_q  <= attach_ssn;
+      upgrade_q    <= 1'b0;
+      arrived_q    <= {GRF_BEATS{1'b0}};
+      closed_q     <= 1'b0;
+      error_q      <= 1'b0;
+      used_q       <= 1'b0;
+      timer_q      <= {TIMER_W{1'b0}};
+      park_timer_q <= {PARK_W{1'b0}};
+      park_spent_q <= 1'b0;
     end else begin
 
       // secondary misses
@@ -311,9 +327,10 @@ module grf_mshr_entry (
           if (error_now) begin
             phase_q <= PH_ERR;
           end else if (park) begin
-            phase_q    <= PH_PARK;
-            closed_q   <= 1'b0;
-            park_ptr_q <= park_ptr;
+            phase_q      <= PH_PARK;
+            closed_q     <= 1'b0;
+            park_ptr_q   <= park_ptr;
+            park_timer_q <= {PARK_W{1'b0}};
           end else if (drop) begin
             if (drop_abandons) begin
               phase_q <= PH_DROP;
@@ -328,8 +345,16 @@ module grf_mshr_entry (
         end
 
         PH_PARK: begin
+          if (!park_expired) begin
+            park_timer_q <= park_timer_q + 1'b1;
+          end
           if (rrb_release || withdraw_grant) begin
             phase_q <= PH_WAIT;
+          end
+
+          // a fill whose park ran out never parks again
+          if (withdraw_grant && park_expired && !rrb_release) begin
+            park_spent_q <= 1'b1;
           end
         end
 

@@ -16,6 +16,9 @@ module tb_grf_coh;
   localparam int WAYS = 8;
   localparam int WATCHDOG_CYCLES = 2000;
   localparam int RANDOM_CYCLES = 15000;
+  localparam int READ_TXNS = 8;
+  localparam int COMPACK_BOUND = 128;
+  localparam int USE_WINDOW = 16;
 
   localparam logic [2:0] R_I = 3'd0;
   localparam logic [2:0] R_S = 3'd1;
@@ -109,6 +112,7 @@ module tb_grf_coh;
   logic [  7:0] dp_vicq_valid_ways_m1;
   logic [  6:0] dp_vicq_plru_m1;
   logic         dp_vicq_prefetch_m1;
+  logic [  7:0] dp_vicq_reserved_m1;
   logic [  5:0] coh_pin_q_set;
   logic [  2:0] coh_mshr_q_idx;
   logic [  7:0] rrb_pin_mask;
@@ -118,6 +122,7 @@ module tb_grf_coh;
   logic         mshr_q_kept;
   logic         mshr_q_has_store;
   logic [  7:0] mshr_q_store_ssn;
+  logic         mshr_q_park_spent;
   logic         coh_vic_valid_m2;
   logic [  2:0] coh_vic_way_m2;
   logic         coh_vic_park_m2;
@@ -241,6 +246,22 @@ module tb_grf_coh;
   fill_t        fill_expect  [$];
   int n_req, n_wback, n_fill;
 
+  // reads: beats the home has sent, and the stand-in MSHR's CompAcks
+  typedef struct {
+    logic [2:0] txn;
+    int         due;
+  } ck_t;
+
+  int         rd_sent      [READ_TXNS];
+  bit         rd_first     [READ_TXNS];
+  logic [1:0] rd_grant     [READ_TXNS];
+  bit         rd_error     [READ_TXNS];
+  int         rd_done_at   [READ_TXNS];
+  int         ck_beats     [READ_TXNS];
+  ck_t        ck_pending   [$];
+  bit         ck_hold;
+  int         ck_worst;
+
   // stand-in handshakes and progress
   int         progress;
   bit         snp_sent_last;
@@ -250,12 +271,15 @@ module tb_grf_coh;
 
   // victims
   bit         vic_due;
+  bit         vic_found;
   logic [2:0] vic_way;
   bit vic_park, vic_drop;
   logic [2:0] vic_mshr;
   logic [3:0] vic_idx;
   logic [7:0] vic_ptr;
+  logic [7:0] vic_reserved_m2;
   int n_vic, n_vic_park, n_vic_drop, n_vic_invalid, n_vic_next;
+  int n_vic_none, n_vic_reserved, n_vic_spent;
 
   // --------------------------------------------------------------------------
   // Victim reference: rank ways by PLRU order
@@ -293,34 +317,47 @@ module tb_grf_coh;
   endfunction
 
   task automatic victim_reference();
+    logic [7:0] candidate;
     logic [7:0] invalid;
+    logic [7:0] unpinned;
     int         plru_way;
-    invalid  = ~dp_vicq_valid_ways_m1 & ~rrb_pin_mask;
-    plru_way = first_in_order(dp_vicq_plru_m1, 8'hFF);
-    vic_park = 0;
-    vic_drop = 0;
-    vic_mshr = dp_vicq_mshr_m1;
-    vic_idx  = rrb_pin_idx[plru_way*4+:4];
-    vic_ptr  = rrb_pin_ptr[plru_way*8+:8];
+    candidate = ~dp_vicq_reserved_m1;
+    invalid   = ~dp_vicq_valid_ways_m1 & ~rrb_pin_mask & candidate;
+    unpinned  = ~rrb_pin_mask & candidate;
+    plru_way  = first_in_order(dp_vicq_plru_m1, (candidate != 0) ? candidate : 8'hFF);
+    vic_found = 1;
+    vic_park  = 0;
+    vic_drop  = 0;
+    vic_mshr  = dp_vicq_mshr_m1;
+    vic_idx   = rrb_pin_idx[plru_way*4+:4];
+    vic_ptr   = rrb_pin_ptr[plru_way*8+:8];
     if (invalid != 0) begin
       vic_way = 3'(first_in_order(dp_vicq_plru_m1, invalid));
       n_vic_invalid++;
+    end else if (candidate == 0) begin
+      vic_found = 0;
+      n_vic_none++;
     end else if (!rrb_pin_mask[plru_way]) begin
       vic_way = 3'(plru_way);
     end else if (dp_vicq_prefetch_m1) begin
       vic_way  = 3'(plru_way);
       vic_drop = 1;
       n_vic_drop++;
-    end else if (!mshr_q_kept && !(mshr_q_has_store && ssn_le(
+    end else if (!mshr_q_kept && !mshr_q_park_spent && !(mshr_q_has_store && ssn_le(
             mshr_q_store_ssn, vic_ptr
         )) && !rrb_pin_slot_busy[plru_way]) begin
       vic_way  = 3'(plru_way);
       vic_park = 1;
       n_vic_park++;
-    end else begin
-      vic_way = 3'(first_in_order(dp_vicq_plru_m1, ~rrb_pin_mask));
+    end else if (unpinned != 0) begin
+      vic_way = 3'(first_in_order(dp_vicq_plru_m1, unpinned));
       n_vic_next++;
+      if (mshr_q_park_spent) n_vic_spent++;
+    end else begin
+      vic_found = 0;
+      n_vic_none++;
     end
+    if (vic_found && dp_vicq_reserved_m1 != 0) n_vic_reserved++;
   endtask
 
   // --------------------------------------------------------------------------
@@ -356,6 +393,21 @@ module tb_grf_coh;
   logic  [511:0] wb_line;
   int            resv_left;
 
+  // Both beats of a read carry the same grant and error flag
+  task automatic send_fill_beat(int t);
+    if (rd_sent[t] == 0) begin
+      rd_first[t] = $urandom % 2;
+      rd_grant[t] = 2'(1 + $urandom % 3);
+      rd_error[t] = chance(5);
+    end
+    home_dat_valid = 1;
+    home_dat_txn   = 4'(t);
+    home_dat_beat  = (rd_sent[t] == 0) ? rd_first[t] : !rd_first[t];
+    home_dat_grant = rd_grant[t];
+    home_dat_error = rd_error[t];
+    home_dat_data  = random_beat();
+  endtask
+
   task automatic reset_home();
     req_unreturned      = 0;
     rsp_unreturned      = 0;
@@ -377,6 +429,11 @@ module tb_grf_coh;
     req_expect.delete();
     wback_due = 0;
     fill_expect.delete();
+    ck_pending.delete();
+    for (int t = 0; t < READ_TXNS; t++) begin
+      rd_sent[t]  = 0;
+      ck_beats[t] = 0;
+    end
     vic_due = 0;
     pipe.delete();
     res_hold = 0;
@@ -423,6 +480,10 @@ module tb_grf_coh;
         if (ck_expect.size() == 0 || ck_expect[0] != lsu_rsp_id[3:0] || lsu_rsp_id[5:4] != 0)
           fail($sformatf("CompAck %h out of order", lsu_rsp_id));
         else void'(ck_expect.pop_front());
+        if (rd_sent[lsu_rsp_id[2:0]] != 2) fail($sformatf("CompAck %h before its fill", lsu_rsp_id));
+        if (cycle - rd_done_at[lsu_rsp_id[2:0]] > ck_worst)
+          ck_worst = cycle - rd_done_at[lsu_rsp_id[2:0]];
+        rd_sent[lsu_rsp_id[2:0]] = 0;
         if (coh_park_lat_valid) fail("parked latency on a CompAck");
         n_ck++;
       end else begin
@@ -441,7 +502,8 @@ module tb_grf_coh;
                  ));
           end
           if (coh_park_lat_valid != r.rel) fail("parked latency flag wrong");
-          else if (r.rel && coh_park_lat != 8'(r.age + cycle - r.accept)) begin
+          else if (r.rel && coh_park_lat != 8'((r.age + cycle - r.accept > 255) ? 255 :
+                                                r.age + cycle - r.accept)) begin
             fail($sformatf(
                  "parked latency %0d, expected %0d", coh_park_lat, r.age + cycle - r.accept));
           end
@@ -530,6 +592,13 @@ module tb_grf_coh;
                 fill_expect[0].data})
         fail("fill beat out of order");
       if (mshr_fill_ready) begin
+        ck_beats[coh_fill_txn[2:0]]++;
+        if (ck_beats[coh_fill_txn[2:0]] == 2) begin
+          ck_t c;
+          c.txn = coh_fill_txn[2:0];
+          c.due = cycle + ($urandom % (USE_WINDOW + 1));
+          ck_pending.push_back(c);
+        end
         void'(fill_expect.pop_front());
         datin_expect_credit = 1;
         n_fill++;
@@ -545,6 +614,8 @@ module tb_grf_coh;
       f.data  = home_dat_data;
       fill_expect.push_back(f);
       datin_credits--;
+      rd_sent[home_dat_txn[2:0]]++;
+      if (rd_sent[home_dat_txn[2:0]] == 2) rd_done_at[home_dat_txn[2:0]] = cycle;
     end
 
     // snoop queue order and the reservation hold
@@ -621,8 +692,8 @@ module tb_grf_coh;
 
     // victim answer, then the next query
     checks++;
-    if (coh_vic_valid_m2 != vic_due) fail("victim answer valid wrong");
-    else if (vic_due) begin
+    if (coh_vic_valid_m2 != (vic_due && vic_found)) fail("victim answer valid wrong");
+    else if (vic_due && vic_found) begin
       if (coh_vic_way_m2 != vic_way || coh_vic_park_m2 != vic_park || coh_vic_drop_m2 != vic_drop) begin
         fail($sformatf(
              "victim way %0d park %b drop %b, expected way %0d park %b drop %b",
@@ -634,6 +705,7 @@ module tb_grf_coh;
              vic_drop
              ));
       end
+      if (vic_reserved_m2[coh_vic_way_m2]) fail("victim on a reserved way");
       if (coh_repl_park_valid != vic_park ||
           (vic_park && (coh_repl_park_idx != vic_idx || coh_repl_park_mshr != vic_mshr ||
                         coh_repl_park_ptr != vic_ptr)))
@@ -645,6 +717,7 @@ module tb_grf_coh;
     if (coh_pin_q_set != dp_vicq_set_m1 || coh_mshr_q_idx != dp_vicq_mshr_m1)
       fail("victim query not passed on");
     vic_due = dp_vicq_valid_m1;
+    vic_reserved_m2 = dp_vicq_reserved_m1;
     if (dp_vicq_valid_m1) victim_reference();
   endtask
 
@@ -721,12 +794,9 @@ module tb_grf_coh;
         home_rspin_txn    = {1'b1, 3'($urandom % 8)};
       end
       if (traffic && datin_credits > 0 && chance(fill_rate)) begin
-        home_dat_valid = 1;
-        home_dat_txn   = 4'($urandom % 8);
-        home_dat_beat  = $urandom % 2;
-        home_dat_grant = 2'(1 + $urandom % 3);
-        home_dat_error = chance(5);
-        home_dat_data  = random_beat();
+        int t;
+        t = $urandom % READ_TXNS;
+        if (rd_sent[t] < 2) send_fill_beat(t);
       end
 
       // grf_mshr stand-in
@@ -738,8 +808,18 @@ module tb_grf_coh;
         mshr_req_line = {$urandom, 6'($urandom)};
       end
       if (!mshr_compack_valid || ck_taken) begin
-        mshr_compack_valid = traffic && chance(req_rate);
-        mshr_compack_txn   = {1'b0, 3'($urandom % 8)};
+        mshr_compack_valid = 0;
+        if (!ck_hold) begin
+          foreach (ck_pending[e]) begin
+            if (ck_pending[e].due <= cycle) begin
+              mshr_compack_valid = 1;
+              mshr_compack_txn   = {1'b0, ck_pending[e].txn};
+              ck_beats[ck_pending[e].txn] = 0;
+              ck_pending.delete(e);
+              break;
+            end
+          end
+        end
       end
       if (!mshr_wbdat_valid || wbd_taken) begin
         if (wb_txn_beat == 1) begin
@@ -812,6 +892,8 @@ module tb_grf_coh;
           rrb_pin_ptr[w*8+:8] = 8'h40 + 8'($urandom % 32) - 8'd16;
           rrb_pin_idx[w*4+:4] = 4'($urandom);
         end
+        dp_vicq_reserved_m1 = chance(60) ? 8'h00 : chance(10) ? 8'hFF : 8'($urandom & $urandom);
+        mshr_q_park_spent   = chance(20);
         mshr_q_kept      = chance(20);
         mshr_q_has_store = chance(50);
         mshr_q_store_ssn = 8'h40 + 8'($urandom % 32) - 8'd16;
@@ -837,7 +919,8 @@ module tb_grf_coh;
     credit_rate = 100;
     while ((q.size() != 0 || pipe.size() != 0 || res_hold || res_expect.size() != 0 ||
             ck_expect.size() != 0 || snp_beats.size() != 0 || wb_beats.size() != 0 ||
-            req_expect.size() != 0 || fill_expect.size() != 0 || mshr_req_valid ||
+            req_expect.size() != 0 || fill_expect.size() != 0 || ck_pending.size() != 0 ||
+            mshr_req_valid ||
             mshr_compack_valid || mshr_wbdat_valid || req_unreturned != 0 || rsp_unreturned != 0 ||
             dat_unreturned != 0) && waited < limit) begin
       tick();
@@ -892,32 +975,116 @@ module tb_grf_coh;
     snp_id_next     = snp_id_next + 1;
   endtask
 
-  // A CompAck behind a snoop response in every cycle still goes out. RSP
-  // credits are held back while responses pile up, then returned one a cycle.
-  task automatic test_compack_starve();
+  task automatic force_fill(int t);
+    repeat (2) begin
+      @(negedge clk);
+      #0.1;
+      send_fill_beat(t);
+    end
+  endtask
+
+  // Holds a CompAck until every snoop is answered into the response queue,
+  // then returns RSP credits one a cycle while answers keep arriving, and
+  // counts the credit cycles until the CompAck leaves.
+  task automatic compack_behind_stream(int rel_percent, int limit, string what);
     int start;
-    $display("[%0d] test: CompAck among back-to-back snoop responses", cycle);
+    int waited;
     traffic     = 0;
     ready_rate  = 100;
     credit_rate = 0;
-    park_rate   = 0;
+    park_rate   = rel_percent;
     res_rate    = 100;
     res_nodata  = 1;
+    ck_hold     = 1;
+    force_fill(5);
     for (int k = 0; k < 16; k++) force_snoop(pool_line(100 + k));
     tick(20);
     @(negedge clk);
-    #0.1;
-    mshr_compack_valid = 1;
-    mshr_compack_txn   = 4'h5;
-    credit_rate        = 100;
-    start              = cycle;
-    while (mshr_compack_valid && cycle < start + 40) tick();
-    if (cycle - start > 8)
-      fail($sformatf("CompAck waited %0d cycles behind snoop responses", cycle - start));
+    ck_hold     = 0;
+    credit_rate = 100;
+    start       = cycle;
+    tick(2);
+    while (ck_expect.size() == 0 && cycle < start + 200) tick();
+    waited = cycle - start;
+    if (waited > limit) fail($sformatf("CompAck waited %0d cycles behind %s", waited, what));
+    $display("[%0d] CompAck left after %0d cycles behind %s", cycle, waited, what);
     drain();
     park_rate  = 20;
     res_rate   = 80;
     res_nodata = 0;
+  endtask
+
+  // A CompAck behind a snoop response in every cycle still goes out
+  task automatic test_compack_starve();
+    $display("[%0d] test: CompAck among back-to-back snoop responses", cycle);
+    compack_behind_stream(0, 8, "plain snoop responses");
+  endtask
+
+  // Released parked snoops go ahead of an urgent CompAck, but only one
+  // release group of them.
+  task automatic test_compack_released();
+    $display("[%0d] test: CompAck among back-to-back released snoop responses", cycle);
+    compack_behind_stream(100, 10, "released snoop responses");
+  endtask
+
+  // With every candidate way reserved or pinned the query gets no answer;
+  // otherwise a reserved way is never the victim, even when it is the PLRU
+  // way or the only invalid way.
+  task automatic test_vic_reserved();
+    $display("[%0d] test: victim choice skips reserved ways", cycle);
+    traffic  = 0;
+    vic_rate = 0;
+    for (int k = 0; k < 200; k++) begin
+      @(negedge clk);
+      #0.1;
+      dp_vicq_valid_m1      = 1;
+      dp_vicq_set_m1        = 6'(k);
+      dp_vicq_mshr_m1       = 3'(k);
+      dp_vicq_plru_m1       = 7'($urandom);
+      dp_vicq_valid_ways_m1 = (k % 2) ? 8'hFF : ~(8'h1 << (k % 8));
+      dp_vicq_reserved_m1   = (k % 5 == 0) ? 8'hFF : (8'h1 << (k % 8)) | 8'($urandom & $urandom);
+      dp_vicq_prefetch_m1   = 0;
+      rrb_pin_mask          = (k % 3 == 0) ? ~dp_vicq_reserved_m1 & 8'h7F : 8'h00;
+      rrb_pin_slot_busy     = 8'h00;
+      mshr_q_kept           = 1;
+      mshr_q_park_spent     = 0;
+      mshr_q_has_store      = 0;
+    end
+    @(negedge clk);
+    tick(2);
+    if (n_vic_none == 0 || n_vic_reserved == 0) fail("reserved-way cases not reached");
+    vic_rate = 40;
+  endtask
+
+  // After a park ran out the fill takes the next unpinned way and parks no more
+  task automatic test_vic_park_spent();
+    int parks_before;
+    $display("[%0d] test: no second park after a park ran out", cycle);
+    traffic      = 0;
+    vic_rate     = 0;
+    parks_before = n_vic_park;
+    for (int k = 0; k < 100; k++) begin
+      @(negedge clk);
+      #0.1;
+      dp_vicq_valid_m1      = 1;
+      dp_vicq_set_m1        = 6'(k);
+      dp_vicq_mshr_m1       = 3'(k);
+      dp_vicq_plru_m1       = 7'($urandom);
+      dp_vicq_valid_ways_m1 = 8'hFF;
+      dp_vicq_reserved_m1   = 8'h00;
+      dp_vicq_prefetch_m1   = 0;
+      rrb_pin_mask          = 8'($urandom) & 8'h7F;
+      rrb_pin_slot_busy     = 8'h00;
+      mshr_q_kept           = 0;
+      mshr_q_park_spent     = 1;
+      mshr_q_has_store      = 0;
+    end
+    @(negedge clk);
+    tick(2);
+    if (n_vic_park != parks_before) fail("a fill whose park ran out parked again");
+    if (n_vic_spent == 0) fail("no spent park reached the next unpinned way");
+    mshr_q_park_spent = 0;
+    vic_rate          = 40;
   endtask
 
   // Credits held back by the home stop every channel; all flits wait.
@@ -982,6 +1149,10 @@ module tb_grf_coh;
     mshr_q_kept           = 0;
     mshr_q_has_store      = 0;
     mshr_q_store_ssn      = 0;
+    mshr_q_park_spent     = 0;
+    dp_vicq_reserved_m1   = 0;
+    ck_hold               = 0;
+    ck_worst              = 0;
     dp_vicq_set_m1        = 0;
     dp_vicq_mshr_m1       = 0;
     dp_vicq_valid_ways_m1 = 0;
@@ -1000,6 +1171,9 @@ module tb_grf_coh;
     test_lr_hold();
     test_credit_stall();
     test_compack_starve();
+    test_compack_released();
+    test_vic_reserved();
+    test_vic_park_spent();
 
     $display("[%0d] test: random traffic", cycle);
     traffic = 1;
@@ -1028,8 +1202,10 @@ module tb_grf_coh;
         checks, n_req, n_rsp, n_ck, n_snp_beats, n_wb_beats);
     $display("WbAcks %0d, fills %0d, parked latencies %0d, held %0d, capped %0d", n_wback, n_fill,
              n_park_lat, n_held, n_cap);
-    $display("victims %0d: invalid %0d, park %0d, drop %0d, next unpinned %0d", n_vic,
-             n_vic_invalid, n_vic_park, n_vic_drop, n_vic_next);
+    $display("victims %0d: invalid %0d, park %0d, drop %0d, next unpinned %0d, none %0d", n_vic,
+             n_vic_invalid, n_vic_park, n_vic_drop, n_vic_next, n_vic_none);
+    $display("victims beside reserved ways %0d, after a spent park %0d, CompAck worst %0d cycles",
+             n_vic_reserved, n_vic_spent, ck_worst);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");
     $finish;

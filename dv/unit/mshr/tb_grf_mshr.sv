@@ -93,6 +93,7 @@ module tb_grf_mshr;
   logic         mshr_q_kept;
   logic         mshr_q_has_store;
   logic [  7:0] mshr_q_store_ssn;
+  logic         mshr_q_park_spent;
   logic         coh_repl_park_valid;
   logic [  2:0] coh_repl_park_mshr;
   logic [  7:0] coh_repl_park_ptr;
@@ -296,7 +297,7 @@ module tb_grf_mshr;
           if (passes[k].prefetch && (force_drop || chance(drop_rate))) begin
             passes[k].outcome = 2;
             force_drop = 0;
-          end else if (!mshr_q_kept && !(mshr_q_has_store && ssn_le(
+          end else if (!mshr_q_kept && !mshr_q_park_spent && !(mshr_q_has_store && ssn_le(
                   mshr_q_store_ssn, ptr
               )) && (force_park || chance(
                   park_rate
@@ -820,6 +821,42 @@ module tb_grf_mshr;
     release_delay_max = 10;
   endtask
 
+  // The RRB never releases this park; the MSHR withdraws it within the
+  // limit, and the next victim choice of the fill may not park again.
+  task automatic test_park_timeout();
+    int timeout_before;
+    int parks_before;
+    int waited;
+    $display("[%0d] test: park limit and choice after the timeout", cycle);
+    timeout_before = u_model.n_park_timeout;
+    force_park = 1;
+    force_park_ptr = 8'h40;
+    release_delay_max = 0;
+    at_cycle_start();
+    request(0, pool_line(16), K_LOAD);
+    waited = 0;
+    while (!parked_line(pool_line(16)) && waited < 100) begin
+      tick();
+      waited++;
+    end
+    if (waited >= 100) $error("fill did not park");
+    foreach (parked[k]) parked[k].due = parked[k].due + 5000;
+    parks_before = u_model.n_park;
+    park_rate = 100;
+    waited = 0;
+    while (parked_line(pool_line(16)) && waited < 100) begin
+      tick();
+      waited++;
+    end
+    if (waited > 32) $error("park lasted %0d cycles", waited);
+    if (u_model.n_park_timeout == timeout_before) $error("park did not time out");
+    wait_idle();
+    if (u_model.n_park != parks_before) $error("fill parked again after its park ran out");
+    park_rate = 0;
+    parked.delete();
+    release_delay_max = 10;
+  endtask
+
   task automatic test_drop();
     int drop_before;
     $display("[%0d] test: dropped prefetch", cycle);
@@ -1024,6 +1061,7 @@ module tb_grf_mshr;
     test_error();
     test_reversed_beats();
     test_park();
+    test_park_timeout();
     test_drop();
     test_drop_race();
     test_wb_sequence();
@@ -1041,8 +1079,8 @@ module tb_grf_mshr;
     $display("checks %0d, allocations %0d, merges %0d, hazards %0d, refusals %0d", u_model.checks,
              u_model.n_alloc, u_model.n_merge, u_model.n_hazard, u_model.n_full);
     $display(
-        "upgrades %0d, parks %0d, withdrawals %0d, drops %0d, errors %0d, write-backs %0d, cancels %0d",
-        u_model.n_upgrade, u_model.n_park, u_model.n_withdraw, u_model.n_drop, u_model.n_err,
+        "upgrades %0d, parks %0d, withdrawals %0d (timed out %0d), drops %0d, errors %0d, write-backs %0d, cancels %0d",
+        u_model.n_upgrade, u_model.n_park, u_model.n_withdraw, u_model.n_park_timeout, u_model.n_drop, u_model.n_err,
         u_model.n_wb, u_model.n_cancel);
     if (u_model.errors != 0) begin
       $fatal(1, "FAIL: %0d model errors", u_model.errors);

@@ -67,6 +67,7 @@ module tb_grf_mshr_model (
     input logic         mshr_q_kept,
     input logic         mshr_q_has_store,
     input logic [  7:0] mshr_q_store_ssn,
+    input logic         mshr_q_park_spent,
     input logic         coh_repl_park_valid,
     input logic [  2:0] coh_repl_park_mshr,
     input logic [  7:0] coh_repl_park_ptr,
@@ -159,6 +160,8 @@ module tb_grf_mshr_model (
   int             ck_wait      [    N];
   bit             demand_now   [    N];
   int             release_cycle[    N];
+  int             park_cycle   [    N];
+  bit             park_spent   [    N];
 
   wb_t            wbs          [    $];
   int             wb_order     [    $];  // txns in REQ acceptance order
@@ -192,10 +195,25 @@ module tb_grf_mshr_model (
   logic  [37:0] m2_line;
   int           progress;
   int           reads_past_wb;
+  bit           wb_could_go;
 
   // counters for the test
   int n_alloc, n_merge, n_hazard, n_full, n_upgrade, n_park, n_withdraw, n_drop, n_err;
-  int n_wb, n_cancel, n_compack, n_ru;
+  int n_wb, n_cancel, n_compack, n_ru, n_park_timeout;
+
+  // The RTL asks to withdraw early enough that its turn among the MSHRs and
+  // the registered withdrawal still end the park within the limit.
+  localparam int PARK_LIMIT = 32;
+  localparam int PARK_ASK = PARK_LIMIT - N - 1;
+
+  function automatic bit park_expired(int i);
+    return cycle - park_cycle[i] > PARK_ASK;
+  endfunction
+
+  // expiry as the grant of a withdrawal seen this cycle found it
+  function automatic bit park_expired_at_grant(int i);
+    return cycle - 1 - park_cycle[i] > PARK_ASK;
+  endfunction
 
   function automatic void fail(string msg);
     errors++;
@@ -288,6 +306,7 @@ module tb_grf_mshr_model (
     prev_ck_taken  = 0;
     m2_valid       = 0;
     reads_past_wb  = 0;
+    wb_could_go    = 0;
   endfunction
 
   initial begin
@@ -350,6 +369,17 @@ module tb_grf_mshr_model (
     logic [     37:0] line_p;
     logic [      1:0] kind_p;
     int               e;
+    bit               wb_could_go_now;
+
+    // A queued WriteBack is held back while a snoop of its line is in m1 or
+    // m2, so that the snoop can still take its data and cancel it. Only a
+    // WriteBack that could have gone counts against the reads that pass it.
+    wb_could_go_now = 0;
+    foreach (wbs[k]) begin
+      if (wbs[k].state == W_QUEUED && !(dp_wbq_valid_m1 && dp_wbq_line_m1 == wbs[k].line) &&
+          !(m2_valid && m2_line == wbs[k].line))
+        wb_could_go_now = 1;
+    end
 
     // 1: answers to last cycle's requests
     for (int p = 0; p < PORTS; p++) begin
@@ -392,6 +422,7 @@ module tb_grf_mshr_model (
       has_store[idx]   = pend[k].store;
       store_ssn[idx]   = pend[k].ssn;
       due_snap[idx]    = 0;
+      park_spent[idx]  = 0;
       clear_fill(idx);
     end
     pend.delete();
@@ -437,11 +468,8 @@ module tb_grf_mshr_model (
           if (mshr_req_opcode == OP_RU) n_ru++;
           ph[i] = M_WAIT;
           // reads and WriteBacks take turns on REQ
-          foreach (wbs[k])
-          if (wbs[k].state == W_QUEUED) begin
-            reads_past_wb++;
-            break;
-          end
+          if (wb_could_go) reads_past_wb++;
+          else reads_past_wb = 0;
           if (reads_past_wb > 3) begin
             fail("reads keep passing a queued WriteBack");
             reads_past_wb = 0;
@@ -471,6 +499,10 @@ module tb_grf_mshr_model (
     if (ph[coh_mshr_q_idx] != M_FREE) begin
       int q;
       q = coh_mshr_q_idx;
+      // the withdrawal output and the spent flag change in the same cycle
+      if (mshr_q_park_spent !== (park_spent[q] || (mshr_repl_withdraw && mshr_repl_withdraw_idx == q &&
+                                                  ph[q] == M_PARK && park_expired_at_grant(q))))
+        fail($sformatf("query of MSHR %0d: park spent %b", q, mshr_q_park_spent));
       if (mshr_q_kept !== kept[q] || mshr_q_has_store !== has_store[q] ||
           (has_store[q] && mshr_q_store_ssn !== store_ssn[q])) begin
         fail($sformatf(
@@ -567,9 +599,17 @@ module tb_grf_mshr_model (
         ph[i]     = M_WAIT;
         closed[i] = 0;
         n_withdraw++;
+        if (park_expired_at_grant(i)) begin
+          park_spent[i] = 1;
+          n_park_timeout++;
+        end
       end
     end
     for (int i = 0; i < N; i++) begin
+      if (ph[i] == M_PARK && cycle - park_cycle[i] > PARK_LIMIT) begin
+        fail($sformatf("MSHR %0d parked for more than %0d cycles", i, PARK_LIMIT));
+        park_cycle[i] = cycle;
+      end
       if (ph[i] == M_PARK && due_snap[i]) begin
         due_wait[i]++;
         if (due_wait[i] > N + 2) begin
@@ -595,7 +635,7 @@ module tb_grf_mshr_model (
       uniq_snap[i] = uniq[i];
       arrived_snap[i] = arrived[i];
       due_snap[i] = (ph[i] == M_PARK) &&
-          (kept[i] || (has_store[i] && ssn_le(store_ssn[i], park_ptr[i])));
+          (kept[i] || park_expired(i) || (has_store[i] && ssn_le(store_ssn[i], park_ptr[i])));
       if (!due_snap[i]) due_wait[i] = 0;
       demand_now[i] = 0;
     end
@@ -711,7 +751,9 @@ module tb_grf_mshr_model (
       int i;
       i = coh_repl_park_mshr;
       if (ph[i] != M_WAIT) fail($sformatf("test parked MSHR %0d outside WAIT", i));
-      ph[i]       = M_PARK;
+      if (park_spent[i]) fail($sformatf("MSHR %0d parked again after its park ran out", i));
+      ph[i]         = M_PARK;
+      park_cycle[i] = cycle;
       closed[i]   = 0;
       park_ptr[i] = coh_repl_park_ptr;
       n_park++;
@@ -783,6 +825,7 @@ module tb_grf_mshr_model (
     end
     m2_valid = dp_wbq_valid_m1;
     m2_line  = dp_wbq_line_m1;
+    wb_could_go = wb_could_go_now;
     if (mshr_req_valid && coh_req_ready && mshr_req_opcode == OP_WB) begin
       e = find_wb_txn(mshr_req_txn);
       if (e >= 0) begin

@@ -9,9 +9,13 @@ TESTS += mshr mshr_vlt
 
 .PHONY: test-mshr test-mshr_vlt
 
+# Seeds 6 and 8 hold snoops on the line of a queued WriteBack while reads
+# pass it, which the model once counted as unfair.
 test-mshr:
 	$(call sim_run,tb_grf_mshr,$(MSHR_SOURCES),1)
 	$(call sim_run,tb_grf_mshr,$(MSHR_SOURCES),2)
+	$(call sim_run,tb_grf_mshr,$(MSHR_SOURCES),6)
+	$(call sim_run,tb_grf_mshr,$(MSHR_SOURCES),8)
 
 test-mshr_vlt:
 	$(call vlt_run,tb_grf_mshr,$(MSHR_SOURCES),$(MSHR_BUILD)/vlt,1)
