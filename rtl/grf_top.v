@@ -548,6 +548,7 @@ module grf_top (
   wire [7:0] dp_vicq_valid_ways_m1;
   wire [6:0] dp_vicq_plru_m1;
   wire dp_vicq_prefetch_m1;
+  wire [7:0] dp_vicq_reserved_m1;
   wire dp_mp_ready;
   wire dp_amo_old_valid;
   wire [63:0] dp_amo_old_data;
@@ -607,6 +608,7 @@ module grf_top (
   wire mshr_q_kept;
   wire mshr_q_has_store;
   wire [7:0] mshr_q_store_ssn;
+  wire mshr_q_park_spent;
   wire mshr_repl_withdraw;
   wire [2:0] mshr_repl_withdraw_idx;
   wire [2:0] mshr_ev_miss;
@@ -1257,6 +1259,7 @@ module grf_top (
       .dp_vicq_valid_ways_m1(dp_vicq_valid_ways_m1),
       .dp_vicq_plru_m1(dp_vicq_plru_m1),
       .dp_vicq_prefetch_m1(dp_vicq_prefetch_m1),
+      .dp_vicq_reserved_m1(dp_vicq_reserved_m1),
       .coh_vic_valid_m2(coh_vic_valid_m2),
       .coh_vic_way_m2(coh_vic_way_m2),
       .coh_vic_park_m2(coh_vic_park_m2),
@@ -1372,6 +1375,7 @@ module grf_top (
       .mshr_q_kept(mshr_q_kept),
       .mshr_q_has_store(mshr_q_has_store),
       .mshr_q_store_ssn(mshr_q_store_ssn),
+      .mshr_q_park_spent(mshr_q_park_spent),
       .coh_repl_park_valid(coh_repl_park_valid),
       .coh_repl_park_mshr(coh_repl_park_mshr),
       .coh_repl_park_ptr(coh_repl_park_ptr),
@@ -1467,6 +1471,7 @@ module grf_top (
       .dp_vicq_valid_ways_m1(dp_vicq_valid_ways_m1),
       .dp_vicq_plru_m1(dp_vicq_plru_m1),
       .dp_vicq_prefetch_m1(dp_vicq_prefetch_m1),
+      .dp_vicq_reserved_m1(dp_vicq_reserved_m1),
       .coh_pin_q_set(coh_pin_q_set),
       .coh_mshr_q_idx(coh_mshr_q_idx),
       .rrb_pin_mask(rrb_pin_mask),
@@ -1476,6 +1481,7 @@ module grf_top (
       .mshr_q_kept(mshr_q_kept),
       .mshr_q_has_store(mshr_q_has_store),
       .mshr_q_store_ssn(mshr_q_store_ssn),
+      .mshr_q_park_spent(mshr_q_park_spent),
       .coh_vic_valid_m2(coh_vic_valid_m2),
       .coh_vic_way_m2(coh_vic_way_m2),
       .coh_vic_park_m2(coh_vic_park_m2),
