@@ -61,7 +61,8 @@ module grf_mshr_sva #(
     input logic [           WBT-1:0] wb_tracker_busy,
     input logic [           WBB-1:0] wb_hit_slot,
     input logic [         2*WBB-1:0] wb_beat_sel,
-    input logic [   $clog2(WBB)-1:0] wb_head_slot
+    input logic [   $clog2(WBB)-1:0] wb_head_slot,
+    input logic                      mshr_clk_gated
 );
 
   localparam logic [1:0] REQ_WRITEBACK = 2'd2;
@@ -338,6 +339,10 @@ module grf_mshr_sva #(
       }
   ))
   else $error("grf_mshr: control output unknown");
+
+  a_gate_open_on_request :
+  assert property (@(posedge clk) disable iff (!rst_n) |dp_mreq_valid |-> !mshr_clk_gated)
+  else $error("grf_mshr: line clock gated in a request cycle");
 
 endmodule
 

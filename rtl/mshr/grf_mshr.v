@@ -5,6 +5,7 @@
 module grf_mshr (
     clk,
     rst_n,
+    regs_en_clkgate,
     dp_mreq_valid,
     dp_mreq_line,
     dp_mreq_kind,
@@ -78,7 +79,8 @@ module grf_mshr (
     dp_fill_used_valid,
     dp_fill_used_mshr,
     mshr_ev_miss,
-    mshr_ev_full
+    mshr_ev_full,
+    mshr_clk_gated
 );
 
   `include "grf_params.vh"
@@ -90,9 +92,12 @@ module grf_mshr (
   localparam [GRF_BEATS-1:0] ALL_BEATS = {GRF_BEATS{1'b1}};
   localparam integer HOLD_W = 2;
   localparam [HOLD_W-1:0] OFFER_HOLD = 2'd3;
+  localparam integer IDLE_W = 5;
+  localparam [IDLE_W-1:0] IDLE_LIMIT = GRF_IDLE_GATE_CYCLES[IDLE_W-1:0];
 
   input clk;
   input rst_n;
+  input regs_en_clkgate;
 
   // requests
   input [PORTS-1:0] dp_mreq_valid;
@@ -181,6 +186,7 @@ module grf_mshr (
   // events
   output reg [2:0] mshr_ev_miss;
   output reg mshr_ev_full;
+  output mshr_clk_gated;
 
   // --------------------------------------------------------------------------
   // Round-robin pick
@@ -311,6 +317,36 @@ module grf_mshr (
   end
 
   // --------------------------------------------------------------------------
+  // Clock gate for the entry lines
+  // --------------------------------------------------------------------------
+
+  // Lines and store numbers are written only by an allocation or a merge, and
+  // the request that makes either opens the gate in its own cycle, so gating
+  // adds no latency.
+  reg [IDLE_W-1:0] idle_q;
+  wire clk_lines;
+  wire gate_open = ~regs_en_clkgate | (|dp_mreq_valid) | (idle_q != IDLE_LIMIT);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= {IDLE_W{1'b0}};
+    end else if (|dp_mreq_valid) begin
+      idle_q <= {IDLE_W{1'b0}};
+    end else if (idle_q != IDLE_LIMIT) begin
+      idle_q <= idle_q + 1'b1;
+    end
+  end
+
+  grf_clkgate u_clkgate (
+      .clk        (clk),
+      .enable     (gate_open),
+      .test_enable(1'b0),
+      .clk_gated  (clk_lines)
+  );
+
+  assign mshr_clk_gated = ~gate_open;
+
+  // --------------------------------------------------------------------------
   // Entries
   // --------------------------------------------------------------------------
 
@@ -333,6 +369,7 @@ module grf_mshr (
 
       grf_mshr_entry u_entry (
           .clk           (clk),
+          .clk_gated     (clk_lines),
           .rst_n         (rst_n),
           .alloc         (entry_alloc[e]),
           .alloc_port    (entry_alloc_port[e*PORTS+:PORTS]),

@@ -4,6 +4,7 @@
 
 module grf_mshr_entry (
     clk,
+    clk_gated,
     rst_n,
     alloc,
     alloc_port,
@@ -78,6 +79,7 @@ module grf_mshr_entry (
   localparam [PARK_W-1:0] PARK_ASK = PARK_ASK_INT[PARK_W-1:0];
 
   input clk;
+  input clk_gated;
   input rst_n;
   input alloc;
   input [PORTS-1:0] alloc_port;
@@ -241,18 +243,34 @@ module grf_mshr_entry (
   assign ack_frees = !upgrade_ready;
 
   // --------------------------------------------------------------------------
+  // Line and oldest store
+  // --------------------------------------------------------------------------
+
+  // Both change only in a cycle with a request on some port, and a request
+  // opens the gate of clk_gated in its own cycle.
+  always @(posedge clk_gated or negedge rst_n) begin
+    if (!rst_n) begin
+      line_q      <= {GRF_LINE_ADDR_W{1'b0}};
+      store_ssn_q <= {GRF_SSN_W{1'b0}};
+    end else if (alloc) begin
+      line_q      <= alloc_line;
+      store_ssn_q <= attach_ssn;
+    end else if (attach_store && (!has_store_q || attach_first)) begin
+      store_ssn_q <= attach_ssn;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Control
   // --------------------------------------------------------------------------
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q      <= PH_FREE;
-      line_q       <= {GRF_LINE_ADDR_W{1'b0}};
       unique_q     <= 1'b0;
       prefetch_q   <= 1'b0;
       kept_q       <= 1'b0;
       has_store_q  <= 1'b0;
-      store_ssn_q  <= {GRF_SSN_W{1'b0}};
       upgrade_q    <= 1'b0;
       arrived_q    <= {GRF_BEATS{1'b0}};
       closed_q     <= 1'b0;
@@ -265,12 +283,10 @@ module grf_mshr_entry (
       park_spent_q <= 1'b0;
     end else if (alloc) begin
       phase_q      <= PH_REQ;
-      line_q       <= alloc_line;
       unique_q     <= attach_store;
       prefetch_q   <= !attach_demand;
       kept_q       <= attach_oldest;
       has_store_q  <= attach_store;
-      store_ssn_q  <= attach_ssn;
       upgrade_q    <= 1'b0;
       arrived_q    <= {GRF_BEATS{1'b0}};
       closed_q     <= 1'b0;
@@ -291,9 +307,6 @@ module grf_mshr_entry (
         end
         if (attach_store) begin
           has_store_q <= 1'b1;
-          if (!has_store_q || attach_first) begin
-            store_ssn_q <= attach_ssn;
-          end
           if (phase_q == PH_REQ && !req_issue) begin
             unique_q <= 1'b1;
           end else if (!unique_q) begin

@@ -105,6 +105,8 @@ module tb_grf_mshr;
   logic [  2:0] dp_fill_used_mshr;
   logic [  2:0] mshr_ev_miss;
   logic         mshr_ev_full;
+  logic         regs_en_clkgate;
+  logic         mshr_clk_gated;
   logic         strict;
 
   initial clk = 1'b0;
@@ -1030,6 +1032,40 @@ module tb_grf_mshr;
   end
 
   // --------------------------------------------------------------------------
+  // Clock gate of the entry lines
+  // --------------------------------------------------------------------------
+
+  // The gate closes after 16 cycles without a request and opens in the cycle
+  // of the next one. Answers are checked by the model at the usual latency in
+  // every cycle, gated or not.
+  localparam int IDLE_GATE_CYCLES = 16;
+
+  int idle_cycles;
+  int n_gated;
+  int n_wake;
+  bit gated_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idle_cycles <= 0;
+      gated_last  <= 0;
+    end else begin
+      bit gated;
+      gated = regs_en_clkgate && !(|dp_mreq_valid) && idle_cycles >= IDLE_GATE_CYCLES;
+      if (mshr_clk_gated !== gated)
+        $error("[%0d] mshr_clk_gated %b, expected %b", cycle, mshr_clk_gated, gated);
+      if (gated) n_gated++;
+      if (gated_last && |dp_mreq_valid) n_wake++;
+      gated_last  <= gated;
+      idle_cycles <= (|dp_mreq_valid) ? 0 : idle_cycles + 1;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && chance(1)) regs_en_clkgate = chance(80);
+  end
+
+  // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
 
@@ -1037,6 +1073,9 @@ module tb_grf_mshr;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     cycle     = 0;
+    regs_en_clkgate = 1;
+    n_gated   = 0;
+    n_wake    = 0;
     ssn_base  = 8'h00;
     wb_direct = 0;
     wb_step   = 0;
@@ -1082,6 +1121,8 @@ module tb_grf_mshr;
         "upgrades %0d, parks %0d, withdrawals %0d (timed out %0d), drops %0d, errors %0d, write-backs %0d, cancels %0d",
         u_model.n_upgrade, u_model.n_park, u_model.n_withdraw, u_model.n_park_timeout, u_model.n_drop, u_model.n_err,
         u_model.n_wb, u_model.n_cancel);
+    $display("gated cycles %0d, requests that woke the gate %0d", n_gated, n_wake);
+    if (n_gated == 0 || n_wake == 0) $error("the line clock never closed and reopened");
     if (u_model.errors != 0) begin
       $fatal(1, "FAIL: %0d model errors", u_model.errors);
     end
