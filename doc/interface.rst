@@ -340,7 +340,7 @@ Offset  Name         Acc   Reset        Fields
                                         [3] idle clock gating
 0x010   POWER        RW    0x0          [0] force every gated clock on
 0x014   POWER_STAT   RO    -            [n] clock of domain n gated (LQ, SQ, SB, RRB, PF,
-                                        banks 0-7 as bits 0-12)
+                                        banks 0-7, MSHR lines as bits 0-13)
 0x018   ERR_STATUS   W1C   0x0          [0] ST_DROP, [1] DEV_ST
 0x01C   ERR_ADDR_L   RO    0x0          address of the first recorded error [31:0]
 0x020   ERR_ADDR_H   RO    0x0          [11:0] address [43:32]

@@ -688,5 +688,6 @@ sb_clk_gated            1
 rrb_clk_gated           1
 pf_clk_gated            1
 dp_bank_gated           8
+mshr_clk_gated          1
 unit event pulses       -                 one per event of GRF_EV_*, see grf_regs
 ======================  ================  ==================================================

@@ -65,7 +65,8 @@
 #define GRF_POWER_STAT_RRB      (1u << 3)
 #define GRF_POWER_STAT_PF       (1u << 4)
 #define GRF_POWER_STAT_BANK(b)  (1u << (5u + (b)))
-#define GRF_POWER_STAT_MASK     0x1FFFu
+#define GRF_POWER_STAT_MSHR     (1u << 13)
+#define GRF_POWER_STAT_MASK     0x3FFFu
 
 /* ----------------------------------------------------------------------------
  * Errors and interrupt

@@ -32,6 +32,7 @@ module grf_regs (
     rrb_clk_gated,
     pf_clk_gated,
     dp_bank_gated,
+    mshr_clk_gated,
     lq_ev_load,
     sq_ev_store,
     dp_ev_way_read,
@@ -64,7 +65,7 @@ module grf_regs (
   localparam integer PIPES = GRF_LD_PORTS;
   localparam integer EV_IDX_W = 5;
   localparam integer ERR_W = 2;
-  localparam integer GATES = 5 + GRF_BANKS;
+  localparam integer GATES = 6 + GRF_BANKS;
 
   // Reset values
   localparam [1:0] MODE_RESET = GRF_MODE_TSO;
@@ -112,6 +113,7 @@ module grf_regs (
   input rrb_clk_gated;
   input pf_clk_gated;
   input [GRF_BANKS-1:0] dp_bank_gated;
+  input mshr_clk_gated;
 
   // event pulses
   input [1:0] lq_ev_load;
@@ -208,7 +210,13 @@ module grf_regs (
   end
 
   wire [GATES-1:0] power_stat = {
-    dp_bank_gated, pf_clk_gated, rrb_clk_gated, sb_clk_gated, sq_pwr_gated, lq_clk_gated
+    mshr_clk_gated,
+    dp_bank_gated,
+    pf_clk_gated,
+    rrb_clk_gated,
+    sb_clk_gated,
+    sq_pwr_gated,
+    lq_clk_gated
   };
 
   // --------------------------------------------------------------------------

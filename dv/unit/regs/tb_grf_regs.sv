@@ -75,6 +75,7 @@ module tb_grf_regs;
   logic        rrb_clk_gated;
   logic        pf_clk_gated;
   logic [ 7:0] dp_bank_gated;
+  logic        mshr_clk_gated;
   logic [ 1:0] lq_ev_load;
   logic        sq_ev_store;
   logic [ 1:0] dp_ev_way_read;
@@ -200,7 +201,14 @@ module tb_grf_regs;
       A_POWER: return {31'd0, m_power};
       A_POWER_STAT:
       return {
-        19'd0, dp_bank_gated, pf_clk_gated, rrb_clk_gated, sb_clk_gated, sq_pwr_gated, lq_clk_gated
+        18'd0,
+        mshr_clk_gated,
+        dp_bank_gated,
+        pf_clk_gated,
+        rrb_clk_gated,
+        sb_clk_gated,
+        sq_pwr_gated,
+        lq_clk_gated
       };
       A_ERR_STAT: return {30'd0, m_err};
       A_ERR_ADDR_L: return m_err_addr[31:0];
@@ -244,7 +252,8 @@ module tb_grf_regs;
     end
     atom_err_dev_addr = {12'(rnd()), rnd()};
 
-    {dp_bank_gated, pf_clk_gated, rrb_clk_gated, sb_clk_gated, sq_pwr_gated, lq_clk_gated} = 13'(rnd());
+    {mshr_clk_gated, dp_bank_gated, pf_clk_gated, rrb_clk_gated, sb_clk_gated, sq_pwr_gated,
+     lq_clk_gated} = 14'(rnd());
     if (empty_random) begin
       sb_empty  = chance(40);
       rrb_empty = chance(60);
