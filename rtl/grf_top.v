@@ -609,6 +609,7 @@ module grf_top (
   wire mshr_q_has_store;
   wire [7:0] mshr_q_store_ssn;
   wire mshr_q_park_spent;
+  wire mshr_clk_gated;
   wire mshr_repl_withdraw;
   wire [2:0] mshr_repl_withdraw_idx;
   wire [2:0] mshr_ev_miss;
@@ -1313,6 +1314,7 @@ module grf_top (
   grf_mshr u_mshr (
       .clk(clk),
       .rst_n(rst_n_sync),
+      .regs_en_clkgate(regs_en_clkgate),
       .dp_mreq_valid(dp_mreq_valid),
       .dp_mreq_line(dp_mreq_line),
       .dp_mreq_kind(dp_mreq_kind),
@@ -1386,7 +1388,8 @@ module grf_top (
       .dp_fill_used_valid(dp_fill_used_valid),
       .dp_fill_used_mshr(dp_fill_used_mshr),
       .mshr_ev_miss(mshr_ev_miss),
-      .mshr_ev_full(mshr_ev_full)
+      .mshr_ev_full(mshr_ev_full),
+      .mshr_clk_gated(mshr_clk_gated)
   );
 
   // --------------------------------------------------------------------------
@@ -1667,6 +1670,7 @@ module grf_top (
       .rrb_clk_gated(rrb_clk_gated),
       .pf_clk_gated(pf_clk_gated),
       .dp_bank_gated(dp_bank_gated),
+      .mshr_clk_gated(mshr_clk_gated),
       .lq_ev_load(lq_ev_load),
       .sq_ev_store(sq_ev_store),
       .dp_ev_way_read(dp_ev_way_read),
