@@ -460,6 +460,12 @@ mshr_free_valid         1                 an MSHR was freed
 mshr_busy_count         MSHR_IDX_W+1      MSHRs in use
 ======================  ================  ==================================================
 
+The MSHR lines and store numbers that the merge compare reads are written
+only by an allocation or a merge. They sit behind their own clock gate, which
+a request on any port opens in its own cycle and which closes after
+GRF_IDLE_GATE_CYCLES cycles without a request, so the answer latency does not
+change. ``mshr_clk_gated`` reports the gate in POWER_STAT.
+
 4.11 Fills, victims and write-backs
 -----------------------------------
 
@@ -558,16 +564,84 @@ dp_vicq_mshr_m1         MSHR_IDX_W        MSHR of the fill
 dp_vicq_valid_ways_m1   WAYS              ways not in I
 dp_vicq_plru_m1         PLRU_W            PLRU bits of the set
 dp_vicq_prefetch_m1     1                 the fill is a prefetch
+dp_vicq_reserved_m1     WAYS              ways held by another unfinished fill
 coh_pin_q_set           SET_W             set queried at the RRB (= dp_vicq_set_m1)
 coh_mshr_q_idx          MSHR_IDX_W        MSHR queried (= dp_vicq_mshr_m1)
 mshr_q_kept             1                 queried MSHR is the kept one
 mshr_q_has_store        1                 a store waits on it
 mshr_q_store_ssn        SSN_W             oldest store waiting on it
-coh_vic_valid_m2        1                 answer
+mshr_q_park_spent       1                 the fill's park ran out; it may not park again
+coh_vic_valid_m2        1                 answer; low when no way can be taken
 coh_vic_way_m2          WAY_W             victim way
 coh_vic_park_m2         1                 the fill parks (replacement slot)
 coh_vic_drop_m2         1                 prefetch dropped (victim pinned)
 ======================  ================  ==================================================
+
+The candidates are the ways that no other fill has reserved. Among them the
+victim is the first invalid unpinned way in PLRU order, else the first
+candidate in PLRU order if it is unpinned. A pinned first candidate drops a
+prefetch, parks the fill when the memory model allows it and
+``mshr_q_park_spent`` is low, and otherwise gives way to the first unpinned
+candidate. When every way is reserved, or every candidate is pinned and the
+fill may not park, ``coh_vic_valid_m2`` stays low and the pipe abandons the
+pass, which the MSHR offers again.
+
+A parked MSHR counts its cycles in PARK and asks for a withdrawal
+GRF_MSHR_ENTRIES + 1 cycles before GRF_REPL_PARK_LIMIT, which leaves room for
+its turn among the MSHRs (one withdrawal a cycle) and for the registered
+``mshr_repl_withdraw``. The RRB clears the replacement slot as for a store
+that merges. A park that ends by its timer sets the spent flag, which is
+cleared only when the MSHR is allocated again. A release in the cycle of the
+withdrawal grant wins, and the flag stays clear.
+
+4.13.1 CompAck bound
+^^^^^^^^^^^^^^^^^^^^
+
+The bound of GRF_COMPACK_BOUND cycles is counted from the second fill beat
+over the cycles in which RSP out and DAT out both have a credit. The terms of
+one fill's own chain, in the worst order, are listed below. The chain is a
+first pass that parks for the full limit, a second pass that installs, and a
+CompAck that waits out the whole use window behind a stream of snoop
+answers.
+
+=====================================  ======  ===================================================
+Term                                   Cycles  Reason
+=====================================  ======  ===================================================
+DAT-in queue into the MSHR             5       three beats ahead (four DAT-in credits), one taken
+                                               a cycle, one cycle to mark the beat
+Offer register                         1       the offer is picked from the MSHR flags
+Start in the maintenance pipe          25      16 lost cycles before the fill class is raised,
+                                               then the three lower classes raised before it,
+                                               one returning snoop, two released snoops (one
+                                               group) and three idle cycles after an AMO
+Victim query to park                   3       m0 to the registered answer of m2
+Park                                   32      GRF_REPL_PARK_LIMIT, withdrawal included
+Second offer and start                 26      as above
+Install pass                           4       m0 to the final write in m3
+Use window                             16      GRF_COMPACK_TIMEOUT, ACK phase and CompAck
+                                               register included
+Turn on RSP out                        7       four credit cycles to become urgent, one group of
+                                               two released answers, the flit register
+Total                                  119
+=====================================  ======  ===================================================
+
+A non-urgent CompAck leaves the last RSP credit to snoop answers, and an
+urgent one goes ahead of every answer except one release group. Released
+answers come at most one group at a time, because a release boundary drains
+only after the requests released before it are answered, so no stream of
+snoop answers can hold a CompAck beyond the last row.
+
+The other seven MSHRs are not part of the chain. Their offers can stand
+ahead of this fill's twice (four cycles each, OFFER_HOLD included), and their
+CompAcks ahead of its own (seven credit cycles each), which adds up to 105
+cycles to the total. A fill pass that the pipe refuses while another MSHR's
+offer is on display can also be served to that MSHR, so under sustained
+refusal (a parked snoop while drains stream) the wait for a pass grows with
+the number of fills in flight. These cases are outside the figure above.
+
+A dirty victim also needs a write-back buffer entry. The tracker frees only
+on WbAck and the WriteBack request needs a REQ credit, so the bound further
+assumes that the home returns REQ credits and answers WriteBacks.
 
 4.14 Atomics and the device path
 --------------------------------
