@@ -9,13 +9,16 @@ const
   OP_COUNT            : 4;
   RRB_ENTRIES         : 2;
   VALUE_MAX           : 2;
-  TEST_COUNT          : 5;
+  TEST_COUNT          : 6;
+  PARK_TEST           : 5;
+  NO_LINE             : LINE_COUNT;
   EVICTIONS           : 1;
 
   -- Rule switches (false brings back the failure each one fixes)
   LOADS_PERFORMED_FIRST   : true;
   SQUASH_HELD_LOADS       : true;
   HOME_TAKES_WRITEBACK    : true;
+  PARK_LIMITED            : true;
 
 type
   Agent       : 0..AGENT_COUNT-1;
@@ -25,6 +28,7 @@ type
   Test        : 0..TEST_COUNT-1;
   EntryCount  : 0..LINE_COUNT;
   EvictCount  : 0..EVICTIONS;
+  LineSlot    : 0..LINE_COUNT;
 
   CacheState  : enum {CacheI, CacheS, CacheE, CacheM};
   OpKind      : enum {OpNop, OpLoad, OpStore, OpFence};
@@ -72,6 +76,8 @@ type
     wb        : array [Line] of WbEntry;
     rrb       : array [Line] of RrbEntry;
     evictions : EvictCount;
+    fillOn    : array [Line] of LineSlot;
+    parkSpent : array [Line] of boolean;
   end;
 
   -- Channel slots. The protocol keeps at most one message of each kind per
@@ -496,6 +502,12 @@ begin
           cover "parked eviction runs on release" true;
           Evict(a, l);
         end;
+        for f: Line do
+          if agent[a].fillOn[f] = l then
+            cover "parked fill installs on release" true;
+            agent[a].fillOn[f] := NO_LINE;
+          end;
+        end;
       end;
     end;
   end;
@@ -626,6 +638,8 @@ ruleset t: Test do
         undefine agent[a].rrb[l].pointer;
         agent[a].rrb[l].homeSlot := SnpNone;
         agent[a].rrb[l].replSlot := false;
+        agent[a].fillOn[l] := NO_LINE;
+        agent[a].parkSpent[l] := false;
         reqRead[a][l] := ReqNone;
         reqWb[a][l].valid := false;
         undefine reqWb[a][l].data;
@@ -687,6 +701,21 @@ ruleset t: Test do
       SetOp(0, 2, OpLoad, 1, 0);
       SetOp(0, 3, OpLoad, 0, 0);
       SetOp(1, 0, OpLoad, 1, 0);
+    case 5:
+      -- Store buffering with fences, each load entry pinning the way that
+      -- the other core's fill evicts. Voluntary evictions are left out to
+      -- keep the search small.
+      for a: Agent do
+        agent[a].evictions := EVICTIONS;
+      end;
+      SetOp(0, 0, OpStore, 0, 1);
+      SetFence(0, 1);
+      SetOp(0, 2, OpLoad, 2, 0);
+      SetOp(0, 3, OpLoad, 1, 0);
+      SetOp(1, 0, OpStore, 1, 1);
+      SetFence(1, 1);
+      SetOp(1, 2, OpLoad, 2, 0);
+      SetOp(1, 3, OpLoad, 0, 0);
     end;
   end;
 end;
@@ -806,7 +835,7 @@ ruleset a: Agent do
     end;
 
     rule "fill arrives"
-      fill[a][l].valid
+      fill[a][l].valid & agent[a].fillOn[l] = NO_LINE
     ==>
     begin
       if agent[a].mshr[l] != MshrShared & agent[a].mshr[l] != MshrUnique then
@@ -819,9 +848,39 @@ ruleset a: Agent do
       agent[a].cache[l].state := fill[a][l].grant;
       agent[a].cache[l].data := fill[a][l].data;
       agent[a].mshr[l] := MshrAck;
+      agent[a].parkSpent[l] := false;
       fill[a][l].valid := false;
       undefine fill[a][l].grant;
       undefine fill[a][l].data;
+    end;
+
+    -- The fill's victim is the way of line v, which an entry pins. Only a
+    -- fill for loads parks, and only in the program of PARK_TEST, where each
+    -- waiting load is younger than every entry pointer.
+    ruleset v: Line do
+      rule "fill parks behind an entry"
+        test = PARK_TEST & fill[a][l].valid & agent[a].fillOn[l] = NO_LINE &
+        !agent[a].parkSpent[l] & agent[a].mshr[l] = MshrShared &
+        v != l & agent[a].rrb[v].valid & !agent[a].rrb[v].replSlot &
+        agent[a].cache[v].state != CacheI
+      ==>
+      begin
+        cover "fill parks in the replacement slot" true;
+        agent[a].rrb[v].replSlot := true;
+        agent[a].fillOn[l] := v;
+      end;
+    end;
+
+    -- The park limit as a withdrawal at any time. The fill then takes
+    -- another way and parks no more.
+    rule "parked fill withdrawn"
+      PARK_LIMITED & agent[a].fillOn[l] != NO_LINE
+    ==>
+    begin
+      cover "parked fill withdrawn" true;
+      agent[a].rrb[agent[a].fillOn[l]].replSlot := false;
+      agent[a].fillOn[l] := NO_LINE;
+      agent[a].parkSpent[l] := true;
     end;
 
     rule "send CompAck"
@@ -1083,6 +1142,10 @@ invariant "message passing behind a load outcome"
 invariant "two stores each outcome"
   (test = 3 & AllDone()) ->
   !(latest[0] = 1 & latest[1] = 2);
+
+invariant "store buffering with parked fills outcome"
+  (test = PARK_TEST & LoadsDone(0) & LoadsDone(1)) ->
+  !(agent[0].op[3].rdata = 0 & agent[1].op[3].rdata = 0);
 
 invariant "own store read back"
   (test = 4 & LoadsDone(0)) -> agent[0].op[3].rdata = 1;

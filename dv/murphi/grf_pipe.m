@@ -1080,6 +1080,19 @@ begin
   idle := !idle;
 end;
 
+-- The park limit as a withdrawal between any two cycles. The fill takes
+-- another way, so the victim request is dropped.
+ruleset x: Line do
+  rule "parked victim withdrawn"
+    rrb[x].valid & rrb[x].replSlot
+  ==>
+  begin
+    cover "parked victim withdrawn" true;
+    rrb[x].replSlot := false;
+    UpdateGuards();
+  end;
+end;
+
 ruleset pick: StoreCount; c: InputChoice do
   rule "clock"
     ((pick < STORE_COUNT & !d0.valid & pickable[pick]) |
