@@ -94,6 +94,7 @@ set port_budgets {
   {dp_vicq_valid_ways_m1  in   0.50  0.02  u_dpipe.logic}
   {dp_vicq_plru_m1        in   0.50  0.02  u_dpipe.logic}
   {dp_vicq_prefetch_m1    in   0.15  0.02  u_dpipe.reg}
+  {dp_vicq_reserved_m1    in   0.50  0.02  u_dpipe.logic}
   {coh_pin_q_set          out  0.50  0.02  logic}
   {coh_mshr_q_idx         out  0.50  0.02  logic}
   {rrb_pin_mask           in   0.50  0.02  u_rrb.logic}
@@ -103,6 +104,7 @@ set port_budgets {
   {mshr_q_kept            in   0.50  0.02  u_mshr.logic}
   {mshr_q_has_store       in   0.50  0.02  u_mshr.logic}
   {mshr_q_store_ssn       in   0.50  0.02  u_mshr.logic}
+  {mshr_q_park_spent      in   0.50  0.02  u_mshr.logic}
   {coh_vic_valid_m2       out  0.85  0.02  reg}
   {coh_vic_way_m2         out  0.85  0.02  reg}
   {coh_vic_park_m2        out  0.85  0.02  reg}

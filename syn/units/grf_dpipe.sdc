@@ -164,6 +164,7 @@ set port_budgets {
   {dp_vicq_valid_ways_m1  out  0.50  0.02  logic}
   {dp_vicq_plru_m1        out  0.50  0.02  logic}
   {dp_vicq_prefetch_m1    out  0.85  0.02  reg}
+  {dp_vicq_reserved_m1    out  0.50  0.02  logic}
   {coh_vic_valid_m2       in   0.15  0.02  u_coh.reg}
   {coh_vic_way_m2         in   0.15  0.02  u_coh.reg}
   {coh_vic_park_m2        in   0.15  0.02  u_coh.reg}

@@ -19,6 +19,7 @@ set_clock_uncertainty $clk_uncertainty [get_clocks clk]
 
 #   port                    dir  max   min   source or sink
 set port_budgets {
+  {regs_en_clkgate         in   0.15  0.02  u_regs.reg}
   {dp_mreq_valid           in   0.50  0.02  u_dpipe.logic}
   {dp_mreq_line            in   0.15  0.02  u_dpipe.reg}
   {dp_mreq_kind            in   0.50  0.02  u_dpipe.logic}
@@ -81,6 +82,7 @@ set port_budgets {
   {mshr_q_kept             out  0.50  0.02  logic}
   {mshr_q_has_store        out  0.50  0.02  logic}
   {mshr_q_store_ssn        out  0.50  0.02  logic}
+  {mshr_q_park_spent       out  0.50  0.02  logic}
   {coh_repl_park_valid     in   0.15  0.02  u_coh.reg}
   {coh_repl_park_mshr      in   0.15  0.02  u_coh.reg}
   {coh_repl_park_ptr       in   0.15  0.02  u_coh.reg}
@@ -92,6 +94,7 @@ set port_budgets {
   {dp_fill_used_mshr       in   0.50  0.02  u_dpipe.logic}
   {mshr_ev_miss            out  0.85  0.02  reg}
   {mshr_ev_full            out  0.85  0.02  reg}
+  {mshr_clk_gated          out  0.50  0.02  logic}
 }
 
 foreach budget $port_budgets {

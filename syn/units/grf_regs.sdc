@@ -46,6 +46,7 @@ set port_budgets {
   {rrb_clk_gated       in   0.50  0.02  u_rrb.logic}
   {pf_clk_gated        in   0.15  0.02  u_pf.reg}
   {dp_bank_gated       in   0.50  0.02  u_dpipe.logic}
+  {mshr_clk_gated      in   0.50  0.02  u_mshr.logic}
   {lq_ev_load          in   0.15  0.02  u_lq.reg}
   {sq_ev_store         in   0.15  0.02  u_sq.reg}
   {dp_ev_way_read      in   0.50  0.02  u_dpipe.logic}
