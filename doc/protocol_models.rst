@@ -52,10 +52,20 @@ slot and a replacement slot. SnpUnique parks on any entry of its line and
 SnpShared only on a store entry. The entry is released, and whatever is parked
 in it is served, in the same step as the write of the last store up to its
 pointer. An eviction of a line that has an entry parks in the replacement slot
-and runs on release. Other evictions are voluntary. A clean line is dropped
-silently, and a dirty one goes through the write-back buffer with the states
-QUEUED, SENT and TRACKED of decisions rule 2. A new miss to a line in
-the write-back buffer waits until its entry is freed.
+and runs on release. Other evictions are voluntary.
+
+In the program of test 5 a fill for loads may also take the way of a line
+with an RRB entry as its victim. The fill then parks in that entry's
+replacement slot and is installed only when the entry is released, which
+first evicts the pinned line. The park limit (memory model, section 4, rule
+5) is modelled as a withdrawal that may happen at any time while the fill is
+parked. The fill is then installed into another way, the slot is cleared,
+and the fill may not park again. Its CompAck follows the install.
+
+A clean line is dropped silently, and a dirty one goes through the
+write-back buffer with the states QUEUED, SENT and TRACKED of decisions rule
+2. A new miss to a line in the write-back buffer waits until its entry is
+freed.
 
 2.2 Home
 --------
@@ -108,12 +118,16 @@ Test  Core 0                         Core 1                     Outcome forbidde
 2     lw z; sw x=1; fence; lw y      sw y=1; sw z=1             z=1 and y=0
 3     sw x=1; sw y=1                 sw y=2; sw x=2             final x=1 and y=2
 4     sw x=1; fence; lw y; lw x      lw y                       core 0 reads x=0
+5     sw x=1; fence; lw z; lw y      sw y=1; fence; lw z; lw x  both last loads 0
 ====  =============================  =========================  ====================
 
 Test 1 lets both reader loads complete through the RRB and the writer drain
 out of order. Test 2 puts a store behind an unperformed load, which is the
 case of decisions rule 1. Test 4 exercises forwarding and a downgrade that
-passes a load entry.
+passes a load entry. In test 5 each core's load of z makes a load entry, and
+each core's last load misses on the line that the other core's store waits
+for. Its fill can park behind the z entry, which is the two-core cycle that
+the park limit breaks. Voluntary evictions are left out of test 5.
 
 2.5 Sizes and limits
 --------------------
@@ -129,7 +143,8 @@ entries an agent and data values 0 to 2. It leaves out the following:
   need.
 * Victim choice. An eviction is voluntary, one an agent in each run, and
   parks in the replacement slot of any entry of its line without the MSHR
-  conditions or the withdrawal of architecture rule 3.
+  conditions or the withdrawal of architecture rule 3. Only the fills of
+  test 5 park, only fills for loads, and the withdrawal takes no time.
 * Credits and the CompAck timeout. CompAck is sent at any time after the fill.
 * A full RRB, which no program reaches with 2 entries.
 
@@ -166,7 +181,9 @@ d2     Completion reported. Entries whose stores up to the pointer are all
 =====  ===========================================================================
 
 A released entry keeps its way pinned and refuses joins until its snoop has
-been applied in m2, and is then freed. An SB entry without a hint asks for an
+been applied in m2, and is then freed. A parked victim may be withdrawn
+between any two cycles, as the park limit does, and its request is then
+dropped because the fill takes another way. An SB entry without a hint asks for an
 ownership probe. The probe sets the hint when the line is held in M or E and
 otherwise requests ownership, and the fill sets the hint when it is written.
 
@@ -264,16 +281,27 @@ bound set to 6 fails.
 4.2 Results
 -----------
 
-The results of ``make model`` are listed below. The runs used 8 threads on a
-shared machine. The message model's search takes about 35 s, and the rest of
-its time is the liveness pass, which rumur runs on one thread after the search.
+The results with the park limit are listed below. Both models were built by
+``make model`` and run with 8 threads on a shared machine whose load average
+was between 35 and 55. Under that load ``make model`` stopped each of them at
+its 300 s limit, so the same binaries were run again by hand without the
+limit, and the table gives those runs. The CPU time is the figure to compare
+between runs. The message model spends most of its time in the liveness pass,
+which rumur runs on one thread after the search.
 
 =======  ==========  ============  ========  ========  ============================
 Model    States      Rules fired   Wall      CPU       Result
 =======  ==========  ============  ========  ========  ============================
-Message  2,297,547   11,121,455    178 s     326 s     no error, 16 covers reached
-Pipe     5,130,904   12,702,806    62 s      429 s     no error, 16 covers reached
+Message  3,048,109   14,959,171    1163 s    482 s     no error, 19 covers reached
+Pipe     5,131,320   12,761,996    448 s     414 s     no error, 17 covers reached
 =======  ==========  ============  ========  ========  ============================
+
+Before the park limit, on a quieter machine, the message model searched
+2,297,547 states in 178 s (326 s CPU) and the pipe model 5,130,904 states in
+62 s (429 s CPU). Test 5 adds about a third to the message model, so its run
+under ``make model`` is expected near 260 s when the machine is not loaded,
+which has not been measured. Test 5 alone, with the park limit and 4
+threads, searches 750,562 states in 90 s.
 
 Each rule of section 5 was also checked by a run with only its switch set to
 false. The results are listed below. Every such run fails, and the trace it
@@ -293,6 +321,7 @@ PARK_ON_WRITING_DRAIN      P-3    snoop counts a cancelled drain as an entry    
 HINT_WRITE_SEES_CLEAR      P-4    store written into another line                 167,036
 D1_RECHECKS_ENTRY          P-5    group overflow                                  3,156
 RELEASED_LINE_HELD         P-6    parked snoop answered past the bound            776,859
+PARK_LIMITED               M-4    deadlock in test 5 (run with test 5 only)       1,745,532
 =========================  =====  ==============================================  =========
 
 5 Rules found and decisions
@@ -333,6 +362,15 @@ rule that fixes it. Both models pass with every rule of the list in place.
        The run confirms rule 1.
      - Decisions rule 1, unchanged.
      - ``murphi_load_waits_older_load``
+   * - M-4
+     - With parks that last until release, each core's fill for a load
+       parked behind its load entry for z. Each entry waited for a store
+       whose ReadUnique waited at the home for the other core's CompAck, and
+       both cores stopped. The address rule does not order the two lines.
+     - A parked replacement is withdrawn after GRF_REPL_PARK_LIMIT cycles and
+       the fill takes the next unpinned way without parking again, so no
+       CompAck waits on an RRB release.
+     - ``murphi_parked_fill_cycle``
    * - P-1
      - A victim was selected before its line had an entry. An out-of-order
        drain to the line wrote in d1 while the victim was in m1, and the
