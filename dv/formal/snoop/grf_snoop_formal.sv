@@ -164,6 +164,7 @@ module grf_snoop_formal (
   wire [GRF_SET_W-1:0] dp_vicq_set_m1;
   wire [GRF_MSHR_IDX_W-1:0] dp_vicq_mshr_m1;
   wire [GRF_WAYS-1:0] dp_vicq_valid_ways_m1;
+  wire [GRF_WAYS-1:0] dp_vicq_reserved_m1;
   wire [GRF_PLRU_W-1:0] dp_vicq_plru_m1;
   wire dp_vicq_prefetch_m1;
   wire dp_vic_valid;
@@ -359,6 +360,7 @@ module grf_snoop_formal (
       .dp_vicq_valid_ways_m1(dp_vicq_valid_ways_m1),
       .dp_vicq_plru_m1      (dp_vicq_plru_m1),
       .dp_vicq_prefetch_m1  (dp_vicq_prefetch_m1),
+      .dp_vicq_reserved_m1  (dp_vicq_reserved_m1),
       .coh_pin_q_set        (coh_pin_q_set),
       .coh_mshr_q_idx       (coh_mshr_q_idx),
       .rrb_pin_mask         (rrb_pin_mask),
@@ -368,6 +370,7 @@ module grf_snoop_formal (
       .mshr_q_kept          (1'b0),
       .mshr_q_has_store     (1'b0),
       .mshr_q_store_ssn     ({SSN_W{1'b0}}),
+      .mshr_q_park_spent    (1'b0),
       .coh_vic_valid_m2     (coh_vic_valid_m2),
       .coh_vic_way_m2       (coh_vic_way_m2),
       .coh_vic_park_m2      (coh_vic_park_m2),
@@ -479,6 +482,7 @@ module grf_snoop_formal (
       .dp_vicq_valid_ways_m1(dp_vicq_valid_ways_m1),
       .dp_vicq_plru_m1      (dp_vicq_plru_m1),
       .dp_vicq_prefetch_m1  (dp_vicq_prefetch_m1),
+      .dp_vicq_reserved_m1  (dp_vicq_reserved_m1),
       .coh_vic_valid_m2     (coh_vic_valid_m2),
       .coh_vic_way_m2       (coh_vic_way_m2),
       .coh_vic_park_m2      (coh_vic_park_m2),
