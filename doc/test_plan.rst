@@ -419,8 +419,10 @@ The proofs run in ``make formal`` with SymbiYosys, at small sizes set with
 the ``_CFG`` defines. The four properties of the requirements and the proofs
 that cover them are listed below. The run times are wall-clock times of one
 run on a shared machine, and they vary with its load. ``make formal-snoop``
-runs the once and cover tasks side by side in 3 min 0 s, and the cover task
-reaches all four cover points. A whole ``make formal`` took 5 min 10 s.
+runs the once and cover tasks side by side in 3 min 0 s, and 5 min 10 s on a
+busier machine, and the cover task reaches all four cover points. A whole
+``make formal`` took 5 min 10 s. Each snoop task stops after 900 s
+(``SNOOP_LIMIT``) and then fails.
 
 ========================================  ======================================  ==============  ===================  ==========
 Property                                  Proof (file, task)                      Engine          Depth                Time
