@@ -299,8 +299,8 @@ option for it needs a hook in the tool make include.
 7.1 Invariant checkers
 ----------------------
 
-Two bound checkers run in every top-level test. ``grf_top_sva`` is bound to
-every ``grf_top`` and checks one unit. ``grf_owner_sva`` is bound to the
+Two bound checkers are compiled into every top-level test. ``grf_top_sva`` is
+bound to every ``grf_top`` and checks one unit. ``grf_owner_sva`` is bound to the
 testbench and sees every unit, so it checks the rule that spans them. Both
 are listed in ``dv/tb/tb.f`` and use only concurrent assertions. They read
 the unit-to-unit signals of the microarchitecture specification (section 4),
@@ -339,7 +339,8 @@ A second holder can only appear when some unit gains a copy, that is at an
 owned fill beat, an install, or a victim entering the write-back buffer.
 ``a_single_writer`` therefore checks, in the cycle of every gain, that no
 other unit holds the line in any of the four places. Checking at the gains is
-the same as checking every cycle. ``a_fill_single`` checks that an owned fill
+the same as checking every cycle. The verdict is registered and reported one
+cycle after the gain. ``a_fill_single`` checks that an owned fill
 beat finds the line neither writable in the unit's own cache nor in its
 write-back buffer. A unit in reset holds nothing.
 
@@ -376,7 +377,15 @@ after it, so this is the bound of 8 cycles from the releasing write.
 ``a_snoop_answer_once`` and ``a_snoop_data_once`` accept a snoop response
 only for an id that the home has out and that has not been answered, and
 data beats only for a response that announced data. ``a_snoop_fresh_id``
-checks that the home reuses no id before its answer. ``a_load_address_rule``
+checks that the home reuses no id before its answer. The hand-offs of the
+snoop proof (7.2.1) are checked as well: the pipe takes each snoop from the
+queue once (``a_snoop_taken_once``), parks only a snoop it holds
+(``a_snoop_park_held``), gets back from the RRB only a parked snoop
+(``a_snoop_release_parked``), passes one m3 result for each snoop it holds,
+counted when ``coh_snp_res_ready`` takes it (``a_snoop_result_held``), and a
+response follows its m3 result (``a_snoop_rsp_after_result``). The cycle
+bounds of the proof are not checked at the top level, where fills, AMOs and
+starved channels can lengthen each stage. ``a_load_address_rule``
 checks that a load that completes past older stores (``lq_rrb_valid`` with
 ``rrb_lq_grant``) has a greater line than every undrained SB entry. Older
 stores still in the SQ are not covered by this check.
