@@ -414,10 +414,9 @@ m35    an AMO, LR or SC goes to the maintenance    test-top-random2  a_amo_ssn_o
 =====  ==========================================  ================  ========================  ======
 
 The SB's own checker also fires on m32, the RRB's own checker on m33, the
-agent's own checker on m34 and the atomic unit's own checker on m35. The run
-of the 13 rows of dpipe, sb and rrb took 7 min 47 s with two jobs, and the
-run of the 4 rows of atom (``MUTANT_UNITS=atom``) took 2 min 31 s. Every row
-was killed. The once task of the
+agent's own checker on m34 and the atomic unit's own checker on m35.
+``make mutants MUTANT_UNITS="dpipe sb rrb atom"`` ran the 17 rows of those
+units in 9 min 30 s with two jobs, and every row was killed. The once task of the
 snoop proof fails at step 6, in 12 s, when the m34 change is applied to its
 copy of ``grf_dpipe_mp``.
 
