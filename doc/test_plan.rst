@@ -232,6 +232,30 @@ The parked-answer bound is not measured at the ports, because the time from a
 snoop to its response includes the wait for older stores. Only the unit's own
 PARK_WORST counter is read.
 
+5.1 Lock hand-off program
+-------------------------
+
+The squash figures come from one program, run first in plain TSO and then in
+TSO with the RRB, with the same seed (42) and the same four units. Every unit
+runs 80 rounds of the loop below on one lock line, one counter line, four
+shared lines and a line of its own. All six lines are distinct.
+
+1. Test: load the lock and spin back to step 1 while its low bit is set.
+2. Set: AMO swap with aq (rl clear) of an odd value into the lock. If the old
+   value is odd, the lock was taken in between and the unit goes back to
+   step 1.
+3. Critical section: load the counter, add one and store it, store to shared
+   line r mod 4, load shared lines r+1 and r+2 mod 4, and store to the unit's
+   own line.
+4. Release: a plain store of an even value to the lock, with no fence.
+5. After the release, load shared lines r+3 and r mod 4.
+
+Every lock value is written once. The swap takes its value from a register
+that steps by two on every attempt from an odd start of its own for each
+unit, and each release stores an even value of its own. At the end the
+counter must equal 320, the number of critical sections. The figure is
+SNP_SQUASH summed over the four units, read over APB after each mode's run.
+
 6 Status
 ========
 
