@@ -740,11 +740,38 @@ class tb_tests extends tb_env;
     foreach (own[c]) own[c] = gen.add(prog, $sformatf("own%0d", c), GRF_SIZE_D, gen.fresh_line());
     token = 1;
     for (int c = 0; c < ncores; c++) begin
+      tb_instr instr;
+
+      // Odd swap values, a range of its own for each unit
+      instr       = gen.make(OP_LI, 6, TB_NONE);
+      instr.a_imm = (64'(c + 1) << 40) | 64'd1;
+      prog.code[c].push_back(instr);
+
       for (int r = 0; r < rounds; r++) begin
-        tb_instr instr;
-        int      skip;
-        skip = prog.code[c].size() + 11;
-        instr = gen.atomic(OP_AMO, GRF_AMO_SWAP, 1, lock, 2 * (token++) + 1);
+        int spin;
+        spin = prog.code[c].size();
+
+        // Test
+        prog.code[c].push_back(gen.load(1, lock, 1'b0));
+        instr = gen.make(OP_ALU, 4, TB_NONE);
+        instr.alu = ALU_AND;
+        instr.a_reg = 1;
+        instr.b_imm = 1;
+        prog.code[c].push_back(instr);
+        instr = gen.make(OP_BNE, TB_NONE, TB_NONE);
+        instr.a_reg = 4;
+        instr.b_imm = 0;
+        instr.target = spin;
+        prog.code[c].push_back(instr);
+
+        // Set
+        instr = gen.make(OP_ALU, 6, TB_NONE);
+        instr.alu = ALU_ADD;
+        instr.a_reg = 6;
+        instr.b_imm = 2;
+        prog.code[c].push_back(instr);
+        instr = gen.atomic(OP_AMO, GRF_AMO_SWAP, 1, lock, 0);
+        instr.src_reg = 6;
         instr.aq = 1'b1;
         instr.rl = 1'b0;
         prog.code[c].push_back(instr);
@@ -756,8 +783,10 @@ class tb_tests extends tb_env;
         instr = gen.make(OP_BNE, TB_NONE, TB_NONE);
         instr.a_reg = 4;
         instr.b_imm = 0;
-        instr.target = skip;
+        instr.target = spin;
         prog.code[c].push_back(instr);
+
+        // Critical section
         prog.code[c].push_back(gen.load(2, count, 1'b0));
         instr = gen.make(OP_ALU, 2, TB_NONE);
         instr.alu = ALU_ADD;
@@ -769,10 +798,13 @@ class tb_tests extends tb_env;
         prog.code[c].push_back(instr);
         prog.code[c].push_back(gen.store(shared[r%4], gen.unique_value(prog.locs[shared[r%4]])));
         prog.code[c].push_back(gen.load(3, shared[(r+1)%4], 1'b0));
+        prog.code[c].push_back(gen.load(5, shared[(r+2)%4], 1'b0));
         prog.code[c].push_back(gen.store(own[c], 64'(1000 * c + r + 1)));
-        prog.code[c].push_back(gen.fence(4'b0011, 4'b0001));
+
+        // Release, then loads after it
         prog.code[c].push_back(gen.store(lock, 2 * (token++)));
-        for (int k = 0; k < 4; k++) prog.code[c].push_back(gen.load(5, shared[(r+k)%4], 1'b0));
+        prog.code[c].push_back(gen.load(5, shared[(r+3)%4], 1'b0));
+        prog.code[c].push_back(gen.load(5, shared[r%4], 1'b0));
       end
     end
     gen.add_drain(prog);
@@ -801,6 +833,8 @@ class tb_tests extends tb_env;
     value = home.mem.read(dtlb.translate(prog.locs[count].va), GRF_SIZE_D);
     if (value != entries)
       fail($sformatf("lock counter ends at %0d after %0d entries", value, entries));
+    if (entries != ncores * rounds)
+      fail($sformatf("%0d critical sections, expected %0d", entries, ncores * rounds));
     $display("tb: lock hand-off in mode %0d: %0d entries, %0d snoop squashes", run_mode, entries,
              squashes);
   endtask
@@ -811,7 +845,7 @@ class tb_tests extends tb_env;
     longint unsigned worst_tso;
     longint unsigned worst_rrb;
     int              rounds;
-    if (!$value$plusargs("rounds=%d", rounds)) rounds = 12;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 80;
     lock_run(GRF_MODE_TSO, rounds, squash_tso, worst_tso);
     lock_run(GRF_MODE_TSO_RRB, rounds, squash_rrb, worst_rrb);
     mode = GRF_MODE_TSO_RRB;
