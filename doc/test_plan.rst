@@ -237,8 +237,11 @@ PARK_WORST counter is read.
 
 The squash figures come from one program, run first in plain TSO and then in
 TSO with the RRB, with the same seed (42) and the same four units. Every unit
-runs 80 rounds of the loop below on one lock line, one counter line, four
-shared lines and a line of its own. All six lines are distinct.
+runs 640 rounds of the loop below on one lock line, one counter line, four
+shared lines and a line of its own. The ten lines are distinct. Each run
+draws its own lines, because the trace gives every location one initial
+value, and hands them out by the same rank of physical line address, so both
+runs see the same order of lines under the address rule.
 
 1. Test: load the lock and spin back to step 1 while its low bit is set.
 2. Set: AMO swap with aq (rl clear) of an odd value into the lock. If the old
@@ -253,8 +256,12 @@ shared lines and a line of its own. All six lines are distinct.
 Every lock value is written once. The swap takes its value from a register
 that steps by two on every attempt from an odd start of its own for each
 unit, and each release stores an even value of its own. At the end the
-counter must equal 320, the number of critical sections. The figure is
+counter must equal 2,560, the number of critical sections. The figure is
 SNP_SQUASH summed over the four units, read over APB after each mode's run.
+The round count is set so that plain TSO shows at least 50 snoop squashes.
+At 80 rounds it showed 7, so the count was raised to 640. The rule that both
+runs order their lines alike was added at the same time. The loop itself has
+not changed since it was first written down.
 
 6 Status
 ========
