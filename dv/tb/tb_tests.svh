@@ -724,20 +724,28 @@ class tb_tests extends tb_env;
   // Spin-lock hand-off on every unit. The lock takes odd values when held and
   // even values when free, each value used once, so the checker can follow
   // it; the counter inside the critical section ends at the number of entries.
-  function tb_program lock_program(int rounds, ref int entries_loc);
+  // The lines are drawn afresh for every run, since the trace gives each
+  // location one initial value, and handed out by rank of physical line
+  // address, so that every run has the same order of lines.
+  function tb_program lock_program(int rounds, int rank[], ref int entries_loc);
     tb_program       prog;
     int              lock;
     int              count;
     int              shared[ 4];
     int              own   [];
     longint unsigned token;
+    longint unsigned line  [];
+    line = new[rank.size()];
+    foreach (line[k]) line[k] = gen.fresh_line();
+    line.sort() with (dtlb.translate(item));
     prog  = new("lock hand-off", ncores);
-    lock  = gen.add(prog, "lock", GRF_SIZE_D, gen.fresh_line());
-    count = gen.add(prog, "count", GRF_SIZE_D, gen.fresh_line());
+    lock  = gen.add(prog, "lock", GRF_SIZE_D, line[rank[0]]);
+    count = gen.add(prog, "count", GRF_SIZE_D, line[rank[1]]);
     foreach (shared[k])
-    shared[k] = gen.add(prog, $sformatf("shared%0d", k), GRF_SIZE_D, gen.fresh_line());
+    shared[k] = gen.add(prog, $sformatf("shared%0d", k), GRF_SIZE_D, line[rank[2+k]]);
     own = new[ncores];
-    foreach (own[c]) own[c] = gen.add(prog, $sformatf("own%0d", c), GRF_SIZE_D, gen.fresh_line());
+    foreach (own[c])
+    own[c] = gen.add(prog, $sformatf("own%0d", c), GRF_SIZE_D, line[rank[6+c]]);
     token = 1;
     for (int c = 0; c < ncores; c++) begin
       tb_instr instr;
@@ -813,7 +821,7 @@ class tb_tests extends tb_env;
     return prog;
   endfunction
 
-  task lock_run(int run_mode, int rounds, output longint unsigned squashes,
+  task lock_run(int run_mode, int rounds, int rank[], output longint unsigned squashes,
                 output longint unsigned worst);
     tb_program       prog;
     int              count;
@@ -821,7 +829,7 @@ class tb_tests extends tb_env;
     longint unsigned value;
     set_mode_all(run_mode);
     clear_counters();
-    prog = lock_program(rounds, count);
+    prog = lock_program(rounds, rank, count);
     foreach (cores[c]) cores[c].count_stores_to = count;
     foreach (cores[c]) cores[c].counted_stores = 0;
     run_program(prog, "lock hand-off", 8);
@@ -845,9 +853,13 @@ class tb_tests extends tb_env;
     longint unsigned worst_tso;
     longint unsigned worst_rrb;
     int              rounds;
-    if (!$value$plusargs("rounds=%d", rounds)) rounds = 80;
-    lock_run(GRF_MODE_TSO, rounds, squash_tso, worst_tso);
-    lock_run(GRF_MODE_TSO_RRB, rounds, squash_rrb, worst_rrb);
+    int              rank       [];
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 640;
+    rank = new[6 + ncores];
+    foreach (rank[k]) rank[k] = k;
+    rank.shuffle();
+    lock_run(GRF_MODE_TSO, rounds, rank, squash_tso, worst_tso);
+    lock_run(GRF_MODE_TSO_RRB, rounds, rank, squash_rrb, worst_rrb);
     mode = GRF_MODE_TSO_RRB;
     print_figure("snoop_squashes_tso", real'(squash_tso));
     print_figure("snoop_squashes_rrb", real'(squash_rrb));
