@@ -54,7 +54,9 @@ module grf_sb_sva (
     lq_rrbq_valid,
     lq_rrbq_line,
     sb_rrbq_ok,
-    sb_ssn_oldest
+    sb_ssn_oldest,
+    sq_oldest_ssn,
+    sq_oldest_any
 );
 
   `include "grf_params.vh"
@@ -117,6 +119,8 @@ module grf_sb_sva (
   input logic [LINE_W-1:0] lq_rrbq_line;
   input logic sb_rrbq_ok;
   input logic [SSN_W-1:0] sb_ssn_oldest;
+  input logic [SSN_W-1:0] sq_oldest_ssn;
+  input logic sq_oldest_any;
 
   // --------------------------------------------------------------------------
   // Helpers recomputed from stored lines, not from the matrices
@@ -398,6 +402,13 @@ module grf_sb_sva (
   else
     $error("grf_sb: oldest-SSN report %0h is not the oldest store not yet written", sb_ssn_oldest);
 
+  a_ssn_report_sq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(|(entry_live & ~drain_done_ok)) |->
+          sb_ssn_any == sq_oldest_any && (!sq_oldest_any || sb_ssn_oldest == sq_oldest_ssn))
+  else
+    $error("grf_sb: oldest-SSN report %0h with no store left is not the SQ's", sb_ssn_oldest);
+
   // --------------------------------------------------------------------------
   // Address-rule query
   // --------------------------------------------------------------------------
@@ -500,5 +511,7 @@ bind grf_sb grf_sb_sva u_grf_sb_sva (
     .lq_rrbq_valid       (lq_rrbq_valid),
     .lq_rrbq_line        (lq_rrbq_line),
     .sb_rrbq_ok          (sb_rrbq_ok),
-    .sb_ssn_oldest       (sb_ssn_oldest)
+    .sb_ssn_oldest       (sb_ssn_oldest),
+    .sq_oldest_ssn       (sq_oldest_ssn),
+    .sq_oldest_any       (sq_oldest_any)
 );

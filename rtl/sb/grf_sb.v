@@ -440,33 +440,82 @@ module grf_sb (
   // --------------------------------------------------------------------------
 
   // The SSN report already counts a drain written this cycle as complete, so
-  // the RRB sees the store complete in the cycle after its array write.
+  // the RRB sees the store complete in the cycle after its array write. The
+  // two oldest entries are ranked a cycle ahead, and only the drain result is
+  // applied late, so the report leaves through one compare and a mux. A store
+  // committed this cycle with a slot free is ranked behind every entry. When
+  // it merges instead, its entry is open and cannot drain next cycle, so its
+  // place never shows.
   wire [ENTRIES-1:0] live_after = entry_live & ~drain_done_ok;
-  wire [ENTRIES-1:0] head_after;
+  wire [ENTRIES-1:0] remain = live_after & ~entry_drop;
+  wire [ENTRIES-1:0] rank_first;
+  wire [ENTRIES-1:0] rank_second;
   wire [ENTRIES-1:0] line_hold;
 
   genvar entry;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_head
       wire [ENTRIES-1:0] older = entry_older[entry*ENTRIES+:ENTRIES];
-      assign entry_head[entry] = entry_live[entry] & ~|(older & entry_live);
-      assign head_after[entry] = live_after[entry] & ~|(older & live_after);
-      assign line_hold[entry]  = entry_live[entry] & (entry_line[entry*LINE_W+:LINE_W] == atom_line_q);
+      assign entry_head[entry]  = entry_live[entry] & ~|(older & entry_live);
+      assign rank_first[entry]  = remain[entry] & ~|(older & remain);
+      assign rank_second[entry] = remain[entry] & ~rank_first[entry] &
+                                  ~|(older & remain & ~rank_first);
+      assign line_hold[entry]   = entry_live[entry] & (entry_line[entry*LINE_W+:LINE_W] == atom_line_q);
     end
   endgenerate
 
-  reg [SSN_W-1:0] head_ssn;
+  reg [IDX_W-1:0] first_idx;
+  reg [SSN_W-1:0] first_ssn;
+  reg [SSN_W-1:0] second_ssn;
   integer scan;
 
   always @(*) begin
-    head_ssn = {SSN_W{1'b0}};
+    first_idx  = {IDX_W{1'b0}};
+    first_ssn  = {SSN_W{1'b0}};
+    second_ssn = {SSN_W{1'b0}};
     for (scan = 0; scan < ENTRIES; scan = scan + 1) begin
-      head_ssn = head_ssn | ({SSN_W{head_after[scan]}} & entry_ssn_old[scan*SSN_W+:SSN_W]);
+      first_idx  = first_idx | ({IDX_W{rank_first[scan]}} & scan[IDX_W-1:0]);
+      first_ssn  = first_ssn | ({SSN_W{rank_first[scan]}} & entry_ssn_old[scan*SSN_W+:SSN_W]);
+      second_ssn = second_ssn | ({SSN_W{rank_second[scan]}} & entry_ssn_old[scan*SSN_W+:SSN_W]);
     end
   end
 
-  assign sb_ssn_any    = (|live_after) | sq_oldest_any;
-  assign sb_ssn_oldest = (|live_after) ? head_ssn : sq_oldest_ssn;
+  wire cmt_store = sq_cmt_valid & ~sq_cmt_fence & (|(~entry_live & ~slot_reserved));
+  wire have_first = |rank_first;
+  wire have_second = |rank_second;
+
+  reg head_valid_q;
+  reg head_entry_q;
+  reg [IDX_W-1:0] head_idx_q;
+  reg [SSN_W-1:0] head_ssn_q;
+  reg next_valid_q;
+  reg [SSN_W-1:0] next_ssn_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+      head_entry_q <= 1'b0;
+      head_idx_q   <= {IDX_W{1'b0}};
+      head_ssn_q   <= {SSN_W{1'b0}};
+      next_valid_q <= 1'b0;
+      next_ssn_q   <= {SSN_W{1'b0}};
+    end else begin
+      head_valid_q <= have_first | cmt_store;
+      head_entry_q <= have_first;
+      head_idx_q   <= first_idx;
+      head_ssn_q   <= have_first ? first_ssn : sq_cmt_ssn;
+      next_valid_q <= have_second | (have_first & cmt_store);
+      next_ssn_q   <= have_second ? second_ssn : sq_cmt_ssn;
+    end
+  end
+
+  wire head_done = dp_drn_done_valid_d2 & dp_drn_done_ok_d2 & head_entry_q &
+                   (dp_drn_done_idx_d2 == head_idx_q);
+  wire report_any = head_done ? next_valid_q : head_valid_q;
+  wire [SSN_W-1:0] report_ssn = head_done ? next_ssn_q : head_ssn_q;
+
+  assign sb_ssn_any    = report_any | sq_oldest_any;
+  assign sb_ssn_oldest = report_any ? report_ssn : sq_oldest_ssn;
   assign sb_empty      = ~|entry_live;
   assign sb_line_busy  = |line_hold;
 

@@ -148,6 +148,7 @@ module grf_sb_drain (
   reg [ENTRIES-1:0] sel_q;
   reg [IDX_W-1:0] sel_idx_q;
   reg [LINE_W-1:0] sel_line_q;
+  reg [SSN_W-1:0] sel_ssn_q;
 
   wire relaxed = regs_mode_active == GRF_MODE_RVWMO;
   wire reorder = (regs_mode_active == GRF_MODE_TSO_RRB) & regs_en_rrb & ~regs_mode_pending;
@@ -278,8 +279,8 @@ module grf_sb_drain (
 
   reg     [         IDX_W-1:0] pick_idx;
   reg     [        LINE_W-1:0] pick_line;
+  reg     [         SSN_W-1:0] pick_ssn;
   reg     [         WAY_W-1:0] drain_way;
-  reg     [         SSN_W-1:0] drain_ssn;
   reg     [    GRF_LINE_W-1:0] drain_data;
   reg     [GRF_LINE_BYTES-1:0] drain_mask;
   integer                      pick_scan;
@@ -288,20 +289,20 @@ module grf_sb_drain (
   always @(*) begin
     pick_idx  = {IDX_W{1'b0}};
     pick_line = {LINE_W{1'b0}};
+    pick_ssn  = {SSN_W{1'b0}};
     for (pick_scan = 0; pick_scan < ENTRIES; pick_scan = pick_scan + 1) begin
       pick_idx  = pick_idx | ({IDX_W{pick[pick_scan]}} & pick_scan[IDX_W-1:0]);
       pick_line = pick_line | ({LINE_W{pick[pick_scan]}} & entry_line[pick_scan*LINE_W+:LINE_W]);
+      pick_ssn  = pick_ssn | ({SSN_W{pick[pick_scan]}} & entry_ssn_old[pick_scan*SSN_W+:SSN_W]);
     end
   end
 
   always @(*) begin
     drain_way  = {WAY_W{1'b0}};
-    drain_ssn  = {SSN_W{1'b0}};
     drain_data = {GRF_LINE_W{1'b0}};
     drain_mask = {GRF_LINE_BYTES{1'b0}};
     for (sel_scan = 0; sel_scan < ENTRIES; sel_scan = sel_scan + 1) begin
       drain_way = drain_way | ({WAY_W{sel_q[sel_scan]}} & entry_way[sel_scan*WAY_W+:WAY_W]);
-      drain_ssn = drain_ssn | ({SSN_W{sel_q[sel_scan]}} & entry_ssn_old[sel_scan*SSN_W+:SSN_W]);
       drain_data = drain_data | ({GRF_LINE_W{sel_q[sel_scan]}} & entry_data[sel_scan*GRF_LINE_W+:GRF_LINE_W]);
       drain_mask = drain_mask |
                    ({GRF_LINE_BYTES{sel_q[sel_scan]}} & entry_mask[sel_scan*GRF_LINE_BYTES+:GRF_LINE_BYTES]);
@@ -315,7 +316,7 @@ module grf_sb_drain (
   assign sb_drn_mask_d0 = drain_mask;
   assign sb_rrb_line_d0 = sel_line_q;
   assign sb_rrb_way_d0  = drain_way;
-  assign sb_rrb_ptr_d0  = drain_ssn - 1'b1;
+  assign sb_rrb_ptr_d0  = sel_ssn_q - 1'b1;
 
   // --------------------------------------------------------------------------
   // State
@@ -338,6 +339,7 @@ module grf_sb_drain (
       sel_q           <= {ENTRIES{1'b0}};
       sel_idx_q       <= {IDX_W{1'b0}};
       sel_line_q      <= {LINE_W{1'b0}};
+      sel_ssn_q       <= {SSN_W{1'b0}};
     end else begin
       inflight_q      <= (inflight_q | fire_vec) & ~done_vec;
       closed_q        <= (closed_q | pick) & ~alloc_vec;
@@ -362,6 +364,7 @@ module grf_sb_drain (
       sel_q       <= pick;
       sel_idx_q   <= pick_idx;
       sel_line_q  <= pick_line;
+      sel_ssn_q   <= pick_ssn;
     end
   end
 

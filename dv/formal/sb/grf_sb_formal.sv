@@ -669,6 +669,52 @@ module grf_sb_formal (
   end
 
   // --------------------------------------------------------------------------
+  // Ranking of the two oldest entries, kept a cycle ahead
+  // --------------------------------------------------------------------------
+
+  wire [ENTRIES-1:0] rank_head = one << dut.head_idx_q;
+  wire [ENTRIES-1:0] rank_others = entry_live & ~rank_head;
+  reg rank_next_named;
+  reg rank_next_oldest;
+  reg rank_only_named;
+
+  always @(*) begin
+    rank_next_named  = 1'b0;
+    rank_next_oldest = 1'b1;
+    rank_only_named  = 1'b0;
+    for (slot = 0; slot < ENTRIES; slot = slot + 1) begin
+      if (rank_others[slot]) begin
+        if (entry_ssn_old[slot*SSN_W+:SSN_W] == dut.next_ssn_q) rank_next_named = 1'b1;
+        if (ssn_before(entry_ssn_old[slot*SSN_W+:SSN_W], dut.next_ssn_q)) rank_next_oldest = 1'b0;
+      end
+      if (entry_live[slot] && entry_ssn_old[slot*SSN_W+:SSN_W] == dut.head_ssn_q)
+        rank_only_named = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.head_entry_q) begin
+        assert (dut.head_valid_q);
+        assert (entry_live[dut.head_idx_q]);
+        assert ((entry_older[dut.head_idx_q*ENTRIES+:ENTRIES] & entry_live) == {ENTRIES{1'b0}});
+        assert (dut.head_ssn_q == entry_ssn_old[dut.head_idx_q*SSN_W+:SSN_W]);
+        if (rank_others != {ENTRIES{1'b0}}) begin
+          assert (dut.next_valid_q);
+          assert (rank_next_named && rank_next_oldest);
+        end else if (dut.next_valid_q) begin
+          assert (!entry_inflight[dut.head_idx_q]);
+        end
+      end else begin
+        assert ((entry_live & (entry_live - 1'b1)) == {ENTRIES{1'b0}});
+        assert (dut.head_valid_q == |entry_live);
+        assert ((entry_live & entry_inflight) == {ENTRIES{1'b0}});
+        if (|entry_live) assert (rank_only_named);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Drain order and the oldest-SSN report
   // --------------------------------------------------------------------------
 
