@@ -307,7 +307,8 @@ dp_drn_done_lost_d2     1                 cancelled because the line is no longe
 ======================  ================  ====================================================
 
 ``dp_drn_ready_d0`` depends on the offered line and mask but never on either
-valid. ``sb_rrb_valid_d0`` already includes ``dp_drn_ready_d0``, and
+valid. ``sb_rrb_ptr_d0`` is a decrement of the SSN registered when the
+entry was picked. ``sb_rrb_valid_d0`` already includes ``dp_drn_ready_d0``, and
 ``sb_drn_valid_d0`` already includes ``rrb_sb_grant_d0`` for an out-of-order
 drain, so the store pipe takes a drain on valid alone. When a drain in d2 is
 cancelled, a chained drain behind it in d1 is cancelled as well, so that no
@@ -414,6 +415,20 @@ store-type op (store, AMO, LR, SC, fence) takes an SSN. An SSN is complete
 once its op is written into the cache, performed, or (fence) reaches the
 oldest position. A pointer p is satisfied once ``sb_ssn_any`` is low or
 p is before ``sb_ssn_oldest``.
+
+A store written into the cache counts as complete in the cycle of its
+``dp_drn_done_ok_d2``, so the LQ, the RRB and the SQ see the next oldest SSN
+in that same cycle. The SB ranks its two oldest entries one cycle ahead, from
+the entries left after the current cycle's drain result and drops, with a
+store committed in that cycle placed behind all of them. In the reporting
+cycle only the drain result is applied: if it names the ranked oldest entry,
+the second is reported, otherwise the oldest. ``sb_ssn_oldest`` and
+``sb_ssn_any`` therefore leave grf_sb through one index compare and two
+multiplexer levels, the second of which takes ``sq_oldest_ssn`` when the SB
+holds no store. The values are the same as an age scan over the live entries
+in the reporting cycle would give. A committed store that merges is ranked
+as well, but its entry is open and cannot drain in the next cycle, so that
+rank is never reported.
 
 4.9 Broadcasts from the pipes
 -----------------------------
