@@ -307,8 +307,8 @@ dp_drn_done_lost_d2     1                 cancelled because the line is no longe
 ======================  ================  ====================================================
 
 ``dp_drn_ready_d0`` depends on the offered line and mask but never on either
-valid. ``sb_rrb_ptr_d0`` is a decrement of the SSN registered when the
-entry was picked. ``sb_rrb_valid_d0`` already includes ``dp_drn_ready_d0``, and
+valid. ``sb_rrb_ptr_d0`` comes from a register loaded when the entry is
+picked, from a pointer that each entry keeps from its commit. ``sb_rrb_valid_d0`` already includes ``dp_drn_ready_d0``, and
 ``sb_drn_valid_d0`` already includes ``rrb_sb_grant_d0`` for an out-of-order
 drain, so the store pipe takes a drain on valid alone. When a drain in d2 is
 cancelled, a chained drain behind it in d1 is cancelled as well, so that no

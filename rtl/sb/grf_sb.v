@@ -230,6 +230,7 @@ module grf_sb (
   wire [ENTRIES*GRF_LINE_W-1:0] entry_data;
   wire [ENTRIES*GRF_LINE_BYTES-1:0] entry_mask;
   wire [ENTRIES*SSN_W-1:0] entry_ssn_old;
+  wire [ENTRIES*SSN_W-1:0] entry_ptr;
   wire [ENTRIES*WAY_W-1:0] entry_way;
   wire [ENTRIES*ENTRIES-1:0] entry_older;
   wire [ENTRIES*ENTRIES-1:0] entry_greater;
@@ -310,6 +311,7 @@ module grf_sb (
       .entry_data       (entry_data),
       .entry_mask       (entry_mask),
       .entry_ssn_old    (entry_ssn_old),
+      .entry_ptr        (entry_ptr),
       .entry_older      (entry_older),
       .entry_greater    (entry_greater),
       .entry_same       (entry_same),
@@ -374,6 +376,7 @@ module grf_sb (
       .entry_data          (entry_data),
       .entry_mask          (entry_mask),
       .entry_ssn_old       (entry_ssn_old),
+      .entry_ptr           (entry_ptr),
       .entry_older         (entry_older),
       .entry_greater       (entry_greater),
       .entry_same          (entry_same),

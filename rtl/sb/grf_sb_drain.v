@@ -16,6 +16,7 @@ module grf_sb_drain (
     entry_data,
     entry_mask,
     entry_ssn_old,
+    entry_ptr,
     entry_older,
     entry_greater,
     entry_same,
@@ -86,6 +87,7 @@ module grf_sb_drain (
   input [ENTRIES*GRF_LINE_W-1:0] entry_data;
   input [ENTRIES*GRF_LINE_BYTES-1:0] entry_mask;
   input [ENTRIES*SSN_W-1:0] entry_ssn_old;
+  input [ENTRIES*SSN_W-1:0] entry_ptr;
   input [ENTRIES*ENTRIES-1:0] entry_older;
   input [ENTRIES*ENTRIES-1:0] entry_greater;
   input [ENTRIES*ENTRIES-1:0] entry_same;
@@ -148,7 +150,7 @@ module grf_sb_drain (
   reg [ENTRIES-1:0] sel_q;
   reg [IDX_W-1:0] sel_idx_q;
   reg [LINE_W-1:0] sel_line_q;
-  reg [SSN_W-1:0] sel_ssn_q;
+  reg [SSN_W-1:0] sel_ptr_q;
 
   wire relaxed = regs_mode_active == GRF_MODE_RVWMO;
   wire reorder = (regs_mode_active == GRF_MODE_TSO_RRB) & regs_en_rrb & ~regs_mode_pending;
@@ -279,7 +281,7 @@ module grf_sb_drain (
 
   reg     [         IDX_W-1:0] pick_idx;
   reg     [        LINE_W-1:0] pick_line;
-  reg     [         SSN_W-1:0] pick_ssn;
+  reg     [         SSN_W-1:0] pick_ptr;
   reg     [         WAY_W-1:0] drain_way;
   reg     [    GRF_LINE_W-1:0] drain_data;
   reg     [GRF_LINE_BYTES-1:0] drain_mask;
@@ -289,11 +291,11 @@ module grf_sb_drain (
   always @(*) begin
     pick_idx  = {IDX_W{1'b0}};
     pick_line = {LINE_W{1'b0}};
-    pick_ssn  = {SSN_W{1'b0}};
+    pick_ptr  = {SSN_W{1'b0}};
     for (pick_scan = 0; pick_scan < ENTRIES; pick_scan = pick_scan + 1) begin
       pick_idx  = pick_idx | ({IDX_W{pick[pick_scan]}} & pick_scan[IDX_W-1:0]);
       pick_line = pick_line | ({LINE_W{pick[pick_scan]}} & entry_line[pick_scan*LINE_W+:LINE_W]);
-      pick_ssn  = pick_ssn | ({SSN_W{pick[pick_scan]}} & entry_ssn_old[pick_scan*SSN_W+:SSN_W]);
+      pick_ptr  = pick_ptr | ({SSN_W{pick[pick_scan]}} & entry_ptr[pick_scan*SSN_W+:SSN_W]);
     end
   end
 
@@ -316,7 +318,7 @@ module grf_sb_drain (
   assign sb_drn_mask_d0 = drain_mask;
   assign sb_rrb_line_d0 = sel_line_q;
   assign sb_rrb_way_d0  = drain_way;
-  assign sb_rrb_ptr_d0  = sel_ssn_q - 1'b1;
+  assign sb_rrb_ptr_d0  = sel_ptr_q;
 
   // --------------------------------------------------------------------------
   // State
@@ -339,7 +341,7 @@ module grf_sb_drain (
       sel_q           <= {ENTRIES{1'b0}};
       sel_idx_q       <= {IDX_W{1'b0}};
       sel_line_q      <= {LINE_W{1'b0}};
-      sel_ssn_q       <= {SSN_W{1'b0}};
+      sel_ptr_q       <= {SSN_W{1'b0}};
     end else begin
       inflight_q      <= (inflight_q | fire_vec) & ~done_vec;
       closed_q        <= (closed_q | pick) & ~alloc_vec;
@@ -364,7 +366,7 @@ module grf_sb_drain (
       sel_q       <= pick;
       sel_idx_q   <= pick_idx;
       sel_line_q  <= pick_line;
-      sel_ssn_q   <= pick_ssn;
+      sel_ptr_q   <= pick_ptr;
     end
   end
 

@@ -19,6 +19,7 @@ module grf_sb_store (
     entry_data,
     entry_mask,
     entry_ssn_old,
+    entry_ptr,
     entry_older,
     entry_greater,
     entry_same,
@@ -48,6 +49,7 @@ module grf_sb_store (
   output [ENTRIES*GRF_LINE_W-1:0] entry_data;
   output [ENTRIES*GRF_LINE_BYTES-1:0] entry_mask;
   output [ENTRIES*SSN_W-1:0] entry_ssn_old;
+  output [ENTRIES*SSN_W-1:0] entry_ptr;
   output [ENTRIES*ENTRIES-1:0] entry_older;
   output [ENTRIES*ENTRIES-1:0] entry_greater;
   output [ENTRIES*ENTRIES-1:0] entry_same;
@@ -74,6 +76,7 @@ module grf_sb_store (
 
       reg  [        LINE_W-1:0] line_q;
       reg  [         SSN_W-1:0] ssn_old_q;
+      reg  [         SSN_W-1:0] ptr_q;
       reg  [GRF_LINE_BYTES-1:0] mask_q;
       reg  [    GRF_LINE_W-1:0] data_q;
       reg  [       ENTRIES-1:0] older_q;
@@ -85,6 +88,7 @@ module grf_sb_store (
         if (alloc_vec[entry]) begin
           line_q    <= cmt_line;
           ssn_old_q <= sq_cmt_ssn;
+          ptr_q     <= sq_cmt_ssn - 1'b1;
           mask_q    <= cmt_line_mask;
         end else if (merge_vec[entry]) begin
           mask_q <= mask_q | cmt_line_mask;
@@ -119,6 +123,7 @@ module grf_sb_store (
 
       assign entry_line[entry*LINE_W+:LINE_W]                 = line_q;
       assign entry_ssn_old[entry*SSN_W+:SSN_W]                = ssn_old_q;
+      assign entry_ptr[entry*SSN_W+:SSN_W]                    = ptr_q;
       assign entry_mask[entry*GRF_LINE_BYTES+:GRF_LINE_BYTES] = mask_q;
       assign entry_data[entry*GRF_LINE_W+:GRF_LINE_W]         = data_q;
       assign entry_older[entry*ENTRIES+:ENTRIES]              = older_q;
