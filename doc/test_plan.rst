@@ -263,6 +263,39 @@ At 80 rounds it showed 7, so the count was raised to 640. The rule that both
 runs order their lines alike was added at the same time. The loop itself has
 not changed since it was first written down.
 
+5.2 Squash classes of the lock hand-off
+---------------------------------------
+
+Every snoop squash of the 640-round run (``make test-top-fig-lock``, seed 42)
+was classified by the state of the squashed load when its line was lost. The
+state was read by a monitor on the LQ's squash marks that was bound for this
+run only and is not part of the testbench. Every squashed load was a load of
+the lock line, the test load of the next round, which the core issues before
+the loads of the round ahead of it have completed. The classes are listed
+below.
+
+=====  ======================================================  ==========  ==========
+Class  State of the squashed lock load                         Plain TSO   TSO, RRB
+=====  ======================================================  ==========  ==========
+A1     older load of the counter not yet performed                     32          30
+A2     older load of a shared line not yet performed                   27          29
+A3     older load of the lock line not yet performed                    2           1
+B      every older load performed and no fence holding it,             13          10
+       but not yet complete
+C      every older load performed, held by a fence or AMO               1           0
+       behind an older incomplete store
+Total                                                                  75          70
+=====  ======================================================  ==========  ==========
+
+Only class C is the case of the request reorder buffer: such a load makes an
+entry and a snoop to its line parks in it. In classes A1 to A3 no entry can
+be made, because an entry needs every older load to have performed (Memory
+Model and Request Reordering, section 3.1), and the TSO load-load rule
+squashes the load. In class B the load needed no entry and was squashed by
+the same rule before it completed. Under the current rules the RRB and the SB
+cannot act on classes A and B, so the ratio of 70 to 75 misses the target of
+one half for this program.
+
 6 Status
 ========
 
