@@ -406,8 +406,7 @@ module grf_sb_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       !(|(entry_live & ~drain_done_ok)) |->
           sb_ssn_any == sq_oldest_any && (!sq_oldest_any || sb_ssn_oldest == sq_oldest_ssn))
-  else
-    $error("grf_sb: oldest-SSN report %0h with no store left is not the SQ's", sb_ssn_oldest);
+  else $error("grf_sb: oldest-SSN report %0h with no store left is not the SQ's", sb_ssn_oldest);
 
   // --------------------------------------------------------------------------
   // Address-rule query

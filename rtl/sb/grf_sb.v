@@ -459,8 +459,8 @@ module grf_sb (
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_head
       wire [ENTRIES-1:0] older = entry_older[entry*ENTRIES+:ENTRIES];
-      assign entry_head[entry]  = entry_live[entry] & ~|(older & entry_live);
-      assign rank_first[entry]  = remain[entry] & ~|(older & remain);
+      assign entry_head[entry] = entry_live[entry] & ~|(older & entry_live);
+      assign rank_first[entry] = remain[entry] & ~|(older & remain);
       assign rank_second[entry] = remain[entry] & ~rank_first[entry] &
                                   ~|(older & remain & ~rank_first);
       assign line_hold[entry]   = entry_live[entry] & (entry_line[entry*LINE_W+:LINE_W] == atom_line_q);
