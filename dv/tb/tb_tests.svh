@@ -744,8 +744,7 @@ class tb_tests extends tb_env;
     foreach (shared[k])
     shared[k] = gen.add(prog, $sformatf("shared%0d", k), GRF_SIZE_D, line[rank[2+k]]);
     own = new[ncores];
-    foreach (own[c])
-    own[c] = gen.add(prog, $sformatf("own%0d", c), GRF_SIZE_D, line[rank[6+c]]);
+    foreach (own[c]) own[c] = gen.add(prog, $sformatf("own%0d", c), GRF_SIZE_D, line[rank[6+c]]);
     token = 1;
     for (int c = 0; c < ncores; c++) begin
       tb_instr instr;
