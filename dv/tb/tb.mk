@@ -126,3 +126,105 @@ test-top-fig-lock:
 
 test-top-fig-wayreads:
 	$(call tb_run,fig-wayreads,$(TB_SOURCES),43,tso,+test=fig_wayreads)
+
+# ============================================================================
+# Request reorder buffer at the top level: directed cases and two-unit litmus
+# ============================================================================
+
+TB_LITMUS2 = $(shell $(TB_LIT) select --max-cores 2 $(TB_LITMUS))
+
+TB_TESTS_RRB := top-litmus2-tso top-litmus2-rrb top-litmus2-rvwmo
+
+TB_TESTS += $(TB_TESTS_RRB)
+TESTS    += $(TB_TESTS_RRB)
+
+.PHONY: $(addprefix test-,$(TB_TESTS_RRB))
+
+# ----------------------------------------------------------------------------
+# Litmus tests on two units; tests with more threads are left out
+# ----------------------------------------------------------------------------
+
+# $(call tb_litmus2,NAME,MODE,MODEL,SEED)
+define tb_litmus2
+	@mkdir -p $(TB_BUILD)
+	rm -f $(TB_BUILD)/$(1).trace.*
+	$(TB_LIT) pack $(TB_BUILD)/$(1).prog $(TB_LITMUS2)
+	$(call sim_run,tb_grf_top,$(TB_SOURCES),$(4)) +test=litmus +mode=$(2) +iters=$(TB_ITERS) \
+	  +prefix_stores=20 +prog=$(TB_BUILD)/$(1).prog +outcomes=$(TB_BUILD)/$(1).out \
+	  +trace=$(TB_BUILD)/$(1).trace
+	$(TB_LIT) judge $(TB_BUILD)/$(1).out --model $(3) $(TB_LITMUS2)
+	$(TB_LIT) traces --model $(3) $(TB_BUILD)/$(1).trace.* > $(TB_BUILD)/$(1).traces.log \
+	  || { tail -n 20 $(TB_BUILD)/$(1).traces.log; exit 1; }
+	tail -n 1 $(TB_BUILD)/$(1).traces.log
+	$(call tb_check,$(1),$(3))
+endef
+
+test-top-litmus2-tso:
+	$(call tb_litmus2,litmus2-tso,tso,tso,51)
+
+test-top-litmus2-rrb:
+	$(call tb_litmus2,litmus2-rrb,rrb,tso,52)
+
+test-top-litmus2-rvwmo:
+	$(call tb_litmus2,litmus2-rvwmo,rvwmo,rvwmo,53)
+
+# ----------------------------------------------------------------------------
+# Directed cases in TSO with the RRB
+# ----------------------------------------------------------------------------
+
+TB_TESTS_RRB_DIRECTED := top-dr19 top-rrb-snp-load top-rrb-pin7 top-rrb-dr5 top-rrb-full \
+                         top-rrb-group-full top-rrb-atomic-parked top-rrb-flush-parked \
+                         top-rrb-mode-change top-rrb-dr1 top-rrb-dr3 top-rrb-p5 top-rrb-p6 \
+                         top-rrb-load-past
+
+# Seven pins in one set, or sixteen entries, need release groups larger than
+# the default of two.
+TB_SOURCES_GROUP16 = +define+GRF_RRB_GROUP_CFG=16 $(TB_SOURCES)
+
+TB_TESTS += $(TB_TESTS_RRB_DIRECTED)
+TESTS    += $(TB_TESTS_RRB_DIRECTED)
+
+.PHONY: $(addprefix test-,$(TB_TESTS_RRB_DIRECTED))
+
+# Two units each park a fill behind the other's store (DR-19)
+test-top-dr19:
+	$(call tb_run,dr19,$(TB_SOURCES),61,tso,+test=dr19)
+
+test-top-rrb-snp-load:
+	$(call tb_run,rrb-snp-load,$(TB_SOURCES),62,tso,+test=snp_load)
+
+test-top-rrb-pin7:
+	$(call tb_run,rrb-pin7,$(TB_SOURCES_GROUP16),63,tso,+test=pin7)
+
+test-top-rrb-dr5:
+	$(call tb_run,rrb-dr5,$(TB_SOURCES_GROUP16),64,tso,+test=dr5_pin7)
+
+test-top-rrb-full:
+	$(call tb_run,rrb-full,$(TB_SOURCES_GROUP16),65,tso,+test=rrb_full)
+
+test-top-rrb-group-full:
+	$(call tb_run,rrb-group-full,$(TB_SOURCES),66,tso,+test=group_full)
+
+test-top-rrb-atomic-parked:
+	$(call tb_run,rrb-atomic-parked,$(TB_SOURCES),67,tso,+test=atomic_parked)
+
+test-top-rrb-flush-parked:
+	$(call tb_run,rrb-flush-parked,$(TB_SOURCES),68,tso,+test=flush_parked)
+
+test-top-rrb-mode-change:
+	$(call tb_run,rrb-mode-change,$(TB_SOURCES),69,tso,+test=mode_change)
+
+test-top-rrb-dr1:
+	$(call tb_run,rrb-dr1,$(TB_SOURCES),70,tso,+test=sb_fences_full)
+
+test-top-rrb-dr3:
+	$(call tb_run,rrb-dr3,$(TB_SOURCES),71,tso,+test=snoop_drain)
+
+test-top-rrb-p5:
+	$(call tb_run,rrb-p5,$(TB_SOURCES),74,tso,+test=drain_join)
+
+test-top-rrb-p6:
+	$(call tb_run,rrb-p6,$(TB_SOURCES),72,tso,+test=released_drain)
+
+test-top-rrb-load-past:
+	$(call tb_run,rrb-load-past,$(TB_SOURCES),73,tso,+test=load_past_store)
