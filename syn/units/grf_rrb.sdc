@@ -26,7 +26,7 @@ set port_budgets {
   {sb_rrb_valid_d0         in   0.50  0.02  u_sb.logic}
   {sb_rrb_line_d0          in   0.15  0.02  u_sb.reg}
   {sb_rrb_way_d0           in   0.50  0.02  u_sb.logic}
-  {sb_rrb_ptr_d0           in   0.50  0.02  u_sb.logic}
+  {sb_rrb_ptr_d0           in   0.15  0.02  u_sb.reg}
   {rrb_sb_grant_d0         out  0.50  0.02  logic}
   {sb_boundary_valid       in   0.50  0.02  u_sb.logic}
   {lq_rrb_valid            in   0.50  0.02  u_lq.logic}

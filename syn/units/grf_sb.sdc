@@ -52,7 +52,7 @@ set port_budgets {
   {sb_rrb_valid_d0       out  0.50  0.02  logic}
   {sb_rrb_line_d0        out  0.85  0.02  reg}
   {sb_rrb_way_d0         out  0.50  0.02  logic}
-  {sb_rrb_ptr_d0         out  0.50  0.02  logic}
+  {sb_rrb_ptr_d0         out  0.85  0.02  reg}
   {rrb_sb_grant_d0       in   0.50  0.02  u_rrb.logic}
   {sb_boundary_valid     out  0.50  0.02  logic}
   {rrb_group_full        in   0.50  0.02  u_rrb.logic}
