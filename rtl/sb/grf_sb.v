@@ -483,7 +483,7 @@ module grf_sb (
     end
   end
 
-  wire cmt_store = sq_cmt_valid & ~sq_cmt_fence & (|(~entry_live & ~slot_reserved));
+  wire commit_ranked = sq_cmt_valid & ~sq_cmt_fence & (|(~entry_live & ~slot_reserved));
   wire have_first = |rank_first;
   wire have_second = |rank_second;
 
@@ -503,11 +503,11 @@ module grf_sb (
       next_valid_q <= 1'b0;
       next_ssn_q   <= {SSN_W{1'b0}};
     end else begin
-      head_valid_q <= have_first | cmt_store;
+      head_valid_q <= have_first | commit_ranked;
       head_entry_q <= have_first;
       head_idx_q   <= first_idx;
       head_ssn_q   <= have_first ? first_ssn : sq_cmt_ssn;
-      next_valid_q <= have_second | (have_first & cmt_store);
+      next_valid_q <= have_second | (have_first & commit_ranked);
       next_ssn_q   <= have_second ? second_ssn : sq_cmt_ssn;
     end
   end
