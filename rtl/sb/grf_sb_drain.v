@@ -182,7 +182,6 @@ module grf_sb_drain (
   wire fire;
   wire taken_guess;
   wire [ENTRIES-1:0] fire_vec = fire ? sel_q : {ENTRIES{1'b0}};
-  wire [ENTRIES-1:0] guess_vec = taken_guess ? sel_q : {ENTRIES{1'b0}};
   wire [ENTRIES-1:0] base = entry_live & entry_owned & ~inflight_q;
   wire [ENTRIES-1:0] first;
   wire [ENTRIES-1:0] in_order_now;
@@ -202,7 +201,7 @@ module grf_sb_drain (
 
       // Older stores not yet in the store pipe
       wire waiting_now = |(older_live & ~inflight_q);
-      wire waiting_next = |(older_live & ~inflight_q & ~guess_vec);
+      wire waiting_next = |(older_live & ~inflight_q & ~sel_q);
 
       // Address rule over the greater-than matrix
       wire may_bypass = &(~older_live | greater);
@@ -228,6 +227,7 @@ module grf_sb_drain (
     end
   endgenerate
 
+  wire [ENTRIES-1:0] eligible_now = relaxed ? relaxed_ok : in_order_now | reorder_now;
   wire [ENTRIES-1:0] eligible_next = relaxed ? relaxed_ok : in_order_next | reorder_next;
 
   // --------------------------------------------------------------------------
@@ -267,37 +267,67 @@ module grf_sb_drain (
   // The entry taken now, or one held by a snoop in m1 that will sit in m2
   // next cycle, is left out so that another entry can use the slot. The pick
   // takes a reordered drain as taken before the RRB answers, to keep the RRB
-  // off this path; the d0 checks above correct a wrong guess.
+  // off this path; the d0 checks above correct a wrong guess. The next-cycle
+  // rules count the selected entry as taken. The pick is made for all three
+  // outcomes and chosen at the end, so the snoop compare and the store pipe's
+  // ready only drive the final multiplexer.
   assign taken_guess       = (offer_plain | offer_reorder) & dp_drn_ready_d0;
-  wire [ENTRIES-1:0] skip = (taken_guess | snoop_m1) ? sel_q : {ENTRIES{1'b0}};
-  wire [ENTRIES-1:0] candidate = eligible_next & ~skip;
-  wire [ENTRIES-1:0] pick;
 
+  localparam integer CASES = 3;
+  localparam integer CASE_TAKEN = 0;
+  localparam integer CASE_HELD = 1;
+  localparam integer CASE_KEPT = 2;
+
+  wire [CASES*ENTRIES-1:0] candidate = {
+    eligible_now, eligible_now & ~sel_q, eligible_next & ~sel_q
+  };
+  wire [CASES*ENTRIES-1:0] case_pick;
+  wire [CASES*IDX_W-1:0] case_idx;
+  wire [CASES*LINE_W-1:0] case_line;
+  wire [CASES*SSN_W-1:0] case_ptr;
+
+  genvar outcome;
   generate
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_pick
-      assign pick[entry] = candidate[entry] & ~|(candidate & entry_older[entry*ENTRIES+:ENTRIES]);
+    for (outcome = 0; outcome < CASES; outcome = outcome + 1) begin : g_case
+      wire    [ENTRIES-1:0] pool = candidate[outcome*ENTRIES+:ENTRIES];
+      wire    [ENTRIES-1:0] oldest;
+      reg     [  IDX_W-1:0] idx;
+      reg     [ LINE_W-1:0] line;
+      reg     [  SSN_W-1:0] ptr;
+      integer               scan;
+
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_pick
+        assign oldest[entry] = pool[entry] & ~|(pool & entry_older[entry*ENTRIES+:ENTRIES]);
+      end
+
+      always @(*) begin
+        idx  = {IDX_W{1'b0}};
+        line = {LINE_W{1'b0}};
+        ptr  = {SSN_W{1'b0}};
+        for (scan = 0; scan < ENTRIES; scan = scan + 1) begin
+          idx  = idx | ({IDX_W{oldest[scan]}} & scan[IDX_W-1:0]);
+          line = line | ({LINE_W{oldest[scan]}} & entry_line[scan*LINE_W+:LINE_W]);
+          ptr  = ptr | ({SSN_W{oldest[scan]}} & entry_ptr[scan*SSN_W+:SSN_W]);
+        end
+      end
+
+      assign case_pick[outcome*ENTRIES+:ENTRIES] = oldest;
+      assign case_idx[outcome*IDX_W+:IDX_W]      = idx;
+      assign case_line[outcome*LINE_W+:LINE_W]   = line;
+      assign case_ptr[outcome*SSN_W+:SSN_W]      = ptr;
     end
   endgenerate
 
-  reg     [         IDX_W-1:0] pick_idx;
-  reg     [        LINE_W-1:0] pick_line;
-  reg     [         SSN_W-1:0] pick_ptr;
-  reg     [         WAY_W-1:0] drain_way;
-  reg     [    GRF_LINE_W-1:0] drain_data;
-  reg     [GRF_LINE_BYTES-1:0] drain_mask;
-  integer                      pick_scan;
-  integer                      sel_scan;
+  wire [1:0] pick_case = taken_guess ? CASE_TAKEN[1:0] : snoop_m1 ? CASE_HELD[1:0] : CASE_KEPT[1:0];
+  wire [ENTRIES-1:0] pick = case_pick[pick_case*ENTRIES+:ENTRIES];
+  wire [IDX_W-1:0] pick_idx = case_idx[pick_case*IDX_W+:IDX_W];
+  wire [LINE_W-1:0] pick_line = case_line[pick_case*LINE_W+:LINE_W];
+  wire [SSN_W-1:0] pick_ptr = case_ptr[pick_case*SSN_W+:SSN_W];
 
-  always @(*) begin
-    pick_idx  = {IDX_W{1'b0}};
-    pick_line = {LINE_W{1'b0}};
-    pick_ptr  = {SSN_W{1'b0}};
-    for (pick_scan = 0; pick_scan < ENTRIES; pick_scan = pick_scan + 1) begin
-      pick_idx  = pick_idx | ({IDX_W{pick[pick_scan]}} & pick_scan[IDX_W-1:0]);
-      pick_line = pick_line | ({LINE_W{pick[pick_scan]}} & entry_line[pick_scan*LINE_W+:LINE_W]);
-      pick_ptr  = pick_ptr | ({SSN_W{pick[pick_scan]}} & entry_ptr[pick_scan*SSN_W+:SSN_W]);
-    end
-  end
+  reg [WAY_W-1:0] drain_way;
+  reg [GRF_LINE_W-1:0] drain_data;
+  reg [GRF_LINE_BYTES-1:0] drain_mask;
+  integer sel_scan;
 
   always @(*) begin
     drain_way  = {WAY_W{1'b0}};
