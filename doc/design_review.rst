@@ -30,7 +30,8 @@ is listed in the known-issues list.
        counts as incomplete; no load completes past an incomplete AMO, LR or
        SC.
      - Litmus SB+fences and the lock hand-offs in TSO with the RRB
-       (make test-top-litmus-rrb); a full-SB variant is not written yet
+       (make test-top-litmus-rrb); store buffering with fences and a full
+       SB (make test-top-rrb-dr1)
    * - DR-2
      - A parked snoop turned off the load-load squash. In message passing the
        reader's younger load hit old data while the older load was late; the
@@ -50,8 +51,8 @@ is listed in the known-issues list.
      - Match in the maintenance pipe's m1 stage against entries and drains in
        d1, with a same-line snoop and drain interlock.
      - Pipe model (make model); SB and dpipe unit tests of the interlock
-       (make test-sb, make test-dpipe); a top-level directed test of adjacent
-       cycles is not written yet
+       (make test-sb, make test-dpipe); snoops against drains of one line in
+       adjacent cycles at the top (make test-top-rrb-dr3)
    * - DR-4
      - In RVWMO an AMO overtook an older store to the same word that was
        waiting for ownership, so x ended 1 instead of 2.
@@ -67,8 +68,8 @@ is listed in the known-issues list.
      - The parking is withdrawn when a store at or older than the entry's
        pointer merges.
      - MSHR unit test, parking and withdrawal (make test-mshr); one-set
-       random run (make test-top-random-set); the 7-way directed case is not
-       written yet
+       random run (make test-top-random-set); seven pinned ways and a store
+       merging into a load miss (make test-top-rrb-dr5)
    * - DR-6
      - An AMO or SC whose ownership fill failed was dropped and the core
        waited forever.
@@ -132,8 +133,8 @@ is listed in the known-issues list.
      - A load completes past older stores only after every older load has
        performed.
      - Message model, case murphi_load_waits_older_load (make model); LQ
-       unit test of the RRB grant conditions (make test-lq); the two-core
-       directed test is not written yet
+       unit test of the RRB grant conditions (make test-lq); two-core
+       directed case (make test-top-rrb-load-past)
    * - DR-14
      - A stale WriteBack overwrote newer data after a snoop had been answered
        from the write-back buffer, and a new miss could overtake the
@@ -175,3 +176,60 @@ is listed in the known-issues list.
      - The data array moves to byte-lane macros (fakeram_512x8), eight lanes
        a bank with their own write enables, banks by PA[5:3].
      - Sub-dword drains into one bank at one a cycle (make test-dpipe)
+   * - DR-19
+     - A parked replacement hung two cores. Core 0 parked the eviction of
+       line B's fill behind an entry waiting for an older store to line C,
+       core 1 parked C's fill behind an older store to B, and the home held
+       each line until the other core's CompAck. The address rule does not
+       order B and C.
+     - high
+     - Victim choice skips ways reserved by unfinished fills; a parked
+       replacement is withdrawn after GRF_REPL_PARK_LIMIT cycles and takes
+       the next unpinned way without parking again; an urgent CompAck lets at
+       most one release group of answers pass; CompAck within
+       GRF_COMPACK_BOUND credit cycles of the second beat.
+     - Two-core directed case (make test-top-dr19); one-set random run (make
+       test-top-random-set); CompAck bound checked by the home model in
+       every top-level test; agent and MSHR unit tests (make test-coh,
+       make test-mshr); message model program 5 (make model)
+
+2 Later findings
+================
+
+The findings below came from the top-level tests, the proofs and the
+timing work on the landed design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 26 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-20
+     - RRB_FULL stayed 0 while four loads waited for an entry with all
+       sixteen entries in use, because only refused SB drains were counted.
+     - low
+     - See the known issues until the fix lands.
+     - make test-top-rrb-full
+   * - DR-21
+     - One write released two parked snoops. The second met an in-order drain
+       of its line entering d0 while it was in m0, went round the
+       maintenance pipe again, and was answered 9 cycles after the write.
+     - medium
+     - The pipe model's rule that a d0 drain waits for a released snoop of
+       its line in m0 is not yet in the RTL (known issues).
+     - Cross-unit proof of the parked-answer bound (make
+       test-formal-snoop-park); parked-answer assertion in every top-level
+       test
+   * - DR-22
+     - The SB's oldest-SSN report, ranked a cycle ahead for timing, could
+       name a store that merged into an open entry or whose commit was
+       refused.
+     - low
+     - A commit is ranked only when a slot is free; a merged store never
+       shows, because its entry is open and cannot drain in the next cycle.
+     - Ranking invariants in the SB proof (make formal-sb); report
+       assertions in make test-sb and every top-level test
