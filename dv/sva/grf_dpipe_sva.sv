@@ -387,21 +387,21 @@ module grf_dpipe_mp_sva (
     input logic       rst_n,
     input logic       tag_wr_valid,
     input logic       tag_rd_ce,
-    input logic       m2_is_snoop,
-    input logic       m2_hit,
-    input logic [1:0] m2_state,
-    input logic [1:0] m2_cur_state,
-    input logic       m2_data_use,
+    input logic       mp_is_snoop_m2,
+    input logic       mp_hit_m2,
+    input logic [1:0] mp_state_m2,
+    input logic [1:0] mp_cur_state_m2,
+    input logic       mp_data_use_m2,
     input logic       out_data_use,
-    input logic       m1_retry,
+    input logic       mp_retry_m1,
     input logic       hold_valid_q,
     input logic       gnt_retry,
     input logic [2:0] resp_count,
     input logic [3:0] snoops_in_flight,
-    input logic       m4_write,
+    input logic       mp_write_m4,
     input logic       atom_amo_new_valid,
-    input logic       m3_fill,
-    input logic       m4_valid
+    input logic       mp_fill_m3,
+    input logic       mp_valid_m4
 );
 
   default clocking cb @(posedge clk);
@@ -414,15 +414,15 @@ module grf_dpipe_mp_sva (
   // A snoop's line cannot change state between m1 and m2: drains to it are
   // held off and the fill and AMO blocks keep other updates away.
   a_snoop_state_stable :
-  assert property (m2_is_snoop && m2_hit |-> m2_state == m2_cur_state)
+  assert property (mp_is_snoop_m2 && mp_hit_m2 |-> mp_state_m2 == mp_cur_state_m2)
   else $error("grf_dpipe_mp: snoop line changed state between m1 and m2");
 
   a_one_data_stage :
-  assert property (!(m2_data_use && out_data_use))
+  assert property (!(mp_data_use_m2 && out_data_use))
   else $error("grf_dpipe_mp: two maintenance stages use the banks in one cycle");
 
   a_hold_free :
-  assert property (m1_retry |-> !hold_valid_q || gnt_retry)
+  assert property (mp_retry_m1 |-> !hold_valid_q || gnt_retry)
   else $error("grf_dpipe_mp: second snoop held while the first waits");
 
   a_answer_room :
@@ -430,15 +430,15 @@ module grf_dpipe_mp_sva (
   else $error("grf_dpipe_mp: more snoops in flight than answer slots");
 
   a_fill_or_amo_write :
-  assert property (!(m3_fill && m4_valid))
+  assert property (!(mp_fill_m3 && mp_valid_m4))
   else $error("grf_dpipe_mp: fill write and AMO write in one cycle");
 
   a_amo_write_timed :
-  assert property (m4_write |-> atom_amo_new_valid)
+  assert property (mp_write_m4 |-> atom_amo_new_valid)
   else $error("grf_dpipe_mp: AMO written without its value");
 
   c_retry :
-  cover property (m1_retry);
+  cover property (mp_retry_m1);
 
 endmodule
 
@@ -447,21 +447,21 @@ bind grf_dpipe_mp grf_dpipe_mp_sva u_grf_dpipe_mp_sva (
     .rst_n             (rst_n),
     .tag_wr_valid      (tag_wr_valid),
     .tag_rd_ce         (tag_rd_ce),
-    .m2_is_snoop       (m2_is_snoop),
-    .m2_hit            (m2_hit),
-    .m2_state          (m2_state),
-    .m2_cur_state      (m2_cur_state),
-    .m2_data_use       (bank_m2 != 8'd0),
+    .mp_is_snoop_m2    (mp_is_snoop_m2),
+    .mp_hit_m2         (mp_hit_m2),
+    .mp_state_m2       (mp_state_m2),
+    .mp_cur_state_m2   (mp_cur_state_m2),
+    .mp_data_use_m2    (bank_m2 != 8'd0),
     .out_data_use      (out_bank != 8'd0),
-    .m1_retry          (m1_retry),
+    .mp_retry_m1       (mp_retry_m1),
     .hold_valid_q      (hold_valid_q),
     .gnt_retry         (gnt_retry),
     .resp_count        (resp_count),
     .snoops_in_flight  (snoops_in_flight),
-    .m4_write          (m4_wr_valid),
+    .mp_write_m4       (mp_wr_valid_m4),
     .atom_amo_new_valid(atom_amo_new_valid),
-    .m3_fill           (u_out.m3_is_fill),
-    .m4_valid          (u_out.m4_valid)
+    .mp_fill_m3        (u_out.mp_is_fill_m3),
+    .mp_valid_m4       (u_out.mp_valid_m4)
 );
 
 // ----------------------------------------------------------------------------
@@ -585,37 +585,37 @@ bind grf_dpipe_bank grf_dpipe_bank_sva u_grf_dpipe_bank_sva (
 module grf_dpipe_state_sva (
     input logic       clk,
     input logic       rst_n,
-    input logic       m2_wr_valid,
-    input logic [8:0] m2_entry,
-    input logic       m3_wr_valid,
-    input logic [8:0] m3_entry,
-    input logic       m4_wr_valid,
-    input logic [8:0] m4_entry,
-    input logic       d1_wr_valid,
-    input logic [8:0] d1_entry
+    input logic       mp_wr_valid_m2,
+    input logic [8:0] mp_entry_m2,
+    input logic       mp_wr_valid_m3,
+    input logic [8:0] mp_entry_m3,
+    input logic       mp_wr_valid_m4,
+    input logic [8:0] mp_entry_m4,
+    input logic       drn_wr_valid_d1,
+    input logic [8:0] drn_entry_d1
 );
 
   default clocking cb @(posedge clk);
   endclocking
 
   default disable iff (!rst_n); a_one_writer :
-  assert property (!(m2_wr_valid && m3_wr_valid && m2_entry == m3_entry) &&
-                   !(m2_wr_valid && d1_wr_valid && m2_entry == d1_entry) &&
-                   !(m3_wr_valid && d1_wr_valid && m3_entry == d1_entry) &&
-                   !(m4_wr_valid && (m2_wr_valid || m3_wr_valid)))
+  assert property (!(mp_wr_valid_m2 && mp_wr_valid_m3 && mp_entry_m2 == mp_entry_m3) &&
+                   !(mp_wr_valid_m2 && drn_wr_valid_d1 && mp_entry_m2 == drn_entry_d1) &&
+                   !(mp_wr_valid_m3 && drn_wr_valid_d1 && mp_entry_m3 == drn_entry_d1) &&
+                   !(mp_wr_valid_m4 && (mp_wr_valid_m2 || mp_wr_valid_m3)))
   else $error("grf_dpipe_state: two writers of one way in a cycle");
 
 endmodule
 
 bind grf_dpipe_state grf_dpipe_state_sva u_grf_dpipe_state_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .m2_wr_valid(m2_wr_valid),
-    .m2_entry   ({m2_wr_set, m2_wr_way}),
-    .m3_wr_valid(m3_wr_valid),
-    .m3_entry   ({m3_wr_set, m3_wr_way}),
-    .m4_wr_valid(m4_wr_valid),
-    .m4_entry   ({m4_wr_set, m4_wr_way}),
-    .d1_wr_valid(d1_wr_valid),
-    .d1_entry   ({d1_wr_set, d1_wr_way})
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .mp_wr_valid_m2 (mp_wr_valid_m2),
+    .mp_entry_m2    ({mp_wr_set_m2, mp_wr_way_m2}),
+    .mp_wr_valid_m3 (mp_wr_valid_m3),
+    .mp_entry_m3    ({mp_wr_set_m3, mp_wr_way_m3}),
+    .mp_wr_valid_m4 (mp_wr_valid_m4),
+    .mp_entry_m4    ({mp_wr_set_m4, mp_wr_way_m4}),
+    .drn_wr_valid_d1(drn_wr_valid_d1),
+    .drn_entry_d1   ({drn_wr_set_d1, drn_wr_way_d1})
 );

@@ -456,19 +456,19 @@ module grf_dpipe (
       .rd_row  (tag_rd_row)
   );
 
-  wire                       m2_wr_valid;
-  wire [      GRF_SET_W-1:0] m2_wr_set;
-  wire [      GRF_WAY_W-1:0] m2_wr_way;
-  wire [                1:0] m2_wr_state;
-  wire                       m3_wr_valid;
-  wire [      GRF_SET_W-1:0] m3_wr_set;
-  wire [      GRF_WAY_W-1:0] m3_wr_way;
-  wire [                1:0] m3_wr_state;
-  wire [    GRF_WPRED_W-1:0] m3_wr_hash;
-  wire                       m3_wr_prefetch;
-  wire                       m4_wr_valid;
-  wire [      GRF_SET_W-1:0] m4_wr_set;
-  wire [      GRF_WAY_W-1:0] m4_wr_way;
+  wire                       mp_wr_valid_m2;
+  wire [      GRF_SET_W-1:0] mp_wr_set_m2;
+  wire [      GRF_WAY_W-1:0] mp_wr_way_m2;
+  wire [                1:0] mp_wr_state_m2;
+  wire                       mp_wr_valid_m3;
+  wire [      GRF_SET_W-1:0] mp_wr_set_m3;
+  wire [      GRF_WAY_W-1:0] mp_wr_way_m3;
+  wire [                1:0] mp_wr_state_m3;
+  wire [    GRF_WPRED_W-1:0] mp_wr_hash_m3;
+  wire                       mp_wr_prefetch_m3;
+  wire                       mp_wr_valid_m4;
+  wire [      GRF_SET_W-1:0] mp_wr_set_m4;
+  wire [      GRF_WAY_W-1:0] mp_wr_way_m4;
   wire                       st_wr_valid;
   wire [      GRF_SET_W-1:0] st_wr_set;
   wire [      GRF_WAY_W-1:0] st_wr_way;
@@ -514,34 +514,34 @@ module grf_dpipe (
   end
 
   grf_dpipe_state u_state (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .m2_wr_valid   (m2_wr_valid),
-      .m2_wr_set     (m2_wr_set),
-      .m2_wr_way     (m2_wr_way),
-      .m2_wr_state   (m2_wr_state),
-      .m3_wr_valid   (m3_wr_valid),
-      .m3_wr_set     (m3_wr_set),
-      .m3_wr_way     (m3_wr_way),
-      .m3_wr_state   (m3_wr_state),
-      .m3_wr_hash    (m3_wr_hash),
-      .m3_wr_prefetch(m3_wr_prefetch),
-      .m4_wr_valid   (m4_wr_valid),
-      .m4_wr_set     (m4_wr_set),
-      .m4_wr_way     (m4_wr_way),
-      .d1_wr_valid   (st_wr_valid),
-      .d1_wr_set     (st_wr_set),
-      .d1_wr_way     (st_wr_way),
-      .plru_up_valid ({ld_use_valid, st_wr_valid, m3_wr_valid}),
-      .plru_up_set   ({ld_use_set, st_wr_set, m3_wr_set}),
-      .plru_up_way   ({ld_use_way, st_wr_way, m3_wr_way}),
-      .pfm_clr_valid (pf_clr_valid),
-      .pfm_clr_set   (pf_clr_set),
-      .pfm_clr_way   (pf_clr_way),
-      .mesi_q        (mesi_q),
-      .hash_q        (hash_q),
-      .plru_q        (plru_q),
-      .pfm_q         (pfm_q)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .mp_wr_valid_m2   (mp_wr_valid_m2),
+      .mp_wr_set_m2     (mp_wr_set_m2),
+      .mp_wr_way_m2     (mp_wr_way_m2),
+      .mp_wr_state_m2   (mp_wr_state_m2),
+      .mp_wr_valid_m3   (mp_wr_valid_m3),
+      .mp_wr_set_m3     (mp_wr_set_m3),
+      .mp_wr_way_m3     (mp_wr_way_m3),
+      .mp_wr_state_m3   (mp_wr_state_m3),
+      .mp_wr_hash_m3    (mp_wr_hash_m3),
+      .mp_wr_prefetch_m3(mp_wr_prefetch_m3),
+      .mp_wr_valid_m4   (mp_wr_valid_m4),
+      .mp_wr_set_m4     (mp_wr_set_m4),
+      .mp_wr_way_m4     (mp_wr_way_m4),
+      .drn_wr_valid_d1  (st_wr_valid),
+      .drn_wr_set_d1    (st_wr_set),
+      .drn_wr_way_d1    (st_wr_way),
+      .plru_up_valid    ({ld_use_valid, st_wr_valid, mp_wr_valid_m3}),
+      .plru_up_set      ({ld_use_set, st_wr_set, mp_wr_set_m3}),
+      .plru_up_way      ({ld_use_way, st_wr_way, mp_wr_way_m3}),
+      .pfm_clr_valid    (pf_clr_valid),
+      .pfm_clr_set      (pf_clr_set),
+      .pfm_clr_way      (pf_clr_way),
+      .mesi_q           (mesi_q),
+      .hash_q           (hash_q),
+      .plru_q           (plru_q),
+      .pfm_q            (pfm_q)
   );
 
   // --------------------------------------------------------------------------
@@ -711,8 +711,8 @@ module grf_dpipe (
   // Store pipe
   // --------------------------------------------------------------------------
 
-  wire                       st_d1_valid;
-  wire [GRF_LINE_ADDR_W-1:0] st_d1_line;
+  wire                       drn_valid_d1;
+  wire [GRF_LINE_ADDR_W-1:0] drn_line_d1;
   wire                       hold_valid;
   wire [GRF_LINE_ADDR_W-1:0] hold_line;
 
@@ -757,14 +757,14 @@ module grf_dpipe (
       .rrb_sb_grant_d0(rrb_sb_grant_d0),
       .dp_drn_ready_d0(dp_drn_ready_d0),
       .mp_bank_next   (mp_bank_next),
-      .m2_upd_valid   (m2_wr_valid),
-      .m2_upd_set     (m2_wr_set),
-      .m2_upd_way     (m2_wr_way),
-      .m2_upd_state   (m2_wr_state),
+      .mp_upd_valid_m2(mp_wr_valid_m2),
+      .mp_upd_set_m2  (mp_wr_set_m2),
+      .mp_upd_way_m2  (mp_wr_way_m2),
+      .mp_upd_state_m2(mp_wr_state_m2),
       .hold_valid     (hold_valid),
       .hold_line      (hold_line),
-      .d1_valid       (st_d1_valid),
-      .d1_line        (st_d1_line),
+      .drn_valid_d1   (drn_valid_d1),
+      .drn_line_d1    (drn_line_d1),
       .dr_bank        (dr_bank),
       .dr_we_lane     (dr_we_lane),
       .dr_row         (dr_row),
@@ -844,19 +844,19 @@ module grf_dpipe (
       .tag_wr_tag           (tag_wr_tag),
       .mesi_q               (mesi_q),
       .plru_q               (plru_q),
-      .m2_wr_valid          (m2_wr_valid),
-      .m2_wr_set            (m2_wr_set),
-      .m2_wr_way            (m2_wr_way),
-      .m2_wr_state          (m2_wr_state),
-      .m3_wr_valid          (m3_wr_valid),
-      .m3_wr_set            (m3_wr_set),
-      .m3_wr_way            (m3_wr_way),
-      .m3_wr_state          (m3_wr_state),
-      .m3_wr_hash           (m3_wr_hash),
-      .m3_wr_prefetch       (m3_wr_prefetch),
-      .m4_wr_valid          (m4_wr_valid),
-      .m4_wr_set            (m4_wr_set),
-      .m4_wr_way            (m4_wr_way),
+      .mp_wr_valid_m2       (mp_wr_valid_m2),
+      .mp_wr_set_m2         (mp_wr_set_m2),
+      .mp_wr_way_m2         (mp_wr_way_m2),
+      .mp_wr_state_m2       (mp_wr_state_m2),
+      .mp_wr_valid_m3       (mp_wr_valid_m3),
+      .mp_wr_set_m3         (mp_wr_set_m3),
+      .mp_wr_way_m3         (mp_wr_way_m3),
+      .mp_wr_state_m3       (mp_wr_state_m3),
+      .mp_wr_hash_m3        (mp_wr_hash_m3),
+      .mp_wr_prefetch_m3    (mp_wr_prefetch_m3),
+      .mp_wr_valid_m4       (mp_wr_valid_m4),
+      .mp_wr_set_m4         (mp_wr_set_m4),
+      .mp_wr_way_m4         (mp_wr_way_m4),
       .use_valid            ({st_wr_valid, ld_use_valid}),
       .use_set              ({st_wr_set, ld_use_set}),
       .use_way              ({st_wr_way, ld_use_way}),
@@ -877,9 +877,9 @@ module grf_dpipe (
       .dp_park_idx_m1       (dp_park_idx_m1),
       .dp_park_snp_id_m1    (dp_park_snp_id_m1),
       .dp_park_unique_m1    (dp_park_unique_m1),
-      .d1_valid             (st_d1_valid),
-      .d1_line              (st_d1_line),
-      .d2_written           (dp_drn_done_ok_d2),
+      .drn_valid_d1         (drn_valid_d1),
+      .drn_line_d1          (drn_line_d1),
+      .drn_written_d2       (dp_drn_done_ok_d2),
       .hold_valid           (hold_valid),
       .hold_line            (hold_line),
       .dp_wbq_valid_m1      (dp_wbq_valid_m1),

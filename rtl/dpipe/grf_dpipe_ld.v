@@ -246,13 +246,13 @@ module grf_dpipe_ld (
 
   // Valid bits for the prediction are taken with the hashes, so a way filled
   // in s0 is never compared against its old hash
-  wire    [GRF_WAYS*2-1:0] s0_mesi_row = mesi_q[set_s0*GRF_WAYS*2+:GRF_WAYS*2];
-  reg     [  GRF_WAYS-1:0] s0_way_valid;
-  integer                  s0_way;
+  wire    [GRF_WAYS*2-1:0] ld_mesi_row_s0 = mesi_q[set_s0*GRF_WAYS*2+:GRF_WAYS*2];
+  reg     [  GRF_WAYS-1:0] ld_way_valid_s0;
+  integer                  valid_way;
 
   always @(*) begin
-    for (s0_way = 0; s0_way < GRF_WAYS; s0_way = s0_way + 1) begin
-      s0_way_valid[s0_way] = s0_mesi_row[s0_way*2+:2] != GRF_MESI_I;
+    for (valid_way = 0; valid_way < GRF_WAYS; valid_way = valid_way + 1) begin
+      ld_way_valid_s0[valid_way] = ld_mesi_row_s0[valid_way*2+:2] != GRF_MESI_I;
     end
   end
 
@@ -280,180 +280,180 @@ module grf_dpipe_ld (
   // s1
   // --------------------------------------------------------------------------
 
-  reg                            s1_valid;
-  reg [        GRF_LQ_IDX_W-1:0] s1_idx;
-  reg [       GRF_ROB_TAG_W-1:0] s1_rob;
-  reg [            GRF_PA_W-1:0] s1_addr;
-  reg [                     1:0] s1_size;
-  reg                            s1_signed;
-  reg [           GRF_SSN_W-1:0] s1_ptr;
-  reg                            s1_way_known;
-  reg [           GRF_WAY_W-1:0] s1_way;
-  reg                            s1_oldest;
-  reg [        GRF_DW_BYTES-1:0] s1_mask;
-  reg                            s1_misalign;
-  reg                            s1_tag_block;
-  reg [         GRF_WPRED_W-1:0] s1_hash;
-  reg [GRF_WAYS*GRF_WPRED_W-1:0] s1_hash_row;
-  reg [            GRF_WAYS-1:0] s1_hash_valid;
+  reg                            ld_valid_s1;
+  reg [        GRF_LQ_IDX_W-1:0] ld_idx_s1;
+  reg [       GRF_ROB_TAG_W-1:0] ld_rob_s1;
+  reg [            GRF_PA_W-1:0] ld_addr_s1;
+  reg [                     1:0] ld_size_s1;
+  reg                            ld_signed_s1;
+  reg [           GRF_SSN_W-1:0] ld_ptr_s1;
+  reg                            ld_way_known_s1;
+  reg [           GRF_WAY_W-1:0] ld_way_s1;
+  reg                            ld_oldest_s1;
+  reg [        GRF_DW_BYTES-1:0] ld_mask_s1;
+  reg                            ld_misalign_s1;
+  reg                            ld_tag_block_s1;
+  reg [         GRF_WPRED_W-1:0] ld_hash_s1;
+  reg [GRF_WAYS*GRF_WPRED_W-1:0] ld_hash_row_s1;
+  reg [            GRF_WAYS-1:0] ld_hash_valid_s1;
 
-  reg                            s1_flushed;
+  reg                            ld_flushed_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid   <= 1'b0;
-      s1_flushed <= 1'b0;
+      ld_valid_s1   <= 1'b0;
+      ld_flushed_s1 <= 1'b0;
     end else begin
-      s1_valid   <= ld_valid_s0;
-      s1_flushed <= ld_valid_s0 && removed(ld_rob_s0);
+      ld_valid_s1   <= ld_valid_s0;
+      ld_flushed_s1 <= ld_valid_s0 && removed(ld_rob_s0);
     end
   end
 
   always @(posedge clk) begin
     if (ld_valid_s0) begin
-      s1_idx        <= ld_idx_s0;
-      s1_rob        <= ld_rob_s0;
-      s1_addr       <= ld_addr_s0;
-      s1_size       <= ld_size_s0;
-      s1_signed     <= ld_signed_s0;
-      s1_ptr        <= ld_ptr_s0;
-      s1_way_known  <= ld_way_known_s0;
-      s1_way        <= ld_way_s0;
-      s1_oldest     <= ld_oldest_s0;
-      s1_mask       <= span_s0[GRF_DW_BYTES-1:0];
-      s1_misalign   <= misalign_s0;
-      s1_tag_block  <= tag_block;
-      s1_hash       <= hash_fold(ld_addr_s0[GRF_TAG_LSB+:GRF_TAG_W]);
-      s1_hash_row   <= hash_q[set_s0*GRF_WAYS*GRF_WPRED_W+:GRF_WAYS*GRF_WPRED_W];
-      s1_hash_valid <= s0_way_valid;
+      ld_idx_s1        <= ld_idx_s0;
+      ld_rob_s1        <= ld_rob_s0;
+      ld_addr_s1       <= ld_addr_s0;
+      ld_size_s1       <= ld_size_s0;
+      ld_signed_s1     <= ld_signed_s0;
+      ld_ptr_s1        <= ld_ptr_s0;
+      ld_way_known_s1  <= ld_way_known_s0;
+      ld_way_s1        <= ld_way_s0;
+      ld_oldest_s1     <= ld_oldest_s0;
+      ld_mask_s1       <= span_s0[GRF_DW_BYTES-1:0];
+      ld_misalign_s1   <= misalign_s0;
+      ld_tag_block_s1  <= tag_block;
+      ld_hash_s1       <= hash_fold(ld_addr_s0[GRF_TAG_LSB+:GRF_TAG_W]);
+      ld_hash_row_s1   <= hash_q[set_s0*GRF_WAYS*GRF_WPRED_W+:GRF_WAYS*GRF_WPRED_W];
+      ld_hash_valid_s1 <= ld_way_valid_s0;
     end
   end
 
-  wire [GRF_SET_W-1:0] s1_set = s1_addr[GRF_LINE_OFF_W+:GRF_SET_W];
-  wire [GRF_LINE_ADDR_W-1:0] s1_line = s1_addr[GRF_PA_W-1:GRF_LINE_OFF_W];
-  wire [GRF_WAYS*2-1:0] s1_mesi_row = mesi_q[s1_set*GRF_WAYS*2+:GRF_WAYS*2];
-  reg [GRF_WAYS-1:0] s1_way_valid;
-  reg [GRF_WAYS-1:0] s1_tag_match;
-  reg [GRF_WAYS-1:0] s1_hash_match;
+  wire [GRF_SET_W-1:0] ld_set_s1 = ld_addr_s1[GRF_LINE_OFF_W+:GRF_SET_W];
+  wire [GRF_LINE_ADDR_W-1:0] ld_line_s1 = ld_addr_s1[GRF_PA_W-1:GRF_LINE_OFF_W];
+  wire [GRF_WAYS*2-1:0] ld_mesi_row_s1 = mesi_q[ld_set_s1*GRF_WAYS*2+:GRF_WAYS*2];
+  reg [GRF_WAYS-1:0] ld_way_valid_s1;
+  reg [GRF_WAYS-1:0] ld_tag_match_s1;
+  reg [GRF_WAYS-1:0] ld_hash_match_s1;
   integer way_index;
 
   always @(*) begin
     for (way_index = 0; way_index < GRF_WAYS; way_index = way_index + 1) begin
-      s1_way_valid[way_index] = s1_mesi_row[way_index*2+:2] != GRF_MESI_I;
-      s1_tag_match[way_index] = tag_row[way_index*GRF_TAG_W+:GRF_TAG_W] ==
-          s1_addr[GRF_TAG_LSB+:GRF_TAG_W];
-      s1_hash_match[way_index] = s1_hash_valid[way_index] &&
-          s1_hash_row[way_index*GRF_WPRED_W+:GRF_WPRED_W] == s1_hash;
+      ld_way_valid_s1[way_index] = ld_mesi_row_s1[way_index*2+:2] != GRF_MESI_I;
+      ld_tag_match_s1[way_index] = tag_row[way_index*GRF_TAG_W+:GRF_TAG_W] ==
+          ld_addr_s1[GRF_TAG_LSB+:GRF_TAG_W];
+      ld_hash_match_s1[way_index] = ld_hash_valid_s1[way_index] &&
+          ld_hash_row_s1[way_index*GRF_WPRED_W+:GRF_WPRED_W] == ld_hash_s1;
     end
   end
 
   // Way prediction picks the row read at the end of s1; the tag compare only
   // checks it in s2, because the macro output is too late for the address.
-  wire s1_hit_any_hash = |s1_hash_match;
-  wire s1_pred_ok = s1_way_known || (regs_en_waypred && s1_hit_any_hash);
-  wire [GRF_WAY_W-1:0] s1_pred_way = s1_way_known ? s1_way : first_way(s1_hash_match);
-  wire [GRF_WAYS-1:0] s1_hit_ways = s1_tag_match & s1_way_valid;
+  wire ld_hit_any_hash_s1 = |ld_hash_match_s1;
+  wire ld_pred_ok_s1 = ld_way_known_s1 || (regs_en_waypred && ld_hit_any_hash_s1);
+  wire [GRF_WAY_W-1:0] ld_pred_way_s1 = ld_way_known_s1 ? ld_way_s1 : first_way(ld_hash_match_s1);
+  wire [GRF_WAYS-1:0] ld_hit_ways_s1 = ld_tag_match_s1 & ld_way_valid_s1;
 
-  assign bank_req = s1_valid && !s1_misalign && !s1_tag_block && s1_pred_ok;
-  assign bank_sel = s1_addr[OFF_W+:GRF_BANK_W];
-  assign bank_row = {s1_pred_way, s1_set};
+  assign bank_req = ld_valid_s1 && !ld_misalign_s1 && !ld_tag_block_s1 && ld_pred_ok_s1;
+  assign bank_sel = ld_addr_s1[OFF_W+:GRF_BANK_W];
+  assign bank_row = {ld_pred_way_s1, ld_set_s1};
 
-  assign fwd_valid_s1 = s1_valid && !s1_misalign;
-  assign fwd_dw_addr_s1 = s1_addr[GRF_PA_W-1:OFF_W];
-  assign fwd_mask_s1 = s1_mask;
-  assign fwd_ptr_s1 = s1_ptr;
+  assign fwd_valid_s1 = ld_valid_s1 && !ld_misalign_s1;
+  assign fwd_dw_addr_s1 = ld_addr_s1[GRF_PA_W-1:OFF_W];
+  assign fwd_mask_s1 = ld_mask_s1;
+  assign fwd_ptr_s1 = ld_ptr_s1;
 
-  wire s1_overtaken = (lost_valid && lost_kind != 2'd2 && lost_line == s1_line) ||
-      (fill_valid && fill_line == s1_line);
+  wire ld_overtaken_s1 = (lost_valid && lost_kind != 2'd2 && lost_line == ld_line_s1) ||
+      (fill_valid && fill_line == ld_line_s1);
 
   // --------------------------------------------------------------------------
   // s2
   // --------------------------------------------------------------------------
 
-  reg s2_valid;
-  reg [GRF_LQ_IDX_W-1:0] s2_idx;
-  reg [GRF_ROB_TAG_W-1:0] s2_rob;
-  reg [GRF_PA_W-1:0] s2_addr;
-  reg [1:0] s2_size;
-  reg s2_signed;
-  reg s2_oldest;
-  reg [GRF_DW_BYTES-1:0] s2_mask;
-  reg s2_misalign;
-  reg s2_tag_block;
-  reg [GRF_WAYS-1:0] s2_hit_ways;
-  reg s2_pred_ok;
-  reg [GRF_WAY_W-1:0] s2_pred_way;
-  reg s2_granted;
-  reg s2_overtaken;
-  reg s2_predicting;
+  reg ld_valid_s2;
+  reg [GRF_LQ_IDX_W-1:0] ld_idx_s2;
+  reg [GRF_ROB_TAG_W-1:0] ld_rob_s2;
+  reg [GRF_PA_W-1:0] ld_addr_s2;
+  reg [1:0] ld_size_s2;
+  reg ld_signed_s2;
+  reg ld_oldest_s2;
+  reg [GRF_DW_BYTES-1:0] ld_mask_s2;
+  reg ld_misalign_s2;
+  reg ld_tag_block_s2;
+  reg [GRF_WAYS-1:0] ld_hit_ways_s2;
+  reg ld_pred_ok_s2;
+  reg [GRF_WAY_W-1:0] ld_pred_way_s2;
+  reg ld_granted_s2;
+  reg ld_overtaken_s2;
+  reg ld_predicting_s2;
 
-  reg s2_flushed;
+  reg ld_flushed_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid   <= 1'b0;
-      s2_flushed <= 1'b0;
+      ld_valid_s2   <= 1'b0;
+      ld_flushed_s2 <= 1'b0;
     end else begin
-      s2_valid   <= s1_valid;
-      s2_flushed <= s1_valid && (s1_flushed || removed(s1_rob));
+      ld_valid_s2   <= ld_valid_s1;
+      ld_flushed_s2 <= ld_valid_s1 && (ld_flushed_s1 || removed(ld_rob_s1));
     end
   end
 
   always @(posedge clk) begin
-    if (s1_valid) begin
-      s2_idx        <= s1_idx;
-      s2_rob        <= s1_rob;
-      s2_addr       <= s1_addr;
-      s2_size       <= s1_size;
-      s2_signed     <= s1_signed;
-      s2_oldest     <= s1_oldest;
-      s2_mask       <= s1_mask;
-      s2_misalign   <= s1_misalign;
-      s2_tag_block  <= s1_tag_block;
-      s2_hit_ways   <= s1_hit_ways;
-      s2_pred_ok    <= s1_pred_ok;
-      s2_pred_way   <= s1_pred_way;
-      s2_granted    <= bank_req && bank_gnt;
-      s2_overtaken  <= s1_overtaken;
-      s2_predicting <= regs_en_waypred && !s1_way_known;
+    if (ld_valid_s1) begin
+      ld_idx_s2        <= ld_idx_s1;
+      ld_rob_s2        <= ld_rob_s1;
+      ld_addr_s2       <= ld_addr_s1;
+      ld_size_s2       <= ld_size_s1;
+      ld_signed_s2     <= ld_signed_s1;
+      ld_oldest_s2     <= ld_oldest_s1;
+      ld_mask_s2       <= ld_mask_s1;
+      ld_misalign_s2   <= ld_misalign_s1;
+      ld_tag_block_s2  <= ld_tag_block_s1;
+      ld_hit_ways_s2   <= ld_hit_ways_s1;
+      ld_pred_ok_s2    <= ld_pred_ok_s1;
+      ld_pred_way_s2   <= ld_pred_way_s1;
+      ld_granted_s2    <= bank_req && bank_gnt;
+      ld_overtaken_s2  <= ld_overtaken_s1;
+      ld_predicting_s2 <= regs_en_waypred && !ld_way_known_s1;
     end
   end
 
-  wire [GRF_LINE_ADDR_W-1:0] s2_line = s2_addr[GRF_PA_W-1:GRF_LINE_OFF_W];
-  wire [OFF_W-1:0] s2_offset = s2_addr[OFF_W-1:0];
-  wire s2_hit = |s2_hit_ways;
-  wire [GRF_WAY_W-1:0] s2_hit_way = first_way(s2_hit_ways);
-  wire [GRF_DATA_W-1:0] s2_cache = bank_rdata[s2_addr[OFF_W+:GRF_BANK_W]*GRF_DATA_W+:GRF_DATA_W];
-  wire [GRF_DW_BYTES-1:0] s2_sq_bytes = sq_fwd_mask_s2 & s2_mask;
-  wire [GRF_DW_BYTES-1:0] s2_fwd_bytes = (sq_fwd_mask_s2 | sb_fwd_mask_s2) & s2_mask;
-  wire s2_all_fwd = s2_fwd_bytes == s2_mask;
-  wire s2_overtaken_now = s2_overtaken ||
-      (lost_valid && lost_kind != 2'd2 && lost_line == s2_line) ||
-      (fill_valid && fill_line == s2_line);
-  wire s2_way_right = s2_pred_ok && s2_pred_way == s2_hit_way;
+  wire [GRF_LINE_ADDR_W-1:0] ld_line_s2 = ld_addr_s2[GRF_PA_W-1:GRF_LINE_OFF_W];
+  wire [OFF_W-1:0] ld_offset_s2 = ld_addr_s2[OFF_W-1:0];
+  wire ld_hit_s2 = |ld_hit_ways_s2;
+  wire [GRF_WAY_W-1:0] ld_hit_way_s2 = first_way(ld_hit_ways_s2);
+  wire [GRF_DATA_W-1:0] ld_cache_s2 = bank_rdata[ld_addr_s2[OFF_W+:GRF_BANK_W]*GRF_DATA_W+:GRF_DATA_W];
+  wire [GRF_DW_BYTES-1:0] ld_sq_bytes_s2 = sq_fwd_mask_s2 & ld_mask_s2;
+  wire [GRF_DW_BYTES-1:0] ld_fwd_bytes_s2 = (sq_fwd_mask_s2 | sb_fwd_mask_s2) & ld_mask_s2;
+  wire ld_all_fwd_s2 = ld_fwd_bytes_s2 == ld_mask_s2;
+  wire ld_overtaken_now_s2 = ld_overtaken_s2 ||
+      (lost_valid && lost_kind != 2'd2 && lost_line == ld_line_s2) ||
+      (fill_valid && fill_line == ld_line_s2);
+  wire ld_way_right_s2 = ld_pred_ok_s2 && ld_pred_way_s2 == ld_hit_way_s2;
 
   // Merge per byte, SQ over SB over cache, then align and extend
-  reg [GRF_DATA_W-1:0] s2_merged;
-  reg [GRF_DATA_W-1:0] s2_shifted;
-  reg [GRF_DATA_W-1:0] s2_result;
+  reg [GRF_DATA_W-1:0] ld_merged_s2;
+  reg [GRF_DATA_W-1:0] ld_shifted_s2;
+  reg [GRF_DATA_W-1:0] ld_result_s2;
   integer byte_index;
 
   always @(*) begin
     for (byte_index = 0; byte_index < GRF_DW_BYTES; byte_index = byte_index + 1) begin
       if (sq_fwd_mask_s2[byte_index]) begin
-        s2_merged[byte_index*8+:8] = sq_fwd_data_s2[byte_index*8+:8];
+        ld_merged_s2[byte_index*8+:8] = sq_fwd_data_s2[byte_index*8+:8];
       end else if (sb_fwd_mask_s2[byte_index]) begin
-        s2_merged[byte_index*8+:8] = sb_fwd_data_s2[byte_index*8+:8];
+        ld_merged_s2[byte_index*8+:8] = sb_fwd_data_s2[byte_index*8+:8];
       end else begin
-        s2_merged[byte_index*8+:8] = s2_cache[byte_index*8+:8];
+        ld_merged_s2[byte_index*8+:8] = ld_cache_s2[byte_index*8+:8];
       end
     end
-    s2_shifted = s2_merged >> {s2_offset, 3'b000};
-    case (s2_size)
-      GRF_SIZE_B: s2_result = {{56{s2_signed & s2_shifted[7]}}, s2_shifted[7:0]};
-      GRF_SIZE_H: s2_result = {{48{s2_signed & s2_shifted[15]}}, s2_shifted[15:0]};
-      GRF_SIZE_W: s2_result = {{32{s2_signed & s2_shifted[31]}}, s2_shifted[31:0]};
-      default:    s2_result = s2_shifted;
+    ld_shifted_s2 = ld_merged_s2 >> {ld_offset_s2, 3'b000};
+    case (ld_size_s2)
+      GRF_SIZE_B: ld_result_s2 = {{56{ld_signed_s2 & ld_shifted_s2[7]}}, ld_shifted_s2[7:0]};
+      GRF_SIZE_H: ld_result_s2 = {{48{ld_signed_s2 & ld_shifted_s2[15]}}, ld_shifted_s2[15:0]};
+      GRF_SIZE_W: ld_result_s2 = {{32{ld_signed_s2 & ld_shifted_s2[31]}}, ld_shifted_s2[31:0]};
+      default:    ld_result_s2 = ld_shifted_s2;
     endcase
   end
 
@@ -464,112 +464,114 @@ module grf_dpipe_ld (
   localparam [2:0] OUT_HIT = 3'd3;
   localparam [2:0] OUT_MISS = 3'd4;
 
-  reg [2:0] s2_outcome;
-  reg [2:0] s2_cause;
+  reg [2:0] ld_outcome_s2;
+  reg [2:0] ld_cause_s2;
 
   always @(*) begin
-    s2_cause = GRF_RPL_BANK;
-    if (s2_misalign) begin
-      s2_outcome = OUT_FAULT;
+    ld_cause_s2 = GRF_RPL_BANK;
+    if (ld_misalign_s2) begin
+      ld_outcome_s2 = OUT_FAULT;
     end else if (sq_fwd_partial_s2) begin
-      s2_outcome = OUT_REPLAY;
-      s2_cause   = GRF_RPL_PARTIAL;
+      ld_outcome_s2 = OUT_REPLAY;
+      ld_cause_s2   = GRF_RPL_PARTIAL;
     end else if (sq_fwd_nodata_s2) begin
-      s2_outcome = OUT_REPLAY;
-      s2_cause   = GRF_RPL_STDATA;
-    end else if (s2_all_fwd) begin
-      s2_outcome = OUT_FWD;
-    end else if (s2_tag_block || s2_overtaken_now) begin
-      s2_outcome = OUT_REPLAY;
-    end else if (s2_hit) begin
-      if (s2_way_right && s2_granted) begin
-        s2_outcome = OUT_HIT;
-      end else if (s2_way_right) begin
-        s2_outcome = OUT_REPLAY;
+      ld_outcome_s2 = OUT_REPLAY;
+      ld_cause_s2   = GRF_RPL_STDATA;
+    end else if (ld_all_fwd_s2) begin
+      ld_outcome_s2 = OUT_FWD;
+    end else if (ld_tag_block_s2 || ld_overtaken_now_s2) begin
+      ld_outcome_s2 = OUT_REPLAY;
+    end else if (ld_hit_s2) begin
+      if (ld_way_right_s2 && ld_granted_s2) begin
+        ld_outcome_s2 = OUT_HIT;
+      end else if (ld_way_right_s2) begin
+        ld_outcome_s2 = OUT_REPLAY;
       end else begin
-        s2_outcome = OUT_REPLAY;
-        s2_cause   = GRF_RPL_WAY;
+        ld_outcome_s2 = OUT_REPLAY;
+        ld_cause_s2   = GRF_RPL_WAY;
       end
     end else begin
-      s2_outcome = OUT_MISS;
+      ld_outcome_s2 = OUT_MISS;
     end
   end
 
-  assign mreq_valid = s2_valid && s2_outcome == OUT_MISS;
-  assign mreq_line = s2_line;
-  assign mreq_oldest = s2_oldest;
+  assign mreq_valid = ld_valid_s2 && ld_outcome_s2 == OUT_MISS;
+  assign mreq_line = ld_line_s2;
+  assign mreq_oldest = ld_oldest_s2;
 
-  assign use_valid = s2_valid && s2_outcome == OUT_HIT;
-  assign use_set = s2_addr[GRF_LINE_OFF_W+:GRF_SET_W];
-  assign use_way = s2_hit_way;
+  assign use_valid = ld_valid_s2 && ld_outcome_s2 == OUT_HIT;
+  assign use_set = ld_addr_s2[GRF_LINE_OFF_W+:GRF_SET_W];
+  assign use_way = ld_hit_way_s2;
 
-  assign alt_ready = !s2_valid;
+  assign alt_ready = !ld_valid_s2;
 
   // --------------------------------------------------------------------------
   // s3
   // --------------------------------------------------------------------------
 
-  reg                      s3_valid;
-  reg                      s3_data_valid;
-  reg                      s3_miss;
-  reg                      s3_train_hit;
-  reg                      s3_mispred;
-  reg                      s3_hit;
-  reg                      s3_line_hit;
-  reg  [ GRF_LQ_IDX_W-1:0] s3_idx;
-  reg  [GRF_ROB_TAG_W-1:0] s3_rob;
-  reg  [              1:0] s3_kind;
-  reg  [              2:0] s3_cause;
-  reg  [              1:0] s3_exc;
-  reg  [    GRF_WAY_W-1:0] s3_way;
-  reg  [ GRF_SQ_IDX_W-1:0] s3_sq_idx;
-  reg                      s3_fwd;
-  reg  [    GRF_SSN_W-1:0] s3_fwd_ssn;
-  reg  [   GRF_DATA_W-1:0] s3_data;
-  reg  [     GRF_PA_W-1:0] s3_addr;
+  reg                      ld_valid_s3;
+  reg                      ld_data_valid_s3;
+  reg                      ld_miss_s3;
+  reg                      ld_train_hit_s3;
+  reg                      ld_mispred_s3;
+  reg                      ld_hit_s3;
+  reg                      ld_line_hit_s3;
+  reg  [ GRF_LQ_IDX_W-1:0] ld_idx_s3;
+  reg  [GRF_ROB_TAG_W-1:0] ld_rob_s3;
+  reg  [              1:0] ld_kind_s3;
+  reg  [              2:0] ld_cause_s3;
+  reg  [              1:0] ld_exc_s3;
+  reg  [    GRF_WAY_W-1:0] ld_way_s3;
+  reg  [ GRF_SQ_IDX_W-1:0] ld_sq_idx_s3;
+  reg                      ld_fwd_s3;
+  reg  [    GRF_SSN_W-1:0] ld_fwd_ssn_s3;
+  reg  [   GRF_DATA_W-1:0] ld_data_s3;
+  reg  [     GRF_PA_W-1:0] ld_addr_s3;
 
-  wire                     s2_done = s2_outcome == OUT_HIT || s2_outcome == OUT_FWD;
+  wire                     ld_done_s2 = ld_outcome_s2 == OUT_HIT || ld_outcome_s2 == OUT_FWD;
   wire                     take_alt = alt_valid && alt_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s3_valid      <= 1'b0;
-      s3_data_valid <= 1'b0;
-      s3_miss       <= 1'b0;
-      s3_train_hit  <= 1'b0;
-      s3_mispred    <= 1'b0;
-      s3_hit        <= 1'b0;
-      s3_line_hit   <= 1'b0;
+      ld_valid_s3      <= 1'b0;
+      ld_data_valid_s3 <= 1'b0;
+      ld_miss_s3       <= 1'b0;
+      ld_train_hit_s3  <= 1'b0;
+      ld_mispred_s3    <= 1'b0;
+      ld_hit_s3        <= 1'b0;
+      ld_line_hit_s3   <= 1'b0;
     end else begin
-      s3_valid <= s2_valid;
-      s3_data_valid <= (s2_valid && s2_done && !s2_flushed && !removed(s2_rob)) || take_alt;
-      s3_miss <= s2_valid && s2_outcome == OUT_MISS;
-      s3_train_hit <= use_valid && !use_fresh;
-      s3_mispred    <= s2_valid && s2_outcome == OUT_REPLAY && s2_cause == GRF_RPL_WAY &&
-          s2_predicting;
-      s3_hit <= use_valid;
-      s3_line_hit <= s2_valid && s2_done && s2_hit && !s2_tag_block && !s2_overtaken_now;
+      ld_valid_s3 <= ld_valid_s2;
+      ld_data_valid_s3 <= (ld_valid_s2 && ld_done_s2 && !ld_flushed_s2 && !removed(
+          ld_rob_s2
+      )) || take_alt;
+      ld_miss_s3 <= ld_valid_s2 && ld_outcome_s2 == OUT_MISS;
+      ld_train_hit_s3 <= use_valid && !use_fresh;
+      ld_mispred_s3    <= ld_valid_s2 && ld_outcome_s2 == OUT_REPLAY && ld_cause_s2 == GRF_RPL_WAY &&
+          ld_predicting_s2;
+      ld_hit_s3 <= use_valid;
+      ld_line_hit_s3 <= ld_valid_s2 && ld_done_s2 && ld_hit_s2 && !ld_tag_block_s2 && !ld_overtaken_now_s2;
     end
   end
 
   always @(posedge clk) begin
-    if (s2_valid) begin
-      s3_idx <= s2_idx;
-      s3_rob <= s2_rob;
-      s3_kind    <= s2_outcome == OUT_FAULT ? GRF_LDRES_FAULT :
-          s2_done ? GRF_LDRES_DONE : GRF_LDRES_REPLAY;
-      s3_cause <= s2_cause;
-      s3_exc <= s2_outcome == OUT_FAULT ? GRF_EXC_MISALIGN : GRF_EXC_NONE;
-      s3_way <= s2_hit_way;
-      s3_sq_idx <= sq_fwd_wait_idx_s2;
-      s3_fwd <= s2_done && |s2_sq_bytes;
-      s3_fwd_ssn <= sq_fwd_ssn_s2;
-      s3_data <= s2_result;
-      s3_addr <= s2_addr;
+    if (ld_valid_s2) begin
+      ld_idx_s3 <= ld_idx_s2;
+      ld_rob_s3 <= ld_rob_s2;
+      ld_kind_s3    <= ld_outcome_s2 == OUT_FAULT ? GRF_LDRES_FAULT :
+          ld_done_s2 ? GRF_LDRES_DONE : GRF_LDRES_REPLAY;
+      ld_cause_s3 <= ld_cause_s2;
+      ld_exc_s3 <= ld_outcome_s2 == OUT_FAULT ? GRF_EXC_MISALIGN : GRF_EXC_NONE;
+      ld_way_s3 <= ld_hit_way_s2;
+      ld_sq_idx_s3 <= sq_fwd_wait_idx_s2;
+      ld_fwd_s3 <= ld_done_s2 && |ld_sq_bytes_s2;
+      ld_fwd_ssn_s3 <= sq_fwd_ssn_s2;
+      ld_data_s3 <= ld_result_s2;
+      ld_addr_s3 <= ld_addr_s2;
     end else if (take_alt) begin
-      s3_idx  <= alt_idx;
-      s3_rob  <= alt_rob;
-      s3_data <= alt_data;
+      ld_idx_s3  <= alt_idx;
+      ld_rob_s3  <= alt_rob;
+      ld_data_s3 <= alt_data;
     end
   end
 
@@ -585,28 +587,28 @@ module grf_dpipe_ld (
     end
   end
 
-  assign res_valid = s3_valid;
-  assign res_idx = s3_idx;
-  assign res_kind = s3_miss ? GRF_LDRES_REPLAY : s3_kind;
-  assign res_cause = s3_miss ? miss_cause : s3_cause;
-  assign res_exc = s3_exc;
-  assign res_way = s3_way;
-  assign res_hit = s3_line_hit;
+  assign res_valid = ld_valid_s3;
+  assign res_idx = ld_idx_s3;
+  assign res_kind = ld_miss_s3 ? GRF_LDRES_REPLAY : ld_kind_s3;
+  assign res_cause = ld_miss_s3 ? miss_cause : ld_cause_s3;
+  assign res_exc = ld_exc_s3;
+  assign res_way = ld_way_s3;
+  assign res_hit = ld_line_hit_s3;
   assign res_mshr = mrsp_idx;
-  assign res_sq_idx = s3_sq_idx;
-  assign res_fwd = s3_fwd;
-  assign res_fwd_ssn = s3_fwd_ssn;
+  assign res_sq_idx = ld_sq_idx_s3;
+  assign res_fwd = ld_fwd_s3;
+  assign res_fwd_ssn = ld_fwd_ssn_s3;
 
-  assign train_valid = s3_train_hit || (s3_miss && mrsp_valid && mrsp_ok);
-  assign train_addr = s3_addr;
-  assign train_miss = s3_miss;
+  assign train_valid = ld_train_hit_s3 || (ld_miss_s3 && mrsp_valid && mrsp_ok);
+  assign train_addr = ld_addr_s3;
+  assign train_miss = ld_miss_s3;
 
-  assign data_valid = s3_data_valid;
-  assign data_rob = s3_rob;
-  assign data_idx = s3_idx;
-  assign data = s3_data;
+  assign data_valid = ld_data_valid_s3;
+  assign data_rob = ld_rob_s3;
+  assign data_idx = ld_idx_s3;
+  assign data = ld_data_s3;
 
-  assign ev_mispred = s3_mispred;
-  assign ev_hit = s3_hit;
+  assign ev_mispred = ld_mispred_s3;
+  assign ev_hit = ld_hit_s3;
 
 endmodule

@@ -50,19 +50,19 @@ module grf_dpipe_mp (
     tag_wr_tag,
     mesi_q,
     plru_q,
-    m2_wr_valid,
-    m2_wr_set,
-    m2_wr_way,
-    m2_wr_state,
-    m3_wr_valid,
-    m3_wr_set,
-    m3_wr_way,
-    m3_wr_state,
-    m3_wr_hash,
-    m3_wr_prefetch,
-    m4_wr_valid,
-    m4_wr_set,
-    m4_wr_way,
+    mp_wr_valid_m2,
+    mp_wr_set_m2,
+    mp_wr_way_m2,
+    mp_wr_state_m2,
+    mp_wr_valid_m3,
+    mp_wr_set_m3,
+    mp_wr_way_m3,
+    mp_wr_state_m3,
+    mp_wr_hash_m3,
+    mp_wr_prefetch_m3,
+    mp_wr_valid_m4,
+    mp_wr_set_m4,
+    mp_wr_way_m4,
     use_valid,
     use_set,
     use_way,
@@ -83,9 +83,9 @@ module grf_dpipe_mp (
     dp_park_idx_m1,
     dp_park_snp_id_m1,
     dp_park_unique_m1,
-    d1_valid,
-    d1_line,
-    d2_written,
+    drn_valid_d1,
+    drn_line_d1,
+    drn_written_d2,
     hold_valid,
     hold_line,
     dp_wbq_valid_m1,
@@ -242,19 +242,19 @@ module grf_dpipe_mp (
   input wire [GRF_SETS*GRF_PLRU_W-1:0] plru_q;
 
   // State writes
-  output wire m2_wr_valid;
-  output wire [GRF_SET_W-1:0] m2_wr_set;
-  output wire [GRF_WAY_W-1:0] m2_wr_way;
-  output reg [1:0] m2_wr_state;
-  output wire m3_wr_valid;
-  output wire [GRF_SET_W-1:0] m3_wr_set;
-  output wire [GRF_WAY_W-1:0] m3_wr_way;
-  output wire [1:0] m3_wr_state;
-  output wire [GRF_WPRED_W-1:0] m3_wr_hash;
-  output wire m3_wr_prefetch;
-  output wire m4_wr_valid;
-  output wire [GRF_SET_W-1:0] m4_wr_set;
-  output wire [GRF_WAY_W-1:0] m4_wr_way;
+  output wire mp_wr_valid_m2;
+  output wire [GRF_SET_W-1:0] mp_wr_set_m2;
+  output wire [GRF_WAY_W-1:0] mp_wr_way_m2;
+  output reg [1:0] mp_wr_state_m2;
+  output wire mp_wr_valid_m3;
+  output wire [GRF_SET_W-1:0] mp_wr_set_m3;
+  output wire [GRF_WAY_W-1:0] mp_wr_way_m3;
+  output wire [1:0] mp_wr_state_m3;
+  output wire [GRF_WPRED_W-1:0] mp_wr_hash_m3;
+  output wire mp_wr_prefetch_m3;
+  output wire mp_wr_valid_m4;
+  output wire [GRF_SET_W-1:0] mp_wr_set_m4;
+  output wire [GRF_WAY_W-1:0] mp_wr_way_m4;
 
   // First use of fresh lines by loads and drains
   input wire [USES-1:0] use_valid;
@@ -281,9 +281,9 @@ module grf_dpipe_mp (
   output wire dp_park_unique_m1;
 
   // Drain in d1, and the snoop held for a second pass
-  input wire d1_valid;
-  input wire [GRF_LINE_ADDR_W-1:0] d1_line;
-  input wire d2_written;
+  input wire drn_valid_d1;
+  input wire [GRF_LINE_ADDR_W-1:0] drn_line_d1;
+  input wire drn_written_d2;
   output wire hold_valid;
   output wire [GRF_LINE_ADDR_W-1:0] hold_line;
 
@@ -402,28 +402,28 @@ module grf_dpipe_mp (
   // m0: source selection
   // --------------------------------------------------------------------------
 
-  reg m1_valid;
-  reg [2:0] m1_op;
-  reg [GRF_LINE_ADDR_W-1:0] m1_line;
-  reg [GRF_WAY_W-1:0] m1_way;
-  reg [GRF_SNP_ID_W-1:0] m1_id;
-  reg m1_unique;
-  reg [AGE_W-1:0] m1_age;
-  reg [GRF_MSHR_IDX_W-1:0] m1_mshr;
-  reg [GRF_BEATS-1:0] m1_beats;
-  reg m1_first;
-  reg m1_final;
-  reg [1:0] m1_grant;
-  reg m1_prefetch;
-  reg [OFF_W-1:0] m1_off;
-  reg [1:0] m1_size;
-  reg m1_sc;
-  reg m1_oldest;
-  reg [GRF_SSN_W-1:0] m1_ssn;
-  reg [GRF_SB_IDX_W-1:0] m1_sbidx;
+  reg mp_valid_m1;
+  reg [2:0] mp_op_m1;
+  reg [GRF_LINE_ADDR_W-1:0] mp_line_m1;
+  reg [GRF_WAY_W-1:0] mp_way_m1;
+  reg [GRF_SNP_ID_W-1:0] mp_id_m1;
+  reg mp_unique_m1;
+  reg [AGE_W-1:0] mp_age_m1;
+  reg [GRF_MSHR_IDX_W-1:0] mp_mshr_m1;
+  reg [GRF_BEATS-1:0] mp_beats_m1;
+  reg mp_first_m1;
+  reg mp_final_m1;
+  reg [1:0] mp_grant_m1;
+  reg mp_prefetch_m1;
+  reg [OFF_W-1:0] mp_off_m1;
+  reg [1:0] mp_size_m1;
+  reg mp_sc_m1;
+  reg mp_oldest_m1;
+  reg [GRF_SSN_W-1:0] mp_ssn_m1;
+  reg [GRF_SB_IDX_W-1:0] mp_sbidx_m1;
 
-  reg m2_valid;
-  reg [2:0] m2_op;
+  reg mp_valid_m2;
+  reg [2:0] mp_op_m2;
 
   reg hold_valid_q;
   reg [2:0] hold_op;
@@ -449,9 +449,9 @@ module grf_dpipe_mp (
   wire [GRF_BEATS-1:0] of_written;
   wire [GRF_MSHR_ENTRIES-1:0] of_inflight;
   wire [2:0] resp_count;
-  wire m3_snoop;
-  wire m3_fill;
-  wire [GRF_MSHR_IDX_W-1:0] m3_mshr;
+  wire mp_snoop_m3;
+  wire mp_fill_m3;
+  wire [GRF_MSHR_IDX_W-1:0] mp_mshr_m3;
   wire [GRF_BANKS-1:0] out_bank;
   wire [GRF_BANKS-1:0] out_bank_next;
   wire [GRF_LINE_BYTES-1:0] out_ce_lane;
@@ -459,12 +459,12 @@ module grf_dpipe_mp (
   wire [GRF_DATA_ROW_W-1:0] out_row;
   wire [GRF_LINE_W-1:0] out_wdata;
 
-  wire m1_snoop = m1_op == OP_SNP || m1_op == OP_REL;
-  wire m2_snoop = m2_op == OP_SNP || m2_op == OP_REL;
+  wire mp_snoop_m1 = mp_op_m1 == OP_SNP || mp_op_m1 == OP_REL;
+  wire mp_snoop_m2 = mp_op_m2 == OP_SNP || mp_op_m2 == OP_REL;
 
   // Every snoop in flight may need a queue slot when coh is not ready
-  wire [3:0] snoops_in_flight = {3'b000, m1_valid && m1_snoop} + {3'b000, m2_valid && m2_snoop} +
-      {3'b000, m3_snoop} + {3'b000, hold_valid_q};
+  wire [3:0] snoops_in_flight = {3'b000, mp_valid_m1 && mp_snoop_m1} + {3'b000, mp_valid_m2 && mp_snoop_m2} +
+      {3'b000, mp_snoop_m3} + {3'b000, hold_valid_q};
   wire resp_room = {1'b0, resp_count} + snoops_in_flight < RESP_DEPTH[3:0];
 
   wire rel_soon;
@@ -499,17 +499,17 @@ module grf_dpipe_mp (
 
   wire any_gnt = gnt_retry | gnt_rel | gnt_fill | gnt_snp | gnt_amo | gnt_pf | gnt_prb;
 
-  reg [GRF_LINE_ADDR_W-1:0] m0_line;
+  reg [GRF_LINE_ADDR_W-1:0] mp_line_m0;
 
   always @(*) begin
     case (1'b1)
-      gnt_retry: m0_line = hold_line_q;
-      gnt_rel:   m0_line = rrb_rel_line;
-      gnt_fill:  m0_line = mshr_mpf_line;
-      gnt_snp:   m0_line = coh_snp_line;
-      gnt_amo:   m0_line = atom_mp_addr[GRF_PA_W-1:OFF_W];
-      gnt_pf:    m0_line = pf_req_line;
-      default:   m0_line = sb_prb_line;
+      gnt_retry: mp_line_m0 = hold_line_q;
+      gnt_rel:   mp_line_m0 = rrb_rel_line;
+      gnt_fill:  mp_line_m0 = mshr_mpf_line;
+      gnt_snp:   mp_line_m0 = coh_snp_line;
+      gnt_amo:   mp_line_m0 = atom_mp_addr[GRF_PA_W-1:OFF_W];
+      gnt_pf:    mp_line_m0 = pf_req_line;
+      default:   mp_line_m0 = sb_prb_line;
     endcase
   end
 
@@ -517,7 +517,7 @@ module grf_dpipe_mp (
   // The entry may have been made in the cycle its line was chosen as a
   // victim, and the kept way then holds another line.
   assign tag_rd_ce  = any_gnt;
-  assign tag_rd_set = m0_line[GRF_SET_W-1:0];
+  assign tag_rd_set = mp_line_m0[GRF_SET_W-1:0];
 
   // A fill holds the banks in m2 and m3 and writes the tags in m2, and an AMO
   // holds its bank until its write in m4, so nothing else starts meanwhile.
@@ -545,79 +545,79 @@ module grf_dpipe_mp (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m1_valid <= 1'b0;
+      mp_valid_m1 <= 1'b0;
     end else begin
-      m1_valid <= any_gnt;
+      mp_valid_m1 <= any_gnt;
     end
   end
 
   always @(posedge clk) begin
     if (any_gnt) begin
-      m1_line <= m0_line;
-      m1_way <= of_way;
-      m1_id <= gnt_retry ? hold_id : gnt_rel ? rrb_rel_snp_id : coh_snp_id;
-      m1_unique <= gnt_retry ? hold_unique : gnt_rel ? rrb_rel_unique : coh_snp_unique;
-      m1_age <= gnt_retry ? age_step(
+      mp_line_m1 <= mp_line_m0;
+      mp_way_m1 <= of_way;
+      mp_id_m1 <= gnt_retry ? hold_id : gnt_rel ? rrb_rel_snp_id : coh_snp_id;
+      mp_unique_m1 <= gnt_retry ? hold_unique : gnt_rel ? rrb_rel_unique : coh_snp_unique;
+      mp_age_m1 <= gnt_retry ? age_step(
           hold_age
       ) : gnt_rel ? age_step(
           {1'b0, rrb_rel_age}
       ) : {AGE_W{1'b0}};
-      m1_mshr <= mshr_mpf_idx;
-      m1_beats <= of_cont ? (mshr_mpf_beat_mask & ~of_written) : mshr_mpf_beat_mask;
-      m1_first <= !of_cont;
-      m1_final    <= (mshr_mpf_beat_mask | (of_cont ? of_written : {GRF_BEATS{1'b0}})) ==
+      mp_mshr_m1 <= mshr_mpf_idx;
+      mp_beats_m1 <= of_cont ? (mshr_mpf_beat_mask & ~of_written) : mshr_mpf_beat_mask;
+      mp_first_m1 <= !of_cont;
+      mp_final_m1    <= (mshr_mpf_beat_mask | (of_cont ? of_written : {GRF_BEATS{1'b0}})) ==
           {GRF_BEATS{1'b1}};
-      m1_grant <= mshr_mpf_grant;
-      m1_prefetch <= mshr_mpf_prefetch;
-      m1_off <= atom_mp_addr[OFF_W-1:0];
-      m1_size <= atom_mp_size;
-      m1_sc <= atom_mp_type == GRF_SOP_SC;
-      m1_oldest <= gnt_amo ? atom_mp_oldest : sb_prb_oldest;
-      m1_ssn <= gnt_amo ? atom_mp_ssn : sb_prb_ssn;
-      m1_sbidx <= sb_prb_idx;
+      mp_grant_m1 <= mshr_mpf_grant;
+      mp_prefetch_m1 <= mshr_mpf_prefetch;
+      mp_off_m1 <= atom_mp_addr[OFF_W-1:0];
+      mp_size_m1 <= atom_mp_size;
+      mp_sc_m1 <= atom_mp_type == GRF_SOP_SC;
+      mp_oldest_m1 <= gnt_amo ? atom_mp_oldest : sb_prb_oldest;
+      mp_ssn_m1 <= gnt_amo ? atom_mp_ssn : sb_prb_ssn;
+      mp_sbidx_m1 <= sb_prb_idx;
       case (1'b1)
-        gnt_retry: m1_op <= hold_op;
-        gnt_rel:   m1_op <= OP_REL;
-        gnt_fill:  m1_op <= OP_FILL;
-        gnt_snp:   m1_op <= OP_SNP;
-        gnt_amo:   m1_op <= OP_AMO;
-        gnt_pf:    m1_op <= OP_PF;
-        default:   m1_op <= OP_PRB;
+        gnt_retry: mp_op_m1 <= hold_op;
+        gnt_rel:   mp_op_m1 <= OP_REL;
+        gnt_fill:  mp_op_m1 <= OP_FILL;
+        gnt_snp:   mp_op_m1 <= OP_SNP;
+        gnt_amo:   mp_op_m1 <= OP_AMO;
+        gnt_pf:    mp_op_m1 <= OP_PF;
+        default:   mp_op_m1 <= OP_PRB;
       endcase
     end
   end
 
-  wire [GRF_SET_W-1:0] m1_set = m1_line[GRF_SET_W-1:0];
-  wire [GRF_TAG_W-1:0] m1_tag = m1_line[GRF_LINE_ADDR_W-1:GRF_SET_W];
-  wire [GRF_WAYS*2-1:0] m1_mesi_row = mesi_q[m1_set*GRF_WAYS*2+:GRF_WAYS*2];
-  reg [GRF_WAYS-1:0] m1_way_valid;
-  reg m1_tag_hit;
-  reg [GRF_WAY_W-1:0] m1_tag_way;
+  wire [GRF_SET_W-1:0] mp_set_m1 = mp_line_m1[GRF_SET_W-1:0];
+  wire [GRF_TAG_W-1:0] mp_tag_m1 = mp_line_m1[GRF_LINE_ADDR_W-1:GRF_SET_W];
+  wire [GRF_WAYS*2-1:0] mp_mesi_row_m1 = mesi_q[mp_set_m1*GRF_WAYS*2+:GRF_WAYS*2];
+  reg [GRF_WAYS-1:0] mp_way_valid_m1;
+  reg mp_tag_hit_m1;
+  reg [GRF_WAY_W-1:0] mp_tag_way_m1;
 
   always @(*) begin
-    m1_tag_hit = 1'b0;
-    m1_tag_way = {GRF_WAY_W{1'b0}};
+    mp_tag_hit_m1 = 1'b0;
+    mp_tag_way_m1 = {GRF_WAY_W{1'b0}};
     for (way_index = GRF_WAYS - 1; way_index >= 0; way_index = way_index - 1) begin
-      m1_way_valid[way_index] = m1_mesi_row[way_index*2+:2] != GRF_MESI_I;
-      if (m1_way_valid[way_index] && tag_row[way_index*GRF_TAG_W+:GRF_TAG_W] == m1_tag) begin
-        m1_tag_hit = 1'b1;
-        m1_tag_way = way_index[GRF_WAY_W-1:0];
+      mp_way_valid_m1[way_index] = mp_mesi_row_m1[way_index*2+:2] != GRF_MESI_I;
+      if (mp_way_valid_m1[way_index] && tag_row[way_index*GRF_TAG_W+:GRF_TAG_W] == mp_tag_m1) begin
+        mp_tag_hit_m1 = 1'b1;
+        mp_tag_way_m1 = way_index[GRF_WAY_W-1:0];
       end
     end
   end
 
   // Continuing fills use the way they carry
-  wire m1_kept_way = m1_op == OP_FILL && !m1_first;
-  wire [GRF_WAY_W-1:0] m1_use_way = m1_kept_way ? m1_way : m1_tag_way;
-  wire [1:0] m1_state = m1_mesi_row[m1_use_way*2+:2];
-  wire m1_hit = m1_kept_way ? m1_state != GRF_MESI_I : m1_tag_hit;
-  wire m1_victim = m1_op == OP_FILL && m1_first && !m1_tag_hit;
+  wire mp_kept_way_m1 = mp_op_m1 == OP_FILL && !mp_first_m1;
+  wire [GRF_WAY_W-1:0] mp_use_way_m1 = mp_kept_way_m1 ? mp_way_m1 : mp_tag_way_m1;
+  wire [1:0] mp_state_m1 = mp_mesi_row_m1[mp_use_way_m1*2+:2];
+  wire mp_hit_m1 = mp_kept_way_m1 ? mp_state_m1 != GRF_MESI_I : mp_tag_hit_m1;
+  wire mp_victim_m1 = mp_op_m1 == OP_FILL && mp_first_m1 && !mp_tag_hit_m1;
 
   // Snoop against the RRB and against a drain in d1
-  wire m1_meet = d1_valid && d1_line == m1_line;
-  wire m1_park = m1_valid && m1_op == OP_SNP && rrb_snp_park_m1;
-  wire m1_retry = m1_valid && m1_snoop && !m1_park && m1_meet;
-  wire m1_go = m1_valid && !m1_park && !m1_retry;
+  wire mp_meet_m1 = drn_valid_d1 && drn_line_d1 == mp_line_m1;
+  wire mp_park_m1 = mp_valid_m1 && mp_op_m1 == OP_SNP && rrb_snp_park_m1;
+  wire mp_retry_m1 = mp_valid_m1 && mp_snoop_m1 && !mp_park_m1 && mp_meet_m1;
+  wire mp_go_m1 = mp_valid_m1 && !mp_park_m1 && !mp_retry_m1;
 
   // Parked snoops not yet handed back by the RRB
   reg [GRF_RRB_IDX_W:0] parked_q;
@@ -625,8 +625,8 @@ module grf_dpipe_mp (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       parked_q <= {(GRF_RRB_IDX_W + 1) {1'b0}};
-    end else if (m1_park != gnt_rel) begin
-      parked_q <= m1_park ? parked_q + 1'b1 : parked_q - 1'b1;
+    end else if (mp_park_m1 != gnt_rel) begin
+      parked_q <= mp_park_m1 ? parked_q + 1'b1 : parked_q - 1'b1;
     end
   end
 
@@ -634,33 +634,33 @@ module grf_dpipe_mp (
   // or AMO started in d1 or d2 of that drain would stop the pipe just when
   // the released snoop arrives, so neither starts then while a snoop is
   // parked, unless its class is starving.
-  assign rel_soon = (parked_q != {(GRF_RRB_IDX_W + 1) {1'b0}}) && (d1_valid || d2_written);
+  assign rel_soon = (parked_q != {(GRF_RRB_IDX_W + 1) {1'b0}}) && (drn_valid_d1 || drn_written_d2);
 
-  assign dp_snp_line_valid_m1 = m1_valid && m1_snoop;
-  assign dp_snp_line_m1 = m1_line;
-  assign dp_snp_unique_m1 = m1_unique;
-  assign dp_park_valid_m1 = m1_park;
+  assign dp_snp_line_valid_m1 = mp_valid_m1 && mp_snoop_m1;
+  assign dp_snp_line_m1 = mp_line_m1;
+  assign dp_snp_unique_m1 = mp_unique_m1;
+  assign dp_park_valid_m1 = mp_park_m1;
   assign dp_park_idx_m1 = rrb_snp_idx_m1;
-  assign dp_park_snp_id_m1 = m1_id;
-  assign dp_park_unique_m1 = m1_unique;
+  assign dp_park_snp_id_m1 = mp_id_m1;
+  assign dp_park_unique_m1 = mp_unique_m1;
 
-  assign dp_wbq_valid_m1 = m1_valid && m1_snoop;
-  assign dp_wbq_line_m1 = m1_line;
+  assign dp_wbq_valid_m1 = mp_valid_m1 && mp_snoop_m1;
+  assign dp_wbq_line_m1 = mp_line_m1;
 
-  wire [GRF_WAYS-1:0] m1_reserved;
+  wire [GRF_WAYS-1:0] mp_reserved_m1;
 
-  assign dp_vicq_valid_m1 = m1_valid && m1_victim;
-  assign dp_vicq_set_m1 = m1_set;
-  assign dp_vicq_mshr_m1 = m1_mshr;
-  assign dp_vicq_valid_ways_m1 = m1_way_valid | m1_reserved;
-  assign dp_vicq_plru_m1 = plru_q[m1_set*GRF_PLRU_W+:GRF_PLRU_W];
-  assign dp_vicq_prefetch_m1 = m1_prefetch;
+  assign dp_vicq_valid_m1 = mp_valid_m1 && mp_victim_m1;
+  assign dp_vicq_set_m1 = mp_set_m1;
+  assign dp_vicq_mshr_m1 = mp_mshr_m1;
+  assign dp_vicq_valid_ways_m1 = mp_way_valid_m1 | mp_reserved_m1;
+  assign dp_vicq_plru_m1 = plru_q[mp_set_m1*GRF_PLRU_W+:GRF_PLRU_W];
+  assign dp_vicq_prefetch_m1 = mp_prefetch_m1;
 
   // A snoop that meets an in-order drain in d1 goes around again behind it
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_valid_q <= 1'b0;
-    end else if (m1_retry) begin
+    end else if (mp_retry_m1) begin
       hold_valid_q <= 1'b1;
     end else if (gnt_retry) begin
       hold_valid_q <= 1'b0;
@@ -668,12 +668,12 @@ module grf_dpipe_mp (
   end
 
   always @(posedge clk) begin
-    if (m1_retry) begin
-      hold_op     <= m1_op;
-      hold_line_q <= m1_line;
-      hold_id     <= m1_id;
-      hold_unique <= m1_unique;
-      hold_age    <= age_step(m1_age);
+    if (mp_retry_m1) begin
+      hold_op     <= mp_op_m1;
+      hold_line_q <= mp_line_m1;
+      hold_id     <= mp_id_m1;
+      hold_unique <= mp_unique_m1;
+      hold_age    <= age_step(mp_age_m1);
     end else if (hold_valid_q) begin
       hold_age <= age_step(hold_age);
     end
@@ -686,134 +686,134 @@ module grf_dpipe_mp (
   // m2
   // --------------------------------------------------------------------------
 
-  reg [GRF_LINE_ADDR_W-1:0] m2_line;
-  reg [      GRF_WAY_W-1:0] m2_way;
-  reg [   GRF_SNP_ID_W-1:0] m2_id;
-  reg                       m2_unique;
-  reg [          AGE_W-1:0] m2_age;
-  reg [ GRF_MSHR_IDX_W-1:0] m2_mshr;
-  reg [      GRF_BEATS-1:0] m2_beats;
-  reg                       m2_first;
-  reg                       m2_final;
-  reg [                1:0] m2_grant;
-  reg                       m2_prefetch;
-  reg [          OFF_W-1:0] m2_off;
-  reg [                1:0] m2_size;
-  reg                       m2_sc;
-  reg                       m2_oldest;
-  reg [      GRF_SSN_W-1:0] m2_ssn;
-  reg [   GRF_SB_IDX_W-1:0] m2_sbidx;
-  reg                       m2_hit;
-  reg [                1:0] m2_state;
-  reg                       m2_victim;
-  reg                       m2_wbq_hit;
-  reg                       m2_wbq_queued;
-  reg [     GRF_LINE_W-1:0] m2_wbq_data;
-  reg [          ROW_W-1:0] m2_tag_row;
-  reg [       GRF_WAYS-1:0] m2_reserved;
+  reg [GRF_LINE_ADDR_W-1:0] mp_line_m2;
+  reg [      GRF_WAY_W-1:0] mp_way_m2;
+  reg [   GRF_SNP_ID_W-1:0] mp_id_m2;
+  reg                       mp_unique_m2;
+  reg [          AGE_W-1:0] mp_age_m2;
+  reg [ GRF_MSHR_IDX_W-1:0] mp_mshr_m2;
+  reg [      GRF_BEATS-1:0] mp_beats_m2;
+  reg                       mp_first_m2;
+  reg                       mp_final_m2;
+  reg [                1:0] mp_grant_m2;
+  reg                       mp_prefetch_m2;
+  reg [          OFF_W-1:0] mp_off_m2;
+  reg [                1:0] mp_size_m2;
+  reg                       mp_sc_m2;
+  reg                       mp_oldest_m2;
+  reg [      GRF_SSN_W-1:0] mp_ssn_m2;
+  reg [   GRF_SB_IDX_W-1:0] mp_sbidx_m2;
+  reg                       mp_hit_m2;
+  reg [                1:0] mp_state_m2;
+  reg                       mp_victim_m2;
+  reg                       mp_wbq_hit_m2;
+  reg                       mp_wbq_queued_m2;
+  reg [     GRF_LINE_W-1:0] mp_wbq_data_m2;
+  reg [          ROW_W-1:0] mp_tag_row_m2;
+  reg [       GRF_WAYS-1:0] mp_reserved_m2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m2_valid <= 1'b0;
-      m2_op    <= OP_SNP;
+      mp_valid_m2 <= 1'b0;
+      mp_op_m2    <= OP_SNP;
     end else begin
-      m2_valid <= m1_go;
-      m2_op    <= m1_op;
+      mp_valid_m2 <= mp_go_m1;
+      mp_op_m2    <= mp_op_m1;
     end
   end
 
   always @(posedge clk) begin
-    if (m1_valid) begin
-      m2_line     <= m1_line;
-      m2_way      <= m1_use_way;
-      m2_id       <= m1_id;
-      m2_unique   <= m1_unique;
-      m2_age      <= age_step(m1_age);
-      m2_mshr     <= m1_mshr;
-      m2_beats    <= m1_beats;
-      m2_first    <= m1_first;
-      m2_final    <= m1_final;
-      m2_grant    <= m1_grant;
-      m2_prefetch <= m1_prefetch;
-      m2_off      <= m1_off;
-      m2_size     <= m1_size;
-      m2_sc       <= m1_sc;
-      m2_oldest   <= m1_oldest;
-      m2_ssn      <= m1_ssn;
-      m2_sbidx    <= m1_sbidx;
-      m2_hit      <= m1_hit;
-      m2_state    <= m1_state;
-      m2_victim   <= m1_victim;
-      m2_reserved <= m1_reserved;
-      m2_tag_row  <= tag_row;
+    if (mp_valid_m1) begin
+      mp_line_m2     <= mp_line_m1;
+      mp_way_m2      <= mp_use_way_m1;
+      mp_id_m2       <= mp_id_m1;
+      mp_unique_m2   <= mp_unique_m1;
+      mp_age_m2      <= age_step(mp_age_m1);
+      mp_mshr_m2     <= mp_mshr_m1;
+      mp_beats_m2    <= mp_beats_m1;
+      mp_first_m2    <= mp_first_m1;
+      mp_final_m2    <= mp_final_m1;
+      mp_grant_m2    <= mp_grant_m1;
+      mp_prefetch_m2 <= mp_prefetch_m1;
+      mp_off_m2      <= mp_off_m1;
+      mp_size_m2     <= mp_size_m1;
+      mp_sc_m2       <= mp_sc_m1;
+      mp_oldest_m2   <= mp_oldest_m1;
+      mp_ssn_m2      <= mp_ssn_m1;
+      mp_sbidx_m2    <= mp_sbidx_m1;
+      mp_hit_m2      <= mp_hit_m1;
+      mp_state_m2    <= mp_state_m1;
+      mp_victim_m2   <= mp_victim_m1;
+      mp_reserved_m2 <= mp_reserved_m1;
+      mp_tag_row_m2  <= tag_row;
     end
-    if (m1_valid && m1_snoop) begin
-      m2_wbq_hit    <= mshr_wbq_hit;
-      m2_wbq_queued <= mshr_wbq_queued;
-      m2_wbq_data   <= mshr_wbq_data;
+    if (mp_valid_m1 && mp_snoop_m1) begin
+      mp_wbq_hit_m2    <= mshr_wbq_hit;
+      mp_wbq_queued_m2 <= mshr_wbq_queued;
+      mp_wbq_data_m2   <= mshr_wbq_data;
     end
   end
 
-  wire [GRF_SET_W-1:0] m2_set = m2_line[GRF_SET_W-1:0];
-  wire [GRF_WAYS*2-1:0] m2_mesi_row = mesi_q[m2_set*GRF_WAYS*2+:GRF_WAYS*2];
-  wire [1:0] m2_cur_state = m2_mesi_row[m2_way*2+:2];
-  wire m2_cur_owned = m2_cur_state == GRF_MESI_E || m2_cur_state == GRF_MESI_M;
-  wire m2_is_snoop = m2_valid && m2_snoop;
-  wire m2_is_fill = m2_valid && m2_op == OP_FILL;
-  wire m2_is_amo = m2_valid && m2_op == OP_AMO;
-  wire m2_is_pf = m2_valid && m2_op == OP_PF;
-  wire m2_is_prb = m2_valid && m2_op == OP_PRB;
+  wire [GRF_SET_W-1:0] mp_set_m2 = mp_line_m2[GRF_SET_W-1:0];
+  wire [GRF_WAYS*2-1:0] mp_mesi_row_m2 = mesi_q[mp_set_m2*GRF_WAYS*2+:GRF_WAYS*2];
+  wire [1:0] mp_cur_state_m2 = mp_mesi_row_m2[mp_way_m2*2+:2];
+  wire mp_cur_owned_m2 = mp_cur_state_m2 == GRF_MESI_E || mp_cur_state_m2 == GRF_MESI_M;
+  wire mp_is_snoop_m2 = mp_valid_m2 && mp_snoop_m2;
+  wire mp_is_fill_m2 = mp_valid_m2 && mp_op_m2 == OP_FILL;
+  wire mp_is_amo_m2 = mp_valid_m2 && mp_op_m2 == OP_AMO;
+  wire mp_is_pf_m2 = mp_valid_m2 && mp_op_m2 == OP_PF;
+  wire mp_is_prb_m2 = mp_valid_m2 && mp_op_m2 == OP_PRB;
 
   // Snoop outcome
-  wire m2_snp_present = m2_hit;
-  wire m2_snp_dirty = m2_snp_present && m2_state == GRF_MESI_M;
-  wire m2_snp_owned = m2_state == GRF_MESI_E || m2_state == GRF_MESI_M;
-  wire m2_snp_change = m2_snp_present && (m2_unique || m2_snp_owned);
-  wire m2_snp_from_wbq = !m2_snp_present && m2_wbq_hit && m2_wbq_queued;
-  reg [2:0] m2_resp;
+  wire mp_snp_present_m2 = mp_hit_m2;
+  wire mp_snp_dirty_m2 = mp_snp_present_m2 && mp_state_m2 == GRF_MESI_M;
+  wire mp_snp_owned_m2 = mp_state_m2 == GRF_MESI_E || mp_state_m2 == GRF_MESI_M;
+  wire mp_snp_change_m2 = mp_snp_present_m2 && (mp_unique_m2 || mp_snp_owned_m2);
+  wire mp_snp_from_wbq_m2 = !mp_snp_present_m2 && mp_wbq_hit_m2 && mp_wbq_queued_m2;
+  reg [2:0] mp_resp_m2;
 
   always @(*) begin
-    if (m2_snp_present) begin
-      if (m2_snp_dirty) begin
-        m2_resp = m2_unique ? GRF_SNPRESP_I_D : GRF_SNPRESP_S_D;
+    if (mp_snp_present_m2) begin
+      if (mp_snp_dirty_m2) begin
+        mp_resp_m2 = mp_unique_m2 ? GRF_SNPRESP_I_D : GRF_SNPRESP_S_D;
       end else begin
-        m2_resp = m2_unique ? GRF_SNPRESP_I : GRF_SNPRESP_S;
+        mp_resp_m2 = mp_unique_m2 ? GRF_SNPRESP_I : GRF_SNPRESP_S;
       end
-    end else if (m2_wbq_hit) begin
-      m2_resp = m2_wbq_queued ? GRF_SNPRESP_I_D : GRF_SNPRESP_I_WB;
+    end else if (mp_wbq_hit_m2) begin
+      mp_resp_m2 = mp_wbq_queued_m2 ? GRF_SNPRESP_I_D : GRF_SNPRESP_I_WB;
     end else begin
-      m2_resp = GRF_SNPRESP_I;
+      mp_resp_m2 = GRF_SNPRESP_I;
     end
   end
 
   // Fill: victim from coh, or the way already holding the line
-  wire [GRF_WAY_W-1:0] m2_vic_way = coh_vic_way_m2;
-  wire [1:0] m2_vic_state = m2_mesi_row[m2_vic_way*2+:2];
-  wire m2_vic_valid = m2_vic_state != GRF_MESI_I;
-  wire m2_vic_dirty = m2_vic_state == GRF_MESI_M;
-  wire m2_abort = m2_victim && (!coh_vic_valid_m2 || coh_vic_park_m2 || coh_vic_drop_m2 ||
-      m2_reserved[m2_vic_way] || (m2_vic_dirty && !mshr_wbb_free));
-  wire m2_fill_go = m2_is_fill && !m2_abort;
-  wire m2_evict = m2_fill_go && m2_victim;
-  wire [GRF_WAY_W-1:0] m2_fill_way = m2_victim ? m2_vic_way : m2_way;
-  wire [GRF_TAG_W-1:0] m2_tag = m2_line[GRF_LINE_ADDR_W-1:GRF_SET_W];
-  wire [GRF_TAG_W-1:0] m2_vic_tag = m2_tag_row[m2_vic_way*GRF_TAG_W+:GRF_TAG_W];
+  wire [GRF_WAY_W-1:0] mp_vic_way_m2 = coh_vic_way_m2;
+  wire [1:0] mp_vic_state_m2 = mp_mesi_row_m2[mp_vic_way_m2*2+:2];
+  wire mp_vic_valid_m2 = mp_vic_state_m2 != GRF_MESI_I;
+  wire mp_vic_dirty_m2 = mp_vic_state_m2 == GRF_MESI_M;
+  wire mp_abort_m2 = mp_victim_m2 && (!coh_vic_valid_m2 || coh_vic_park_m2 || coh_vic_drop_m2 ||
+      mp_reserved_m2[mp_vic_way_m2] || (mp_vic_dirty_m2 && !mshr_wbb_free));
+  wire mp_fill_go_m2 = mp_is_fill_m2 && !mp_abort_m2;
+  wire mp_evict_m2 = mp_fill_go_m2 && mp_victim_m2;
+  wire [GRF_WAY_W-1:0] mp_fill_way_m2 = mp_victim_m2 ? mp_vic_way_m2 : mp_way_m2;
+  wire [GRF_TAG_W-1:0] mp_tag_m2 = mp_line_m2[GRF_LINE_ADDR_W-1:GRF_SET_W];
+  wire [GRF_TAG_W-1:0] mp_vic_tag_m2 = mp_tag_row_m2[mp_vic_way_m2*GRF_TAG_W+:GRF_TAG_W];
 
-  assign dp_mpf_drop = m2_is_fill && m2_victim && coh_vic_valid_m2 && coh_vic_drop_m2;
-  assign dp_mpf_drop_idx = m2_mshr;
+  assign dp_mpf_drop = mp_is_fill_m2 && mp_victim_m2 && coh_vic_valid_m2 && coh_vic_drop_m2;
+  assign dp_mpf_drop_idx = mp_mshr_m2;
 
   // Tags of invalid ways are written as zero so that no row holds unknown bits
-  assign tag_wr_valid = m2_evict;
-  assign tag_wr_set = m2_set;
-  assign tag_wr_way = m2_vic_way;
-  assign tag_wr_tag = m2_tag;
+  assign tag_wr_valid = mp_evict_m2;
+  assign tag_wr_set = mp_set_m2;
+  assign tag_wr_way = mp_vic_way_m2;
+  assign tag_wr_tag = mp_tag_m2;
 
   always @(*) begin
     for (way_index = 0; way_index < GRF_WAYS; way_index = way_index + 1) begin
-      if (way_index[GRF_WAY_W-1:0] == m2_vic_way) begin
-        tag_wr_row[way_index*GRF_TAG_W+:GRF_TAG_W] = m2_tag;
-      end else if (m2_mesi_row[way_index*2+:2] != GRF_MESI_I || m2_reserved[way_index]) begin
-        tag_wr_row[way_index*GRF_TAG_W+:GRF_TAG_W] = m2_tag_row[way_index*GRF_TAG_W+:GRF_TAG_W];
+      if (way_index[GRF_WAY_W-1:0] == mp_vic_way_m2) begin
+        tag_wr_row[way_index*GRF_TAG_W+:GRF_TAG_W] = mp_tag_m2;
+      end else if (mp_mesi_row_m2[way_index*2+:2] != GRF_MESI_I || mp_reserved_m2[way_index]) begin
+        tag_wr_row[way_index*GRF_TAG_W+:GRF_TAG_W] = mp_tag_row_m2[way_index*GRF_TAG_W+:GRF_TAG_W];
       end else begin
         tag_wr_row[way_index*GRF_TAG_W+:GRF_TAG_W] = {GRF_TAG_W{1'b0}};
       end
@@ -821,57 +821,57 @@ module grf_dpipe_mp (
   end
 
   // AMO and probes
-  wire m2_amo_aligned = (m2_size == GRF_SIZE_D && m2_off[2:0] == 3'd0) ||
-      (m2_size == GRF_SIZE_W && m2_off[1:0] == 2'd0);
-  wire m2_owned = m2_hit && m2_cur_owned;
-  wire m2_present = m2_hit && m2_cur_state != GRF_MESI_I;
-  wire m2_amo_read = m2_is_amo && m2_amo_aligned && m2_owned;
+  wire mp_amo_aligned_m2 = (mp_size_m2 == GRF_SIZE_D && mp_off_m2[2:0] == 3'd0) ||
+      (mp_size_m2 == GRF_SIZE_W && mp_off_m2[1:0] == 2'd0);
+  wire mp_owned_m2 = mp_hit_m2 && mp_cur_owned_m2;
+  wire mp_present_m2 = mp_hit_m2 && mp_cur_state_m2 != GRF_MESI_I;
+  wire mp_amo_read_m2 = mp_is_amo_m2 && mp_amo_aligned_m2 && mp_owned_m2;
   // An SC without ownership fails at once, so it asks for no MSHR
-  wire m2_amo_miss = m2_is_amo && m2_amo_aligned && !m2_owned && !m2_sc;
+  wire mp_amo_miss_m2 = mp_is_amo_m2 && mp_amo_aligned_m2 && !mp_owned_m2 && !mp_sc_m2;
 
-  assign mreq_valid = m2_amo_miss || (m2_is_pf && !m2_present) || (m2_is_prb && !m2_owned);
-  assign mreq_line  = m2_line;
+  assign mreq_valid = mp_amo_miss_m2 || (mp_is_pf_m2 && !mp_present_m2) || (mp_is_prb_m2 && !mp_owned_m2);
+  assign mreq_line = mp_line_m2;
 
   always @(*) begin
-    case (m2_op)
+    case (mp_op_m2)
       OP_AMO: begin
         mreq_kind   = GRF_MREQ_ATOMIC;
-        mreq_oldest = m2_oldest;
-        mreq_ssn    = m2_ssn;
+        mreq_oldest = mp_oldest_m2;
+        mreq_ssn    = mp_ssn_m2;
       end
       OP_PF: begin
         mreq_kind   = GRF_MREQ_PREFETCH;
         mreq_oldest = 1'b0;
-        mreq_ssn    = m2_ssn;
+        mreq_ssn    = mp_ssn_m2;
       end
       default: begin
         mreq_kind   = GRF_MREQ_STORE;
-        mreq_oldest = m2_oldest;
-        mreq_ssn    = m2_ssn;
+        mreq_oldest = mp_oldest_m2;
+        mreq_ssn    = mp_ssn_m2;
       end
     endcase
   end
 
   // State writes and broadcasts of m2
-  assign m2_wr_valid = (m2_is_snoop && m2_snp_change) || (m2_evict && m2_vic_valid);
-  assign m2_wr_set   = m2_set;
-  assign m2_wr_way   = m2_is_snoop ? m2_way : m2_vic_way;
+  assign mp_wr_valid_m2 = (mp_is_snoop_m2 && mp_snp_change_m2) || (mp_evict_m2 && mp_vic_valid_m2);
+  assign mp_wr_set_m2   = mp_set_m2;
+  assign mp_wr_way_m2   = mp_is_snoop_m2 ? mp_way_m2 : mp_vic_way_m2;
 
   always @(*) begin
-    if (m2_is_snoop && !m2_unique) begin
-      m2_wr_state = GRF_MESI_S;
+    if (mp_is_snoop_m2 && !mp_unique_m2) begin
+      mp_wr_state_m2 = GRF_MESI_S;
     end else begin
-      m2_wr_state = GRF_MESI_I;
+      mp_wr_state_m2 = GRF_MESI_I;
     end
   end
 
-  assign dp_lost_valid = m2_wr_valid;
-  assign dp_lost_line = m2_is_snoop ? m2_line : {m2_vic_tag, m2_set};
-  assign dp_lost_kind = !m2_is_snoop ? LOST_EVICT : m2_unique ? LOST_UNIQUE : LOST_SHARED;
+  assign dp_lost_valid = mp_wr_valid_m2;
+  assign dp_lost_line = mp_is_snoop_m2 ? mp_line_m2 : {mp_vic_tag_m2, mp_set_m2};
+  assign dp_lost_kind = !mp_is_snoop_m2 ? LOST_EVICT : mp_unique_m2 ? LOST_UNIQUE : LOST_SHARED;
 
-  assign dp_snp_line_valid_m2 = m2_is_snoop;
-  assign dp_snp_line_m2 = m2_line;
-  assign dp_wbq_cancel_m2 = m2_is_snoop && m2_snp_from_wbq;
+  assign dp_snp_line_valid_m2 = mp_is_snoop_m2;
+  assign dp_snp_line_m2 = mp_line_m2;
+  assign dp_wbq_cancel_m2 = mp_is_snoop_m2 && mp_snp_from_wbq_m2;
 
   // --------------------------------------------------------------------------
   // m3 and m4
@@ -882,31 +882,31 @@ module grf_dpipe_mp (
   ) u_out (
       .clk                (clk),
       .rst_n              (rst_n),
-      .m2_go              (m2_valid && (!m2_is_fill || m2_fill_go)),
-      .m2_valid           (m2_valid),
-      .m2_op              (m2_op),
-      .m2_amo_read        (m2_amo_read),
-      .m2_line            (m2_line),
-      .m2_way             (m2_fill_way),
-      .m2_id              (m2_id),
-      .m2_age             (m2_age),
-      .m2_mshr            (m2_mshr),
-      .m2_beats           (m2_beats),
-      .m2_final           (m2_final),
-      .m2_grant           (m2_grant),
-      .m2_prefetch        (m2_prefetch),
-      .m2_off             (m2_off),
-      .m2_size            (m2_size),
-      .m2_sbidx           (m2_sbidx),
-      .m2_resp            (m2_resp),
-      .m2_from_wbq        (m2_is_snoop && m2_snp_from_wbq),
-      .m2_wbq_data        (m2_wbq_data),
-      .m2_vic_dirty       (m2_evict && m2_vic_dirty),
-      .m2_vic_line        ({m2_vic_tag, m2_set}),
-      .m2_asked           (mreq_valid),
-      .m2_owned           (m2_owned),
-      .m2_present         (m2_present),
-      .m2_fault           (!m2_amo_aligned),
+      .mp_go_m2           (mp_valid_m2 && (!mp_is_fill_m2 || mp_fill_go_m2)),
+      .mp_valid_m2        (mp_valid_m2),
+      .mp_op_m2           (mp_op_m2),
+      .mp_amo_read_m2     (mp_amo_read_m2),
+      .mp_line_m2         (mp_line_m2),
+      .mp_way_m2          (mp_fill_way_m2),
+      .mp_id_m2           (mp_id_m2),
+      .mp_age_m2          (mp_age_m2),
+      .mp_mshr_m2         (mp_mshr_m2),
+      .mp_beats_m2        (mp_beats_m2),
+      .mp_final_m2        (mp_final_m2),
+      .mp_grant_m2        (mp_grant_m2),
+      .mp_prefetch_m2     (mp_prefetch_m2),
+      .mp_off_m2          (mp_off_m2),
+      .mp_size_m2         (mp_size_m2),
+      .mp_sbidx_m2        (mp_sbidx_m2),
+      .mp_resp_m2         (mp_resp_m2),
+      .mp_from_wbq_m2     (mp_is_snoop_m2 && mp_snp_from_wbq_m2),
+      .mp_wbq_data_m2     (mp_wbq_data_m2),
+      .mp_vic_dirty_m2    (mp_evict_m2 && mp_vic_dirty_m2),
+      .mp_vic_line_m2     ({mp_vic_tag_m2, mp_set_m2}),
+      .mp_asked_m2        (mreq_valid),
+      .mp_owned_m2        (mp_owned_m2),
+      .mp_present_m2      (mp_present_m2),
+      .mp_fault_m2        (!mp_amo_aligned_m2),
       .fill_data          (fill_data_q),
       .bank_rdata         (bank_rdata),
       .mrsp_valid         (mrsp_valid),
@@ -920,12 +920,12 @@ module grf_dpipe_mp (
       .dp_snp_res_rel_m3  (dp_snp_res_rel_m3),
       .dp_snp_res_age_m3  (dp_snp_res_age_m3),
       .resp_count         (resp_count),
-      .m3_wr_valid        (m3_wr_valid),
-      .m3_wr_set          (m3_wr_set),
-      .m3_wr_way          (m3_wr_way),
-      .m3_wr_state        (m3_wr_state),
-      .m3_wr_hash         (m3_wr_hash),
-      .m3_wr_prefetch     (m3_wr_prefetch),
+      .mp_wr_valid_m3     (mp_wr_valid_m3),
+      .mp_wr_set_m3       (mp_wr_set_m3),
+      .mp_wr_way_m3       (mp_wr_way_m3),
+      .mp_wr_state_m3     (mp_wr_state_m3),
+      .mp_wr_hash_m3      (mp_wr_hash_m3),
+      .mp_wr_prefetch_m3  (mp_wr_prefetch_m3),
       .dp_fill_valid      (dp_fill_valid),
       .dp_fill_line       (dp_fill_line),
       .dp_fill_way        (dp_fill_way),
@@ -953,12 +953,12 @@ module grf_dpipe_mp (
       .dp_prb_res_way     (dp_prb_res_way),
       .dp_prb_res_mshr    (dp_prb_res_mshr),
       .dp_prb_res_retry   (dp_prb_res_retry),
-      .m4_wr_valid        (m4_wr_valid),
-      .m4_wr_set          (m4_wr_set),
-      .m4_wr_way          (m4_wr_way),
-      .m3_snoop           (m3_snoop),
-      .m3_fill            (m3_fill),
-      .m3_mshr            (m3_mshr),
+      .mp_wr_valid_m4     (mp_wr_valid_m4),
+      .mp_wr_set_m4       (mp_wr_set_m4),
+      .mp_wr_way_m4       (mp_wr_way_m4),
+      .mp_snoop_m3        (mp_snoop_m3),
+      .mp_fill_m3         (mp_fill_m3),
+      .mp_mshr_m3         (mp_mshr_m3),
       .bank_use           (out_bank),
       .bank_next          (out_bank_next),
       .ce_lane            (out_ce_lane),
@@ -972,10 +972,10 @@ module grf_dpipe_mp (
   // --------------------------------------------------------------------------
 
   // At most one stage uses the banks in a cycle, because of the m0 block
-  wire m2_read_line = (m2_is_snoop && m2_snp_dirty) || (m2_evict && m2_vic_dirty);
-  wire [GRF_BANKS-1:0] bank_m2 = ((m2_is_snoop && m2_snp_dirty) || (m2_is_fill && m2_victim)) ?
-      {GRF_BANKS{1'b1}} : m2_is_amo ? one_bank(
-      m2_off[OFF_W-1:3]
+  wire mp_read_line_m2 = (mp_is_snoop_m2 && mp_snp_dirty_m2) || (mp_evict_m2 && mp_vic_dirty_m2);
+  wire [GRF_BANKS-1:0] bank_m2 = ((mp_is_snoop_m2 && mp_snp_dirty_m2) || (mp_is_fill_m2 && mp_victim_m2)) ?
+      {GRF_BANKS{1'b1}} : mp_is_amo_m2 ? one_bank(
+      mp_off_m2[OFF_W-1:3]
   ) : {GRF_BANKS{1'b0}};
 
   assign mp_bank = bank_m2 | out_bank;
@@ -985,25 +985,25 @@ module grf_dpipe_mp (
     mp_we_lane = out_we_lane;
     mp_row     = out_row;
     mp_wdata   = out_wdata;
-    if (m2_read_line) begin
+    if (mp_read_line_m2) begin
       mp_ce_lane = {GRF_LINE_BYTES{1'b1}};
       mp_we_lane = {GRF_LINE_BYTES{1'b0}};
-      mp_row     = {m2_fill_way, m2_set};
-    end else if (m2_amo_read) begin
+      mp_row     = {mp_fill_way_m2, mp_set_m2};
+    end else if (mp_amo_read_m2) begin
       mp_ce_lane = {{(GRF_LINE_BYTES - GRF_LANES) {1'b0}}, {GRF_LANES{1'b1}}} <<
-          {m2_off[OFF_W-1:3], 3'b000};
+          {mp_off_m2[OFF_W-1:3], 3'b000};
       mp_we_lane = {GRF_LINE_BYTES{1'b0}};
-      mp_row = {m2_way, m2_set};
+      mp_row = {mp_way_m2, mp_set_m2};
     end
   end
 
   // Banks of the next cycle, from registers only, for drains and clock gates
-  wire m1_dirty_snoop = m1_valid && m1_snoop && m1_hit && m1_state == GRF_MESI_M;
-  wire [GRF_BANKS-1:0] next_m2 = (m1_dirty_snoop || (m1_valid && m1_victim)) ?
-      {GRF_BANKS{1'b1}} : (m1_valid && m1_op == OP_AMO) ? one_bank(
-      m1_off[OFF_W-1:3]
+  wire mp_dirty_snoop_m1 = mp_valid_m1 && mp_snoop_m1 && mp_hit_m1 && mp_state_m1 == GRF_MESI_M;
+  wire [GRF_BANKS-1:0] next_m2 = (mp_dirty_snoop_m1 || (mp_valid_m1 && mp_victim_m1)) ?
+      {GRF_BANKS{1'b1}} : (mp_valid_m1 && mp_op_m1 == OP_AMO) ? one_bank(
+      mp_off_m1[OFF_W-1:3]
   ) : {GRF_BANKS{1'b0}};
-  wire [GRF_BANKS-1:0] next_m3 = m2_is_fill ? beat_banks(m2_beats) : {GRF_BANKS{1'b0}};
+  wire [GRF_BANKS-1:0] next_m3 = mp_is_fill_m2 ? beat_banks(mp_beats_m2) : {GRF_BANKS{1'b0}};
 
   assign mp_bank_next = next_m2 | next_m3 | out_bank_next;
 
@@ -1011,12 +1011,12 @@ module grf_dpipe_mp (
   // Fill progress
   // --------------------------------------------------------------------------
 
-  wire [GRF_MSHR_ENTRIES-1:0] inflight_m1 = (m1_valid && m1_op == OP_FILL) ?
-      ({{(GRF_MSHR_ENTRIES - 1) {1'b0}}, 1'b1} << m1_mshr) : {GRF_MSHR_ENTRIES{1'b0}};
-  wire [GRF_MSHR_ENTRIES-1:0] inflight_m2 = m2_is_fill ?
-      ({{(GRF_MSHR_ENTRIES - 1) {1'b0}}, 1'b1} << m2_mshr) : {GRF_MSHR_ENTRIES{1'b0}};
-  wire [GRF_MSHR_ENTRIES-1:0] inflight_m3 = m3_fill ?
-      ({{(GRF_MSHR_ENTRIES - 1) {1'b0}}, 1'b1} << m3_mshr) : {GRF_MSHR_ENTRIES{1'b0}};
+  wire [GRF_MSHR_ENTRIES-1:0] inflight_m1 = (mp_valid_m1 && mp_op_m1 == OP_FILL) ?
+      ({{(GRF_MSHR_ENTRIES - 1) {1'b0}}, 1'b1} << mp_mshr_m1) : {GRF_MSHR_ENTRIES{1'b0}};
+  wire [GRF_MSHR_ENTRIES-1:0] inflight_m2 = mp_is_fill_m2 ?
+      ({{(GRF_MSHR_ENTRIES - 1) {1'b0}}, 1'b1} << mp_mshr_m2) : {GRF_MSHR_ENTRIES{1'b0}};
+  wire [GRF_MSHR_ENTRIES-1:0] inflight_m3 = mp_fill_m3 ?
+      ({{(GRF_MSHR_ENTRIES - 1) {1'b0}}, 1'b1} << mp_mshr_m3) : {GRF_MSHR_ENTRIES{1'b0}};
 
   assign of_inflight = inflight_m1 | inflight_m2 | inflight_m3;
 
@@ -1032,15 +1032,15 @@ module grf_dpipe_mp (
       .of_cont    (of_cont),
       .of_way     (of_way),
       .of_written (of_written),
-      .cm_valid   (m2_fill_go),
-      .cm_idx     (m2_mshr),
-      .cm_first   (m2_first),
-      .cm_line    (m2_line),
-      .cm_way     (m2_fill_way),
-      .cm_beats   (m2_beats),
-      .cm_final   (m2_final),
-      .q_set      (m1_set),
-      .q_reserved (m1_reserved),
+      .cm_valid   (mp_fill_go_m2),
+      .cm_idx     (mp_mshr_m2),
+      .cm_first   (mp_first_m2),
+      .cm_line    (mp_line_m2),
+      .cm_way     (mp_fill_way_m2),
+      .cm_beats   (mp_beats_m2),
+      .cm_final   (mp_final_m2),
+      .q_set      (mp_set_m1),
+      .q_reserved (mp_reserved_m1),
       .use_valid  ({amo_use_valid, use_valid}),
       .use_set    ({amo_use_set, use_set}),
       .use_way    ({amo_use_way, use_way}),

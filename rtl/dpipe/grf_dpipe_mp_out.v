@@ -7,31 +7,31 @@ module grf_dpipe_mp_out #(
 ) (
     clk,
     rst_n,
-    m2_go,
-    m2_valid,
-    m2_op,
-    m2_amo_read,
-    m2_line,
-    m2_way,
-    m2_id,
-    m2_age,
-    m2_mshr,
-    m2_beats,
-    m2_final,
-    m2_grant,
-    m2_prefetch,
-    m2_off,
-    m2_size,
-    m2_sbidx,
-    m2_resp,
-    m2_from_wbq,
-    m2_wbq_data,
-    m2_vic_dirty,
-    m2_vic_line,
-    m2_asked,
-    m2_owned,
-    m2_present,
-    m2_fault,
+    mp_go_m2,
+    mp_valid_m2,
+    mp_op_m2,
+    mp_amo_read_m2,
+    mp_line_m2,
+    mp_way_m2,
+    mp_id_m2,
+    mp_age_m2,
+    mp_mshr_m2,
+    mp_beats_m2,
+    mp_final_m2,
+    mp_grant_m2,
+    mp_prefetch_m2,
+    mp_off_m2,
+    mp_size_m2,
+    mp_sbidx_m2,
+    mp_resp_m2,
+    mp_from_wbq_m2,
+    mp_wbq_data_m2,
+    mp_vic_dirty_m2,
+    mp_vic_line_m2,
+    mp_asked_m2,
+    mp_owned_m2,
+    mp_present_m2,
+    mp_fault_m2,
     fill_data,
     bank_rdata,
     mrsp_valid,
@@ -45,12 +45,12 @@ module grf_dpipe_mp_out #(
     dp_snp_res_rel_m3,
     dp_snp_res_age_m3,
     resp_count,
-    m3_wr_valid,
-    m3_wr_set,
-    m3_wr_way,
-    m3_wr_state,
-    m3_wr_hash,
-    m3_wr_prefetch,
+    mp_wr_valid_m3,
+    mp_wr_set_m3,
+    mp_wr_way_m3,
+    mp_wr_state_m3,
+    mp_wr_hash_m3,
+    mp_wr_prefetch_m3,
     dp_fill_valid,
     dp_fill_line,
     dp_fill_way,
@@ -78,12 +78,12 @@ module grf_dpipe_mp_out #(
     dp_prb_res_way,
     dp_prb_res_mshr,
     dp_prb_res_retry,
-    m4_wr_valid,
-    m4_wr_set,
-    m4_wr_way,
-    m3_snoop,
-    m3_fill,
-    m3_mshr,
+    mp_wr_valid_m4,
+    mp_wr_set_m4,
+    mp_wr_way_m4,
+    mp_snoop_m3,
+    mp_fill_m3,
+    mp_mshr_m3,
     bank_use,
     bank_next,
     ce_lane,
@@ -115,31 +115,31 @@ module grf_dpipe_mp_out #(
   input wire rst_n;
 
   // m2 outcome, registered here
-  input wire m2_go;
-  input wire m2_valid;
-  input wire [2:0] m2_op;
-  input wire m2_amo_read;
-  input wire [GRF_LINE_ADDR_W-1:0] m2_line;
-  input wire [GRF_WAY_W-1:0] m2_way;
-  input wire [GRF_SNP_ID_W-1:0] m2_id;
-  input wire [AGE_W-1:0] m2_age;
-  input wire [GRF_MSHR_IDX_W-1:0] m2_mshr;
-  input wire [GRF_BEATS-1:0] m2_beats;
-  input wire m2_final;
-  input wire [1:0] m2_grant;
-  input wire m2_prefetch;
-  input wire [OFF_W-1:0] m2_off;
-  input wire [1:0] m2_size;
-  input wire [GRF_SB_IDX_W-1:0] m2_sbidx;
-  input wire [2:0] m2_resp;
-  input wire m2_from_wbq;
-  input wire [GRF_LINE_W-1:0] m2_wbq_data;
-  input wire m2_vic_dirty;
-  input wire [GRF_LINE_ADDR_W-1:0] m2_vic_line;
-  input wire m2_asked;
-  input wire m2_owned;
-  input wire m2_present;
-  input wire m2_fault;
+  input wire mp_go_m2;
+  input wire mp_valid_m2;
+  input wire [2:0] mp_op_m2;
+  input wire mp_amo_read_m2;
+  input wire [GRF_LINE_ADDR_W-1:0] mp_line_m2;
+  input wire [GRF_WAY_W-1:0] mp_way_m2;
+  input wire [GRF_SNP_ID_W-1:0] mp_id_m2;
+  input wire [AGE_W-1:0] mp_age_m2;
+  input wire [GRF_MSHR_IDX_W-1:0] mp_mshr_m2;
+  input wire [GRF_BEATS-1:0] mp_beats_m2;
+  input wire mp_final_m2;
+  input wire [1:0] mp_grant_m2;
+  input wire mp_prefetch_m2;
+  input wire [OFF_W-1:0] mp_off_m2;
+  input wire [1:0] mp_size_m2;
+  input wire [GRF_SB_IDX_W-1:0] mp_sbidx_m2;
+  input wire [2:0] mp_resp_m2;
+  input wire mp_from_wbq_m2;
+  input wire [GRF_LINE_W-1:0] mp_wbq_data_m2;
+  input wire mp_vic_dirty_m2;
+  input wire [GRF_LINE_ADDR_W-1:0] mp_vic_line_m2;
+  input wire mp_asked_m2;
+  input wire mp_owned_m2;
+  input wire mp_present_m2;
+  input wire mp_fault_m2;
   input wire [GRF_LINE_W-1:0] fill_data;
   input wire [GRF_LINE_W-1:0] bank_rdata;
 
@@ -159,12 +159,12 @@ module grf_dpipe_mp_out #(
   output wire [COUNT_W-1:0] resp_count;
 
   // Fill install
-  output wire m3_wr_valid;
-  output wire [GRF_SET_W-1:0] m3_wr_set;
-  output wire [GRF_WAY_W-1:0] m3_wr_way;
-  output wire [1:0] m3_wr_state;
-  output wire [GRF_WPRED_W-1:0] m3_wr_hash;
-  output wire m3_wr_prefetch;
+  output wire mp_wr_valid_m3;
+  output wire [GRF_SET_W-1:0] mp_wr_set_m3;
+  output wire [GRF_WAY_W-1:0] mp_wr_way_m3;
+  output wire [1:0] mp_wr_state_m3;
+  output wire [GRF_WPRED_W-1:0] mp_wr_hash_m3;
+  output wire mp_wr_prefetch_m3;
   output wire dp_fill_valid;
   output wire [GRF_LINE_ADDR_W-1:0] dp_fill_line;
   output wire [GRF_WAY_W-1:0] dp_fill_way;
@@ -198,14 +198,14 @@ module grf_dpipe_mp_out #(
   output wire dp_prb_res_retry;
 
   // AMO write
-  output wire m4_wr_valid;
-  output wire [GRF_SET_W-1:0] m4_wr_set;
-  output wire [GRF_WAY_W-1:0] m4_wr_way;
+  output wire mp_wr_valid_m4;
+  output wire [GRF_SET_W-1:0] mp_wr_set_m4;
+  output wire [GRF_WAY_W-1:0] mp_wr_way_m4;
 
   // Stage status and bank use for m2
-  output wire m3_snoop;
-  output wire m3_fill;
-  output wire [GRF_MSHR_IDX_W-1:0] m3_mshr;
+  output wire mp_snoop_m3;
+  output wire mp_fill_m3;
+  output reg [GRF_MSHR_IDX_W-1:0] mp_mshr_m3;
   output wire [GRF_BANKS-1:0] bank_use;
   output wire [GRF_BANKS-1:0] bank_next;
   output reg [GRF_LINE_BYTES-1:0] ce_lane;
@@ -246,83 +246,81 @@ module grf_dpipe_mp_out #(
   // m3
   // --------------------------------------------------------------------------
 
-  reg                       m3_valid;
-  reg [                2:0] m3_op;
-  reg                       m3_done;
-  reg [GRF_LINE_ADDR_W-1:0] m3_line;
-  reg [      GRF_WAY_W-1:0] m3_way;
-  reg [   GRF_SNP_ID_W-1:0] m3_id;
-  reg [          AGE_W-1:0] m3_age;
-  reg [ GRF_MSHR_IDX_W-1:0] m3_mshr_q;
-  reg [      GRF_BEATS-1:0] m3_beats;
-  reg                       m3_final;
-  reg [                1:0] m3_grant;
-  reg                       m3_prefetch;
-  reg [          OFF_W-1:0] m3_off;
-  reg [                1:0] m3_size;
-  reg [   GRF_SB_IDX_W-1:0] m3_sbidx;
-  reg [                2:0] m3_resp;
-  reg                       m3_from_wbq;
-  reg [     GRF_LINE_W-1:0] m3_wbq_data;
-  reg                       m3_vic_dirty;
-  reg [GRF_LINE_ADDR_W-1:0] m3_vic_line;
-  reg                       m3_asked;
-  reg                       m3_owned;
-  reg                       m3_present;
-  reg                       m3_fault;
+  reg                       mp_valid_m3;
+  reg [                2:0] mp_op_m3;
+  reg                       mp_done_m3;
+  reg [GRF_LINE_ADDR_W-1:0] mp_line_m3;
+  reg [      GRF_WAY_W-1:0] mp_way_m3;
+  reg [   GRF_SNP_ID_W-1:0] mp_id_m3;
+  reg [          AGE_W-1:0] mp_age_m3;
+  reg [      GRF_BEATS-1:0] mp_beats_m3;
+  reg                       mp_final_m3;
+  reg [                1:0] mp_grant_m3;
+  reg                       mp_prefetch_m3;
+  reg [          OFF_W-1:0] mp_off_m3;
+  reg [                1:0] mp_size_m3;
+  reg [   GRF_SB_IDX_W-1:0] mp_sbidx_m3;
+  reg [                2:0] mp_resp_m3;
+  reg                       mp_from_wbq_m3;
+  reg [     GRF_LINE_W-1:0] mp_wbq_data_m3;
+  reg                       mp_vic_dirty_m3;
+  reg [GRF_LINE_ADDR_W-1:0] mp_vic_line_m3;
+  reg                       mp_asked_m3;
+  reg                       mp_owned_m3;
+  reg                       mp_present_m3;
+  reg                       mp_fault_m3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m3_valid <= 1'b0;
-      m3_op    <= OP_SNP;
-      m3_done  <= 1'b0;
+      mp_valid_m3 <= 1'b0;
+      mp_op_m3    <= OP_SNP;
+      mp_done_m3  <= 1'b0;
     end else begin
-      m3_valid <= m2_go;
-      m3_op    <= m2_op;
-      m3_done  <= m2_amo_read;
+      mp_valid_m3 <= mp_go_m2;
+      mp_op_m3    <= mp_op_m2;
+      mp_done_m3  <= mp_amo_read_m2;
     end
   end
 
   always @(posedge clk) begin
-    if (m2_valid) begin
-      m3_line      <= m2_line;
-      m3_way       <= m2_way;
-      m3_id        <= m2_id;
-      m3_age       <= age_step(m2_age);
-      m3_mshr_q    <= m2_mshr;
-      m3_beats     <= m2_beats;
-      m3_final     <= m2_final;
-      m3_grant     <= m2_grant;
-      m3_prefetch  <= m2_prefetch;
-      m3_off       <= m2_off;
-      m3_size      <= m2_size;
-      m3_sbidx     <= m2_sbidx;
-      m3_resp      <= m2_resp;
-      m3_from_wbq  <= m2_from_wbq;
-      m3_vic_dirty <= m2_vic_dirty;
-      m3_vic_line  <= m2_vic_line;
-      m3_asked     <= m2_asked;
-      m3_owned     <= m2_owned;
-      m3_present   <= m2_present;
-      m3_fault     <= m2_fault;
+    if (mp_valid_m2) begin
+      mp_line_m3      <= mp_line_m2;
+      mp_way_m3       <= mp_way_m2;
+      mp_id_m3        <= mp_id_m2;
+      mp_age_m3       <= age_step(mp_age_m2);
+      mp_mshr_m3      <= mp_mshr_m2;
+      mp_beats_m3     <= mp_beats_m2;
+      mp_final_m3     <= mp_final_m2;
+      mp_grant_m3     <= mp_grant_m2;
+      mp_prefetch_m3  <= mp_prefetch_m2;
+      mp_off_m3       <= mp_off_m2;
+      mp_size_m3      <= mp_size_m2;
+      mp_sbidx_m3     <= mp_sbidx_m2;
+      mp_resp_m3      <= mp_resp_m2;
+      mp_from_wbq_m3  <= mp_from_wbq_m2;
+      mp_vic_dirty_m3 <= mp_vic_dirty_m2;
+      mp_vic_line_m3  <= mp_vic_line_m2;
+      mp_asked_m3     <= mp_asked_m2;
+      mp_owned_m3     <= mp_owned_m2;
+      mp_present_m3   <= mp_present_m2;
+      mp_fault_m3     <= mp_fault_m2;
     end
-    if (m2_from_wbq) begin
-      m3_wbq_data <= m2_wbq_data;
+    if (mp_from_wbq_m2) begin
+      mp_wbq_data_m3 <= mp_wbq_data_m2;
     end
   end
 
-  wire m3_is_snoop = m3_valid && (m3_op == OP_SNP || m3_op == OP_REL);
-  wire m3_is_fill = m3_valid && m3_op == OP_FILL;
-  wire m3_is_amo = m3_valid && m3_op == OP_AMO;
-  wire m3_is_pf = m3_valid && m3_op == OP_PF;
-  wire m3_is_prb = m3_valid && m3_op == OP_PRB;
-  wire m3_install = m3_is_fill && m3_final;
-  wire m3_granted = mrsp_valid && mrsp_ok;
-  wire [GRF_SET_W-1:0] m3_set = m3_line[GRF_SET_W-1:0];
+  wire mp_is_snoop_m3 = mp_valid_m3 && (mp_op_m3 == OP_SNP || mp_op_m3 == OP_REL);
+  wire mp_is_fill_m3 = mp_valid_m3 && mp_op_m3 == OP_FILL;
+  wire mp_is_amo_m3 = mp_valid_m3 && mp_op_m3 == OP_AMO;
+  wire mp_is_pf_m3 = mp_valid_m3 && mp_op_m3 == OP_PF;
+  wire mp_is_prb_m3 = mp_valid_m3 && mp_op_m3 == OP_PRB;
+  wire mp_install_m3 = mp_is_fill_m3 && mp_final_m3;
+  wire mp_granted_m3 = mrsp_valid && mrsp_ok;
+  wire [GRF_SET_W-1:0] mp_set_m3 = mp_line_m3[GRF_SET_W-1:0];
 
-  assign m3_snoop = m3_is_snoop;
-  assign m3_fill  = m3_is_fill;
-  assign m3_mshr  = m3_mshr_q;
+  assign mp_snoop_m3 = mp_is_snoop_m3;
+  assign mp_fill_m3  = mp_is_fill_m3;
 
   // Snoop answer
   grf_dpipe_snprsp #(
@@ -330,12 +328,12 @@ module grf_dpipe_mp_out #(
   ) u_snprsp (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (m3_is_snoop),
-      .in_id    (m3_id),
-      .in_resp  (m3_resp),
-      .in_data  (m3_from_wbq ? m3_wbq_data : bank_rdata),
-      .in_rel   (m3_op == OP_REL),
-      .in_age   (m3_age),
+      .in_valid (mp_is_snoop_m3),
+      .in_id    (mp_id_m3),
+      .in_resp  (mp_resp_m3),
+      .in_data  (mp_from_wbq_m3 ? mp_wbq_data_m3 : bank_rdata),
+      .in_rel   (mp_op_m3 == OP_REL),
+      .in_age   (mp_age_m3),
       .out_ready(coh_snp_res_ready),
       .out_valid(dp_snp_res_valid_m3),
       .out_id   (dp_snp_res_id_m3),
@@ -347,114 +345,116 @@ module grf_dpipe_mp_out #(
   );
 
   // Fill install and victim data
-  assign m3_wr_valid = m3_install;
-  assign m3_wr_set = m3_set;
-  assign m3_wr_way = m3_way;
-  assign m3_wr_state = m3_grant;
-  assign m3_wr_hash = hash_fold(m3_line[GRF_LINE_ADDR_W-1:GRF_SET_W]);
-  assign m3_wr_prefetch = m3_prefetch;
+  assign mp_wr_valid_m3 = mp_install_m3;
+  assign mp_wr_set_m3 = mp_set_m3;
+  assign mp_wr_way_m3 = mp_way_m3;
+  assign mp_wr_state_m3 = mp_grant_m3;
+  assign mp_wr_hash_m3 = hash_fold(mp_line_m3[GRF_LINE_ADDR_W-1:GRF_SET_W]);
+  assign mp_wr_prefetch_m3 = mp_prefetch_m3;
 
-  assign dp_fill_valid = m3_install;
-  assign dp_fill_line = m3_line;
-  assign dp_fill_way = m3_way;
-  assign dp_fill_state = m3_grant;
-  assign dp_fill_mshr = m3_mshr_q;
-  assign dp_mpf_done = m3_install;
+  assign dp_fill_valid = mp_install_m3;
+  assign dp_fill_line = mp_line_m3;
+  assign dp_fill_way = mp_way_m3;
+  assign dp_fill_state = mp_grant_m3;
+  assign dp_fill_mshr = mp_mshr_m3;
+  assign dp_mpf_done = mp_install_m3;
 
-  assign dp_vic_valid = m3_is_fill && m3_vic_dirty;
-  assign dp_vic_line = m3_vic_line;
+  assign dp_vic_valid = mp_is_fill_m3 && mp_vic_dirty_m3;
+  assign dp_vic_line = mp_vic_line_m3;
   assign dp_vic_data = bank_rdata;
 
   // AMO old value, aligned to bit 0 and sign-extended from a word
-  wire [GRF_DATA_W-1:0] m3_dword = bank_rdata[m3_off[OFF_W-1:3]*GRF_DATA_W+:GRF_DATA_W];
-  wire [GRF_DATA_W-1:0] m3_shifted = m3_dword >> {m3_off[2:0], 3'b000};
+  wire [GRF_DATA_W-1:0] mp_dword_m3 = bank_rdata[mp_off_m3[OFF_W-1:3]*GRF_DATA_W+:GRF_DATA_W];
+  wire [GRF_DATA_W-1:0] mp_shifted_m3 = mp_dword_m3 >> {mp_off_m3[2:0], 3'b000};
 
   always @(*) begin
-    if (m3_size == GRF_SIZE_D) begin
-      dp_amo_old_data = m3_shifted;
+    if (mp_size_m3 == GRF_SIZE_D) begin
+      dp_amo_old_data = mp_shifted_m3;
     end else begin
-      dp_amo_old_data = {{32{m3_shifted[31]}}, m3_shifted[31:0]};
+      dp_amo_old_data = {{32{mp_shifted_m3[31]}}, mp_shifted_m3[31:0]};
     end
   end
 
-  assign dp_amo_old_valid = m3_is_amo;
-  assign dp_amo_status = m3_fault ? AMO_FAULT : m3_done ? AMO_DONE :
-      m3_granted ? AMO_MISSED : AMO_RETRY;
+  assign dp_amo_old_valid = mp_is_amo_m3;
+  assign dp_amo_status = mp_fault_m3 ? AMO_FAULT : mp_done_m3 ? AMO_DONE :
+      mp_granted_m3 ? AMO_MISSED : AMO_RETRY;
   assign dp_amo_mshr = mrsp_idx;
 
-  assign amo_use_valid = m3_is_amo && m3_done;
-  assign amo_use_set = m3_set;
-  assign amo_use_way = m3_way;
+  assign amo_use_valid = mp_is_amo_m3 && mp_done_m3;
+  assign amo_use_set = mp_set_m3;
+  assign amo_use_way = mp_way_m3;
 
   // Probe results
-  assign dp_pf_issued = m3_is_pf && !m3_present && m3_granted;
-  assign dp_pf_dropped = m3_is_pf && (m3_present || !m3_granted);
-  assign dp_prb_res_valid = m3_is_prb;
-  assign dp_prb_res_idx = m3_sbidx;
-  assign dp_prb_res_owned = m3_owned;
-  assign dp_prb_res_way = m3_way;
-  assign dp_prb_res_mshr = !m3_owned && m3_asked && m3_granted;
-  assign dp_prb_res_retry = !m3_owned && !(m3_asked && m3_granted);
+  assign dp_pf_issued = mp_is_pf_m3 && !mp_present_m3 && mp_granted_m3;
+  assign dp_pf_dropped = mp_is_pf_m3 && (mp_present_m3 || !mp_granted_m3);
+  assign dp_prb_res_valid = mp_is_prb_m3;
+  assign dp_prb_res_idx = mp_sbidx_m3;
+  assign dp_prb_res_owned = mp_owned_m3;
+  assign dp_prb_res_way = mp_way_m3;
+  assign dp_prb_res_mshr = !mp_owned_m3 && mp_asked_m3 && mp_granted_m3;
+  assign dp_prb_res_retry = !mp_owned_m3 && !(mp_asked_m3 && mp_granted_m3);
 
   // --------------------------------------------------------------------------
   // m4
   // --------------------------------------------------------------------------
 
-  reg                 m4_valid;
-  reg [GRF_SET_W-1:0] m4_set;
-  reg [GRF_WAY_W-1:0] m4_way;
-  reg [    OFF_W-1:0] m4_off;
-  reg [          1:0] m4_size;
+  reg                 mp_valid_m4;
+  reg [GRF_SET_W-1:0] mp_set_m4;
+  reg [GRF_WAY_W-1:0] mp_way_m4;
+  reg [    OFF_W-1:0] mp_off_m4;
+  reg [          1:0] mp_size_m4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m4_valid <= 1'b0;
+      mp_valid_m4 <= 1'b0;
     end else begin
-      m4_valid <= m3_is_amo && m3_done;
+      mp_valid_m4 <= mp_is_amo_m3 && mp_done_m3;
     end
   end
 
   always @(posedge clk) begin
-    if (m3_is_amo) begin
-      m4_set  <= m3_set;
-      m4_way  <= m3_way;
-      m4_off  <= m3_off;
-      m4_size <= m3_size;
+    if (mp_is_amo_m3) begin
+      mp_set_m4  <= mp_set_m3;
+      mp_way_m4  <= mp_way_m3;
+      mp_off_m4  <= mp_off_m3;
+      mp_size_m4 <= mp_size_m3;
     end
   end
 
-  wire m4_write = m4_valid && atom_amo_new_valid && atom_amo_new_write;
-  wire [GRF_DW_BYTES-1:0] m4_lanes = ((m4_size == GRF_SIZE_D) ? 8'hFF : 8'h0F) << m4_off[2:0];
-  wire [GRF_DATA_W-1:0] m4_dword = atom_amo_new_data << {m4_off[2:0], 3'b000};
+  wire mp_write_m4 = mp_valid_m4 && atom_amo_new_valid && atom_amo_new_write;
+  wire [GRF_DW_BYTES-1:0] mp_lanes_m4 = ((mp_size_m4 == GRF_SIZE_D) ? 8'hFF : 8'h0F) << mp_off_m4[2:0];
+  wire [GRF_DATA_W-1:0] mp_dword_m4 = atom_amo_new_data << {mp_off_m4[2:0], 3'b000};
 
-  assign m4_wr_valid = m4_write;
-  assign m4_wr_set   = m4_set;
-  assign m4_wr_way   = m4_way;
+  assign mp_wr_valid_m4 = mp_write_m4;
+  assign mp_wr_set_m4   = mp_set_m4;
+  assign mp_wr_way_m4   = mp_way_m4;
 
   // --------------------------------------------------------------------------
   // Data banks of m3 and m4
   // --------------------------------------------------------------------------
 
-  wire [GRF_BANKS-1:0] bank_m3 = m3_is_fill ?
-      {{(GRF_BANKS / 2) {m3_beats[1]}}, {(GRF_BANKS / 2) {m3_beats[0]}}} : {GRF_BANKS{1'b0}};
-  wire [GRF_BANKS-1:0] bank_m4 = m4_valid ? one_bank(m4_off[OFF_W-1:3]) : {GRF_BANKS{1'b0}};
+  wire [GRF_BANKS-1:0] bank_m3 = mp_is_fill_m3 ?
+      {{(GRF_BANKS / 2) {mp_beats_m3[1]}}, {(GRF_BANKS / 2) {mp_beats_m3[0]}}} : {GRF_BANKS{1'b0}};
+  wire [GRF_BANKS-1:0] bank_m4 = mp_valid_m4 ? one_bank(mp_off_m4[OFF_W-1:3]) : {GRF_BANKS{1'b0}};
 
-  assign bank_use  = bank_m3 | bank_m4;
-  assign bank_next = (m3_is_amo && m3_done) ? one_bank(m3_off[OFF_W-1:3]) : {GRF_BANKS{1'b0}};
+  assign bank_use = bank_m3 | bank_m4;
+  assign bank_next = (mp_is_amo_m3 && mp_done_m3) ? one_bank(
+      mp_off_m3[OFF_W-1:3]
+  ) : {GRF_BANKS{1'b0}};
 
   always @(*) begin
     ce_lane = {GRF_LINE_BYTES{1'b0}};
     we_lane = {GRF_LINE_BYTES{1'b0}};
-    row     = {m3_way, m3_set};
+    row     = {mp_way_m3, mp_set_m3};
     wdata   = fill_data;
-    if (m3_is_fill) begin
-      ce_lane = {{(GRF_LINE_BYTES / 2) {m3_beats[1]}}, {(GRF_LINE_BYTES / 2) {m3_beats[0]}}};
+    if (mp_is_fill_m3) begin
+      ce_lane = {{(GRF_LINE_BYTES / 2) {mp_beats_m3[1]}}, {(GRF_LINE_BYTES / 2) {mp_beats_m3[0]}}};
       we_lane = ce_lane;
-    end else if (m4_write) begin
-      ce_lane = {{(GRF_LINE_BYTES - GRF_LANES) {1'b0}}, m4_lanes} << {m4_off[OFF_W-1:3], 3'b000};
+    end else if (mp_write_m4) begin
+      ce_lane = {{(GRF_LINE_BYTES - GRF_LANES) {1'b0}}, mp_lanes_m4} << {mp_off_m4[OFF_W-1:3], 3'b000};
       we_lane = ce_lane;
-      row     = {m4_way, m4_set};
-      wdata   = {GRF_BANKS{m4_dword}};
+      row = {mp_way_m4, mp_set_m4};
+      wdata = {GRF_BANKS{mp_dword_m4}};
     end
   end
 

@@ -43,14 +43,14 @@ module grf_dpipe_st (
     rrb_sb_grant_d0,
     dp_drn_ready_d0,
     mp_bank_next,
-    m2_upd_valid,
-    m2_upd_set,
-    m2_upd_way,
-    m2_upd_state,
+    mp_upd_valid_m2,
+    mp_upd_set_m2,
+    mp_upd_way_m2,
+    mp_upd_state_m2,
     hold_valid,
     hold_line,
-    d1_valid,
-    d1_line,
+    drn_valid_d1,
+    drn_line_d1,
     dr_bank,
     dr_we_lane,
     dr_row,
@@ -125,18 +125,18 @@ module grf_dpipe_st (
 
   // Maintenance pipe banks of the next cycle and its pending state update
   input wire [GRF_BANKS-1:0] mp_bank_next;
-  input wire m2_upd_valid;
-  input wire [GRF_SET_W-1:0] m2_upd_set;
-  input wire [GRF_WAY_W-1:0] m2_upd_way;
-  input wire [1:0] m2_upd_state;
+  input wire mp_upd_valid_m2;
+  input wire [GRF_SET_W-1:0] mp_upd_set_m2;
+  input wire [GRF_WAY_W-1:0] mp_upd_way_m2;
+  input wire [1:0] mp_upd_state_m2;
 
   // Snoop waiting to re-enter m0
   input wire hold_valid;
   input wire [GRF_LINE_ADDR_W-1:0] hold_line;
 
   // d1 for the snoop interlock
-  output wire d1_valid;
-  output wire [GRF_LINE_ADDR_W-1:0] d1_line;
+  output reg drn_valid_d1;
+  output reg [GRF_LINE_ADDR_W-1:0] drn_line_d1;
 
   // d1 bank write
   output wire [GRF_BANKS-1:0] dr_bank;
@@ -184,87 +184,87 @@ module grf_dpipe_st (
   // Lookup t1
   // --------------------------------------------------------------------------
 
-  reg                       t1_valid;
-  reg [   GRF_SQ_IDX_W-1:0] t1_idx;
-  reg [GRF_LINE_ADDR_W-1:0] t1_line;
-  reg [      GRF_SSN_W-1:0] t1_ssn;
-  reg                       t1_ask;
+  reg                       lkp_valid_t1;
+  reg [   GRF_SQ_IDX_W-1:0] lkp_idx_t1;
+  reg [GRF_LINE_ADDR_W-1:0] lkp_line_t1;
+  reg [      GRF_SSN_W-1:0] lkp_ssn_t1;
+  reg                       lkp_ask_t1;
 
   // Committed stores waiting for ownership are older than every lookup, so a
   // lookup asks for an MSHR only while the SB offers no probe. Otherwise it
   // would take the MSHR that frees next, and the SB head would wait longer.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      t1_valid <= 1'b0;
-      t1_ask   <= 1'b0;
+      lkp_valid_t1 <= 1'b0;
+      lkp_ask_t1   <= 1'b0;
     end else begin
-      t1_valid <= lkp_take;
-      t1_ask   <= lkp_take && !sb_prb_valid;
+      lkp_valid_t1 <= lkp_take;
+      lkp_ask_t1   <= lkp_take && !sb_prb_valid;
     end
   end
 
   always @(posedge clk) begin
     if (lkp_take) begin
-      t1_idx  <= sq_lkp_idx_t0;
-      t1_line <= sq_lkp_line_t0;
-      t1_ssn  <= sq_lkp_ssn_t0;
+      lkp_idx_t1  <= sq_lkp_idx_t0;
+      lkp_line_t1 <= sq_lkp_line_t0;
+      lkp_ssn_t1  <= sq_lkp_ssn_t0;
     end
   end
 
-  wire [GRF_SET_W-1:0] t1_set = t1_line[GRF_SET_W-1:0];
-  wire [GRF_TAG_W-1:0] t1_tag = t1_line[GRF_LINE_ADDR_W-1:GRF_SET_W];
-  wire [GRF_WAYS*2-1:0] t1_mesi_row = mesi_q[t1_set*GRF_WAYS*2+:GRF_WAYS*2];
-  reg [GRF_WAYS-1:0] t1_match;
-  reg [GRF_WAYS-1:0] t1_match_next;
-  reg t1_owned;
+  wire [GRF_SET_W-1:0] lkp_set_t1 = lkp_line_t1[GRF_SET_W-1:0];
+  wire [GRF_TAG_W-1:0] lkp_tag_t1 = lkp_line_t1[GRF_LINE_ADDR_W-1:GRF_SET_W];
+  wire [GRF_WAYS*2-1:0] lkp_mesi_row_t1 = mesi_q[lkp_set_t1*GRF_WAYS*2+:GRF_WAYS*2];
+  reg [GRF_WAYS-1:0] lkp_match_t1;
+  reg [GRF_WAYS-1:0] lkp_match_next_t1;
+  reg lkp_owned_t1;
 
   // A tag written in t1 is folded into the match vector for t2
   always @(*) begin
-    t1_owned = 1'b0;
+    lkp_owned_t1 = 1'b0;
     for (way_index = 0; way_index < GRF_WAYS; way_index = way_index + 1) begin
-      t1_match[way_index] = tag_row[way_index*GRF_TAG_W+:GRF_TAG_W] == t1_tag;
-      t1_match_next[way_index] = t1_match[way_index];
-      if (tag_block && tag_wr_set == t1_set && tag_wr_way == way_index[GRF_WAY_W-1:0]) begin
-        t1_match_next[way_index] = tag_wr_tag == t1_tag;
+      lkp_match_t1[way_index] = tag_row[way_index*GRF_TAG_W+:GRF_TAG_W] == lkp_tag_t1;
+      lkp_match_next_t1[way_index] = lkp_match_t1[way_index];
+      if (tag_block && tag_wr_set == lkp_set_t1 && tag_wr_way == way_index[GRF_WAY_W-1:0]) begin
+        lkp_match_next_t1[way_index] = tag_wr_tag == lkp_tag_t1;
       end
-      if (t1_match[way_index] && t1_mesi_row[way_index*2+:2] != GRF_MESI_I) begin
-        t1_owned   = t1_mesi_row[way_index*2+:2] == GRF_MESI_E ||
-            t1_mesi_row[way_index*2+:2] == GRF_MESI_M;
+      if (lkp_match_t1[way_index] && lkp_mesi_row_t1[way_index*2+:2] != GRF_MESI_I) begin
+        lkp_owned_t1   = lkp_mesi_row_t1[way_index*2+:2] == GRF_MESI_E ||
+            lkp_mesi_row_t1[way_index*2+:2] == GRF_MESI_M;
       end
     end
   end
 
-  assign mreq_valid = t1_ask && !t1_owned;
-  assign mreq_line  = t1_line;
-  assign mreq_ssn   = t1_ssn;
+  assign mreq_valid = lkp_ask_t1 && !lkp_owned_t1;
+  assign mreq_line  = lkp_line_t1;
+  assign mreq_ssn   = lkp_ssn_t1;
 
   // --------------------------------------------------------------------------
   // Lookup t2
   // --------------------------------------------------------------------------
 
-  reg                       t2_valid;
-  reg [   GRF_SQ_IDX_W-1:0] t2_idx;
-  reg [GRF_LINE_ADDR_W-1:0] t2_line;
-  reg [       GRF_WAYS-1:0] t2_match;
+  reg                       lkp_valid_t2;
+  reg [   GRF_SQ_IDX_W-1:0] lkp_idx_t2;
+  reg [GRF_LINE_ADDR_W-1:0] lkp_line_t2;
+  reg [       GRF_WAYS-1:0] lkp_match_t2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      t2_valid <= 1'b0;
+      lkp_valid_t2 <= 1'b0;
     end else begin
-      t2_valid <= t1_valid;
+      lkp_valid_t2 <= lkp_valid_t1;
     end
   end
 
   always @(posedge clk) begin
-    if (t1_valid) begin
-      t2_idx   <= t1_idx;
-      t2_line  <= t1_line;
-      t2_match <= t1_match_next;
+    if (lkp_valid_t1) begin
+      lkp_idx_t2   <= lkp_idx_t1;
+      lkp_line_t2  <= lkp_line_t1;
+      lkp_match_t2 <= lkp_match_next_t1;
     end
   end
 
-  wire [ GRF_SET_W-1:0] t2_set = t2_line[GRF_SET_W-1:0];
-  wire [GRF_WAYS*2-1:0] t2_mesi_row = mesi_q[t2_set*GRF_WAYS*2+:GRF_WAYS*2];
+  wire [ GRF_SET_W-1:0] lkp_set_t2 = lkp_line_t2[GRF_SET_W-1:0];
+  wire [GRF_WAYS*2-1:0] lkp_mesi_row_t2 = mesi_q[lkp_set_t2*GRF_WAYS*2+:GRF_WAYS*2];
 
   // State is read again in t2 so that the hint is never older than the cycle
   // it is delivered in; a fill of the line in this cycle is folded in.
@@ -273,140 +273,136 @@ module grf_dpipe_st (
     hint_way   = {GRF_WAY_W{1'b0}};
     hint_owned = 1'b0;
     for (way_index = GRF_WAYS - 1; way_index >= 0; way_index = way_index - 1) begin
-      if (t2_match[way_index] && t2_mesi_row[way_index*2+:2] != GRF_MESI_I) begin
+      if (lkp_match_t2[way_index] && lkp_mesi_row_t2[way_index*2+:2] != GRF_MESI_I) begin
         hint_hit = 1'b1;
         hint_way = way_index[GRF_WAY_W-1:0];
-        hint_owned = t2_mesi_row[way_index*2+:2] == GRF_MESI_E ||
-            t2_mesi_row[way_index*2+:2] == GRF_MESI_M;
+        hint_owned = lkp_mesi_row_t2[way_index*2+:2] == GRF_MESI_E ||
+            lkp_mesi_row_t2[way_index*2+:2] == GRF_MESI_M;
       end
     end
-    if (fill_valid && fill_line == t2_line) begin
+    if (fill_valid && fill_line == lkp_line_t2) begin
       hint_hit   = 1'b1;
       hint_way   = fill_way;
       hint_owned = fill_state == GRF_MESI_E || fill_state == GRF_MESI_M;
     end
   end
 
-  assign hint_valid = t2_valid;
-  assign hint_idx   = t2_idx;
+  assign hint_valid = lkp_valid_t2;
+  assign hint_idx   = lkp_idx_t2;
 
   // --------------------------------------------------------------------------
   // Drain d0
   // --------------------------------------------------------------------------
 
-  reg [GRF_BANKS-1:0] d0_banks;
+  reg [GRF_BANKS-1:0] drn_banks_d0;
   integer bank_index;
 
   always @(*) begin
     for (bank_index = 0; bank_index < GRF_BANKS; bank_index = bank_index + 1) begin
-      d0_banks[bank_index] = |sb_drn_mask_d0[bank_index*GRF_LANES+:GRF_LANES];
+      drn_banks_d0[bank_index] = |sb_drn_mask_d0[bank_index*GRF_LANES+:GRF_LANES];
     end
   end
 
   // The maintenance pipe's banks of the next cycle are known now, so a drain
   // is taken only when its d1 write cannot meet them.
-  assign dp_drn_ready_d0 = !(|(d0_banks & mp_bank_next)) &&
+  assign dp_drn_ready_d0 = !(|(drn_banks_d0 & mp_bank_next)) &&
       !(hold_valid && hold_line == sb_drn_line_d0);
 
-  wire d0_take = sb_drn_valid_d0 && dp_drn_ready_d0 && (!sb_rrb_valid_d0 || rrb_sb_grant_d0);
+  wire drn_take_d0 = sb_drn_valid_d0 && dp_drn_ready_d0 && (!sb_rrb_valid_d0 || rrb_sb_grant_d0);
 
-  assign wake = d0_take ? d0_banks : {GRF_BANKS{1'b0}};
+  assign wake = drn_take_d0 ? drn_banks_d0 : {GRF_BANKS{1'b0}};
 
   // --------------------------------------------------------------------------
   // Drain d1
   // --------------------------------------------------------------------------
 
-  reg                       d1_valid_q;
-  reg                       d1_chain;
-  reg [   GRF_SB_IDX_W-1:0] d1_idx;
-  reg [GRF_LINE_ADDR_W-1:0] d1_line_q;
-  reg [      GRF_WAY_W-1:0] d1_way;
-  reg [     GRF_LINE_W-1:0] d1_data;
-  reg [ GRF_LINE_BYTES-1:0] d1_mask;
-  reg [      GRF_BANKS-1:0] d1_banks;
-  reg [    GRF_WPRED_W-1:0] d1_hash;
+  reg                      drn_chain_d1;
+  reg [  GRF_SB_IDX_W-1:0] drn_idx_d1;
+  reg [     GRF_WAY_W-1:0] drn_way_d1;
+  reg [    GRF_LINE_W-1:0] drn_data_d1;
+  reg [GRF_LINE_BYTES-1:0] drn_mask_d1;
+  reg [     GRF_BANKS-1:0] drn_banks_d1;
+  reg [   GRF_WPRED_W-1:0] drn_hash_d1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      d1_valid_q <= 1'b0;
-      d1_chain   <= 1'b0;
+      drn_valid_d1 <= 1'b0;
+      drn_chain_d1 <= 1'b0;
     end else begin
-      d1_valid_q <= d0_take;
-      d1_chain   <= d0_take && sb_drn_chain_d0;
+      drn_valid_d1 <= drn_take_d0;
+      drn_chain_d1 <= drn_take_d0 && sb_drn_chain_d0;
     end
   end
 
   always @(posedge clk) begin
-    if (d0_take) begin
-      d1_idx    <= sb_drn_idx_d0;
-      d1_line_q <= sb_drn_line_d0;
-      d1_way    <= sb_drn_way_d0;
-      d1_data   <= sb_drn_data_d0;
-      d1_mask   <= sb_drn_mask_d0;
-      d1_banks  <= d0_banks;
-      d1_hash   <= hash_fold(sb_drn_line_d0[GRF_LINE_ADDR_W-1:GRF_SET_W]);
+    if (drn_take_d0) begin
+      drn_idx_d1   <= sb_drn_idx_d0;
+      drn_line_d1  <= sb_drn_line_d0;
+      drn_way_d1   <= sb_drn_way_d0;
+      drn_data_d1  <= sb_drn_data_d0;
+      drn_mask_d1  <= sb_drn_mask_d0;
+      drn_banks_d1 <= drn_banks_d0;
+      drn_hash_d1  <= hash_fold(sb_drn_line_d0[GRF_LINE_ADDR_W-1:GRF_SET_W]);
     end
   end
 
-  wire [GRF_SET_W-1:0] d1_set = d1_line_q[GRF_SET_W-1:0];
-  wire [1:0] d1_flop_state = mesi_q[{d1_set, d1_way}*2+:2];
-  wire d1_bypass = m2_upd_valid && m2_upd_set == d1_set && m2_upd_way == d1_way;
-  wire [1:0] d1_state = d1_bypass ? m2_upd_state : d1_flop_state;
+  wire [GRF_SET_W-1:0] drn_set_d1 = drn_line_d1[GRF_SET_W-1:0];
+  wire [1:0] drn_flop_state_d1 = mesi_q[{drn_set_d1, drn_way_d1}*2+:2];
+  wire drn_bypass_d1 = mp_upd_valid_m2 && mp_upd_set_m2 == drn_set_d1 && mp_upd_way_m2 == drn_way_d1;
+  wire [1:0] drn_state_d1 = drn_bypass_d1 ? mp_upd_state_m2 : drn_flop_state_d1;
 
   // The hash check catches a hint whose way now holds another line
-  wire d1_same_line = hash_q[{d1_set, d1_way}*GRF_WPRED_W+:GRF_WPRED_W] == d1_hash;
-  wire d1_owned = (d1_state == GRF_MESI_E || d1_state == GRF_MESI_M) && d1_same_line;
+  wire drn_same_line_d1 = hash_q[{drn_set_d1, drn_way_d1}*GRF_WPRED_W+:GRF_WPRED_W] == drn_hash_d1;
+  wire drn_owned_d1 = (drn_state_d1 == GRF_MESI_E || drn_state_d1 == GRF_MESI_M) && drn_same_line_d1;
 
   // A chained drain follows the drain now in d2 and is cancelled with it, so
   // that no younger in-order store is written ahead of an older one.
-  wire d2_cancelled;
-  wire d1_chain_cancel = d1_chain && d2_cancelled;
-  wire d1_write = d1_valid_q && d1_owned && !d1_chain_cancel;
+  wire drn_cancelled_d2;
+  wire drn_chain_cancel_d1 = drn_chain_d1 && drn_cancelled_d2;
+  wire drn_write_d1 = drn_valid_d1 && drn_owned_d1 && !drn_chain_cancel_d1;
 
-  assign d1_valid = d1_valid_q;
-  assign d1_line = d1_line_q;
 
-  assign dr_bank = d1_valid_q ? d1_banks : {GRF_BANKS{1'b0}};
-  assign dr_we_lane = d1_write ? d1_mask : {GRF_LINE_BYTES{1'b0}};
-  assign dr_row = {d1_way, d1_set};
-  assign dr_wdata = d1_data;
+  assign dr_bank = drn_valid_d1 ? drn_banks_d1 : {GRF_BANKS{1'b0}};
+  assign dr_we_lane = drn_write_d1 ? drn_mask_d1 : {GRF_LINE_BYTES{1'b0}};
+  assign dr_row = {drn_way_d1, drn_set_d1};
+  assign dr_wdata = drn_data_d1;
 
-  assign wr_valid = d1_write;
-  assign wr_set = d1_set;
-  assign wr_way = d1_way;
+  assign wr_valid = drn_write_d1;
+  assign wr_set = drn_set_d1;
+  assign wr_way = drn_way_d1;
 
   // --------------------------------------------------------------------------
   // Drain d2
   // --------------------------------------------------------------------------
 
-  reg                    d2_valid;
-  reg                    d2_ok;
-  reg                    d2_lost;
-  reg [GRF_SB_IDX_W-1:0] d2_idx;
+  reg                    drn_valid_d2;
+  reg                    drn_ok_d2;
+  reg                    drn_lost_d2;
+  reg [GRF_SB_IDX_W-1:0] drn_idx_d2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      d2_valid <= 1'b0;
-      d2_ok    <= 1'b0;
-      d2_lost  <= 1'b0;
+      drn_valid_d2 <= 1'b0;
+      drn_ok_d2    <= 1'b0;
+      drn_lost_d2  <= 1'b0;
     end else begin
-      d2_valid <= d1_valid_q;
-      d2_ok    <= d1_write;
-      d2_lost  <= d1_valid_q && !d1_owned;
+      drn_valid_d2 <= drn_valid_d1;
+      drn_ok_d2    <= drn_write_d1;
+      drn_lost_d2  <= drn_valid_d1 && !drn_owned_d1;
     end
   end
 
-  assign d2_cancelled = d2_valid && !d2_ok;
+  assign drn_cancelled_d2 = drn_valid_d2 && !drn_ok_d2;
 
   always @(posedge clk) begin
-    if (d1_valid_q) begin
-      d2_idx <= d1_idx;
+    if (drn_valid_d1) begin
+      drn_idx_d2 <= drn_idx_d1;
     end
   end
 
-  assign done_valid = d2_valid;
-  assign done_idx = d2_idx;
-  assign done_ok = d2_ok;
-  assign done_lost = d2_lost;
+  assign done_valid = drn_valid_d2;
+  assign done_idx = drn_idx_d2;
+  assign done_ok = drn_ok_d2;
+  assign done_lost = drn_lost_d2;
 
 endmodule

@@ -5,22 +5,22 @@
 module grf_dpipe_state (
     clk,
     rst_n,
-    m2_wr_valid,
-    m2_wr_set,
-    m2_wr_way,
-    m2_wr_state,
-    m3_wr_valid,
-    m3_wr_set,
-    m3_wr_way,
-    m3_wr_state,
-    m3_wr_hash,
-    m3_wr_prefetch,
-    m4_wr_valid,
-    m4_wr_set,
-    m4_wr_way,
-    d1_wr_valid,
-    d1_wr_set,
-    d1_wr_way,
+    mp_wr_valid_m2,
+    mp_wr_set_m2,
+    mp_wr_way_m2,
+    mp_wr_state_m2,
+    mp_wr_valid_m3,
+    mp_wr_set_m3,
+    mp_wr_way_m3,
+    mp_wr_state_m3,
+    mp_wr_hash_m3,
+    mp_wr_prefetch_m3,
+    mp_wr_valid_m4,
+    mp_wr_set_m4,
+    mp_wr_way_m4,
+    drn_wr_valid_d1,
+    drn_wr_set_d1,
+    drn_wr_way_d1,
     plru_up_valid,
     plru_up_set,
     plru_up_way,
@@ -43,26 +43,26 @@ module grf_dpipe_state (
   input wire rst_n;
 
   // Snoop and eviction updates (m2)
-  input wire m2_wr_valid;
-  input wire [GRF_SET_W-1:0] m2_wr_set;
-  input wire [GRF_WAY_W-1:0] m2_wr_way;
-  input wire [1:0] m2_wr_state;
+  input wire mp_wr_valid_m2;
+  input wire [GRF_SET_W-1:0] mp_wr_set_m2;
+  input wire [GRF_WAY_W-1:0] mp_wr_way_m2;
+  input wire [1:0] mp_wr_state_m2;
 
   // Fill install (m3)
-  input wire m3_wr_valid;
-  input wire [GRF_SET_W-1:0] m3_wr_set;
-  input wire [GRF_WAY_W-1:0] m3_wr_way;
-  input wire [1:0] m3_wr_state;
-  input wire [GRF_WPRED_W-1:0] m3_wr_hash;
-  input wire m3_wr_prefetch;
+  input wire mp_wr_valid_m3;
+  input wire [GRF_SET_W-1:0] mp_wr_set_m3;
+  input wire [GRF_WAY_W-1:0] mp_wr_way_m3;
+  input wire [1:0] mp_wr_state_m3;
+  input wire [GRF_WPRED_W-1:0] mp_wr_hash_m3;
+  input wire mp_wr_prefetch_m3;
 
   // AMO write (m4) and drain write (d1), both E to M
-  input wire m4_wr_valid;
-  input wire [GRF_SET_W-1:0] m4_wr_set;
-  input wire [GRF_WAY_W-1:0] m4_wr_way;
-  input wire d1_wr_valid;
-  input wire [GRF_SET_W-1:0] d1_wr_set;
-  input wire [GRF_WAY_W-1:0] d1_wr_way;
+  input wire mp_wr_valid_m4;
+  input wire [GRF_SET_W-1:0] mp_wr_set_m4;
+  input wire [GRF_WAY_W-1:0] mp_wr_way_m4;
+  input wire drn_wr_valid_d1;
+  input wire [GRF_SET_W-1:0] drn_wr_set_d1;
+  input wire [GRF_WAY_W-1:0] drn_wr_way_d1;
 
   // PLRU touches, source 0 first
   input wire [PLRU_SOURCES-1:0] plru_up_valid;
@@ -151,10 +151,10 @@ module grf_dpipe_state (
       for (way_index = 0; way_index < GRF_WAYS; way_index = way_index + 1) begin : g_way
         localparam integer ENTRY = set_index * GRF_WAYS + way_index;
 
-        wire hit_m2 = m2_wr_valid && m2_wr_set == set_index && m2_wr_way == way_index;
-        wire hit_m3 = m3_wr_valid && m3_wr_set == set_index && m3_wr_way == way_index;
-        wire hit_m4 = m4_wr_valid && m4_wr_set == set_index && m4_wr_way == way_index;
-        wire hit_d1 = d1_wr_valid && d1_wr_set == set_index && d1_wr_way == way_index;
+        wire hit_m2 = mp_wr_valid_m2 && mp_wr_set_m2 == set_index && mp_wr_way_m2 == way_index;
+        wire hit_m3 = mp_wr_valid_m3 && mp_wr_set_m3 == set_index && mp_wr_way_m3 == way_index;
+        wire hit_m4 = mp_wr_valid_m4 && mp_wr_set_m4 == set_index && mp_wr_way_m4 == way_index;
+        wire hit_d1 = drn_wr_valid_d1 && drn_wr_set_d1 == set_index && drn_wr_way_d1 == way_index;
         wire hit_clr = pfm_clr_valid && pfm_clr_set == set_index && pfm_clr_way == way_index;
 
         reg [1:0] state;
@@ -170,9 +170,9 @@ module grf_dpipe_state (
           if (!rst_n) begin
             state <= GRF_MESI_I;
           end else if (hit_m2) begin
-            state <= m2_wr_state;
+            state <= mp_wr_state_m2;
           end else if (hit_m3) begin
-            state <= m3_wr_state;
+            state <= mp_wr_state_m3;
           end else if (hit_m4 || hit_d1) begin
             state <= GRF_MESI_M;
           end
@@ -181,7 +181,7 @@ module grf_dpipe_state (
         // Way-prediction hash
         always @(posedge clk) begin
           if (hit_m3) begin
-            hash <= m3_wr_hash;
+            hash <= mp_wr_hash_m3;
           end
         end
 
@@ -189,10 +189,10 @@ module grf_dpipe_state (
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             prefetched <= 1'b0;
-          end else if (hit_m2 && m2_wr_state == GRF_MESI_I) begin
+          end else if (hit_m2 && mp_wr_state_m2 == GRF_MESI_I) begin
             prefetched <= 1'b0;
           end else if (hit_m3) begin
-            prefetched <= m3_wr_prefetch;
+            prefetched <= mp_wr_prefetch_m3;
           end else if (hit_clr) begin
             prefetched <= 1'b0;
           end

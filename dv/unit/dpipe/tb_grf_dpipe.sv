@@ -2438,18 +2438,18 @@ module tb_grf_dpipe;
   always @(posedge clk) begin
     if (rst_n) begin
       mispred_count += int'(dp_ev_mispred[0]) + int'(dp_ev_mispred[1]);
-      retry_count += int'(u_dut.u_mp.m1_retry);
-      cover_wbb_abort += int'(u_dut.u_mp.m2_is_fill && u_dut.u_mp.m2_victim &&
-                              u_dut.u_mp.m2_vic_dirty && !mshr_wbb_free);
-      cover_reserved_abort += int'(u_dut.u_mp.m2_is_fill && u_dut.u_mp.m2_victim &&
-                                   u_dut.u_mp.m2_reserved[u_dut.u_mp.m2_vic_way]);
+      retry_count += int'(u_dut.u_mp.mp_retry_m1);
+      cover_wbb_abort += int'(u_dut.u_mp.mp_is_fill_m2 && u_dut.u_mp.mp_victim_m2 &&
+                              u_dut.u_mp.mp_vic_dirty_m2 && !mshr_wbb_free);
+      cover_reserved_abort += int'(u_dut.u_mp.mp_is_fill_m2 && u_dut.u_mp.mp_victim_m2 &&
+                                   u_dut.u_mp.mp_reserved_m2[u_dut.u_mp.mp_vic_way_m2]);
       cover_tag_block += int'(u_dut.tag_wr_valid && lq_ld_valid_s0 != 0);
-      cover_overtaken += int'(u_dut.g_pipe[0].u_ld.s2_valid && u_dut.g_pipe[0].u_ld.s2_overtaken_now);
-      cover_drain_bypass += int'(u_dut.u_st.d1_valid_q && u_dut.u_st.d1_bypass);
+      cover_overtaken += int'(u_dut.g_pipe[0].u_ld.ld_valid_s2 && u_dut.g_pipe[0].u_ld.ld_overtaken_now_s2);
+      cover_drain_bypass += int'(u_dut.u_st.drn_valid_d1 && u_dut.u_st.drn_bypass_d1);
       cover_answer_queued += int'(u_dut.u_mp.resp_count != 0);
       cover_boost += int'(u_dut.u_mp.u_sel.boosted != 0 && !u_dut.u_mp.u_sel.block);
-      cover_split_fill += int'(u_dut.u_mp.m2_is_fill && !u_dut.u_mp.m2_first);
-      cover_upgrade += int'(u_dut.u_mp.m2_is_fill && u_dut.u_mp.m2_first && !u_dut.u_mp.m2_victim);
+      cover_split_fill += int'(u_dut.u_mp.mp_is_fill_m2 && !u_dut.u_mp.mp_first_m2);
+      cover_upgrade += int'(u_dut.u_mp.mp_is_fill_m2 && u_dut.u_mp.mp_first_m2 && !u_dut.u_mp.mp_victim_m2);
     end
   end
 
