@@ -451,7 +451,7 @@ bind grf_dpipe_mp grf_dpipe_mp_sva u_grf_dpipe_mp_sva (
     .mp_hit_m2         (mp_hit_m2),
     .mp_state_m2       (mp_state_m2),
     .mp_cur_state_m2   (mp_cur_state_m2),
-    .mp_data_use_m2    (bank_m2 != 8'd0),
+    .mp_data_use_m2    (mp_banks_m2 != 8'd0),
     .out_data_use      (out_bank != 8'd0),
     .mp_retry_m1       (mp_retry_m1),
     .hold_valid_q      (hold_valid_q),

@@ -445,6 +445,12 @@ module grf_dpipe (
   wire [                   ROW_W-1:0] tag_wr_row;
   wire [               GRF_WAY_W-1:0] tag_wr_way;
   wire [               GRF_TAG_W-1:0] tag_wr_tag;
+  wire                                tag_busy;
+  wire                                snoop_lost_valid;
+  wire [         GRF_LINE_ADDR_W-1:0] snoop_lost_line;
+  wire                                evict_valid;
+  wire [               GRF_SET_W-1:0] evict_set;
+  wire [               GRF_WAY_W-1:0] evict_way;
 
   grf_dpipe_tags u_tags (
       .clk     (clk),
@@ -657,9 +663,11 @@ module grf_dpipe (
           .sq_fwd_ssn_s2     (sq_fwd_ssn_s2[pipe*GRF_SSN_W+:GRF_SSN_W]),
           .sb_fwd_mask_s2    (sb_fwd_mask_s2[pipe*GRF_DW_BYTES+:GRF_DW_BYTES]),
           .sb_fwd_data_s2    (sb_fwd_data_s2[pipe*GRF_DATA_W+:GRF_DATA_W]),
-          .lost_valid        (dp_lost_valid),
-          .lost_line         (dp_lost_line),
-          .lost_kind         (dp_lost_kind),
+          .snoop_lost_valid  (snoop_lost_valid),
+          .snoop_lost_line   (snoop_lost_line),
+          .evict_valid       (evict_valid),
+          .evict_set         (evict_set),
+          .evict_way         (evict_way),
           .fill_valid        (dp_fill_valid),
           .fill_line         (dp_fill_line),
           .mreq_valid        (dp_mreq_valid[pipe]),
@@ -724,6 +732,7 @@ module grf_dpipe (
       .sq_lkp_line_t0 (sq_lkp_line_t0),
       .sq_lkp_ssn_t0  (sq_lkp_ssn_t0),
       .dp_lkp_ready_t0(dp_lkp_ready_t0),
+      .tag_busy       (tag_busy),
       .tag_block      (tag_wr_valid),
       .tag_wr_set     (tag_wr_set),
       .tag_wr_way     (tag_wr_way),
@@ -842,6 +851,7 @@ module grf_dpipe (
       .tag_wr_row           (tag_wr_row),
       .tag_wr_way           (tag_wr_way),
       .tag_wr_tag           (tag_wr_tag),
+      .tag_busy             (tag_busy),
       .mesi_q               (mesi_q),
       .plru_q               (plru_q),
       .mp_wr_valid_m2       (mp_wr_valid_m2),
@@ -913,6 +923,11 @@ module grf_dpipe (
       .dp_lost_valid        (dp_lost_valid),
       .dp_lost_line         (dp_lost_line),
       .dp_lost_kind         (dp_lost_kind),
+      .snoop_lost_valid     (snoop_lost_valid),
+      .snoop_lost_line      (snoop_lost_line),
+      .evict_valid          (evict_valid),
+      .evict_set            (evict_set),
+      .evict_way            (evict_way),
       .mreq_valid           (dp_mreq_valid[PORT_MP]),
       .mreq_line            (dp_mreq_line[PORT_MP*GRF_LINE_ADDR_W+:GRF_LINE_ADDR_W]),
       .mreq_kind            (dp_mreq_kind[PORT_MP*2+:2]),

@@ -42,9 +42,11 @@ module grf_dpipe_ld (
     sq_fwd_ssn_s2,
     sb_fwd_mask_s2,
     sb_fwd_data_s2,
-    lost_valid,
-    lost_line,
-    lost_kind,
+    snoop_lost_valid,
+    snoop_lost_line,
+    evict_valid,
+    evict_set,
+    evict_way,
     fill_valid,
     fill_line,
     mreq_valid,
@@ -144,9 +146,11 @@ module grf_dpipe_ld (
   input wire [GRF_DATA_W-1:0] sb_fwd_data_s2;
 
   // Broadcasts that overtake a load between its read and its result
-  input wire lost_valid;
-  input wire [GRF_LINE_ADDR_W-1:0] lost_line;
-  input wire [1:0] lost_kind;
+  input wire snoop_lost_valid;
+  input wire [GRF_LINE_ADDR_W-1:0] snoop_lost_line;
+  input wire evict_valid;
+  input wire [GRF_SET_W-1:0] evict_set;
+  input wire [GRF_WAY_W-1:0] evict_way;
   input wire fill_valid;
   input wire [GRF_LINE_ADDR_W-1:0] fill_line;
 
@@ -234,6 +238,7 @@ module grf_dpipe_ld (
   wire [2*GRF_DW_BYTES-1:0] span_s0 = {{GRF_DW_BYTES{1'b0}}, size_mask_s0} << offset_s0;
   wire misalign_s0 = |span_s0[2*GRF_DW_BYTES-1:GRF_DW_BYTES];
   wire [GRF_SET_W-1:0] set_s0 = ld_addr_s0[GRF_LINE_OFF_W+:GRF_SET_W];
+  wire [GRF_SETS-1:0] set_sel_s0 = {{(GRF_SETS - 1) {1'b0}}, 1'b1} << set_s0;
 
   always @(*) begin
     case (ld_size_s0)
@@ -242,18 +247,6 @@ module grf_dpipe_ld (
       GRF_SIZE_W: size_mask_s0 = 8'h0F;
       default:    size_mask_s0 = 8'hFF;
     endcase
-  end
-
-  // Valid bits for the prediction are taken with the hashes, so a way filled
-  // in s0 is never compared against its old hash
-  wire    [GRF_WAYS*2-1:0] ld_mesi_row_s0 = mesi_q[set_s0*GRF_WAYS*2+:GRF_WAYS*2];
-  reg     [  GRF_WAYS-1:0] ld_way_valid_s0;
-  integer                  valid_way;
-
-  always @(*) begin
-    for (valid_way = 0; valid_way < GRF_WAYS; valid_way = valid_way + 1) begin
-      ld_way_valid_s0[valid_way] = ld_mesi_row_s0[valid_way*2+:2] != GRF_MESI_I;
-    end
   end
 
   assign tag_rd_ce  = ld_valid_s0 && !misalign_s0;
@@ -276,62 +269,93 @@ module grf_dpipe_ld (
     end
   endfunction
 
+  // The flush of the load's s0 cycle is checked in s1 from registered copies,
+  // which keeps the ROB tag of the issue port off the flush compare.
+  reg                     flush_valid_q;
+  reg [GRF_ROB_TAG_W-1:0] flush_age_q;
+  reg [GRF_ROB_TAG_W-1:0] rob_head_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_valid_q <= 1'b0;
+    end else begin
+      flush_valid_q <= flush_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    flush_age_q <= flush_age;
+    rob_head_q  <= rob_head;
+  end
+
   // --------------------------------------------------------------------------
   // s1
   // --------------------------------------------------------------------------
 
-  reg                            ld_valid_s1;
-  reg [        GRF_LQ_IDX_W-1:0] ld_idx_s1;
-  reg [       GRF_ROB_TAG_W-1:0] ld_rob_s1;
-  reg [            GRF_PA_W-1:0] ld_addr_s1;
-  reg [                     1:0] ld_size_s1;
-  reg                            ld_signed_s1;
-  reg [           GRF_SSN_W-1:0] ld_ptr_s1;
-  reg                            ld_way_known_s1;
-  reg [           GRF_WAY_W-1:0] ld_way_s1;
-  reg                            ld_oldest_s1;
-  reg [        GRF_DW_BYTES-1:0] ld_mask_s1;
-  reg                            ld_misalign_s1;
-  reg                            ld_tag_block_s1;
-  reg [         GRF_WPRED_W-1:0] ld_hash_s1;
-  reg [GRF_WAYS*GRF_WPRED_W-1:0] ld_hash_row_s1;
-  reg [            GRF_WAYS-1:0] ld_hash_valid_s1;
-
-  reg                            ld_flushed_s1;
+  reg                     ld_valid_s1;
+  reg [ GRF_LQ_IDX_W-1:0] ld_idx_s1;
+  reg [GRF_ROB_TAG_W-1:0] ld_rob_s1;
+  reg [     GRF_PA_W-1:0] ld_addr_s1;
+  reg [              1:0] ld_size_s1;
+  reg                     ld_signed_s1;
+  reg [    GRF_SSN_W-1:0] ld_ptr_s1;
+  reg                     ld_way_known_s1;
+  reg [    GRF_WAY_W-1:0] ld_way_s1;
+  reg                     ld_oldest_s1;
+  reg [ GRF_DW_BYTES-1:0] ld_mask_s1;
+  reg                     ld_misalign_s1;
+  reg                     ld_tag_block_s1;
+  reg [  GRF_WPRED_W-1:0] ld_hash_s1;
+  reg [     GRF_SETS-1:0] ld_set_sel_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ld_valid_s1   <= 1'b0;
-      ld_flushed_s1 <= 1'b0;
+      ld_valid_s1 <= 1'b0;
     end else begin
-      ld_valid_s1   <= ld_valid_s0;
-      ld_flushed_s1 <= ld_valid_s0 && removed(ld_rob_s0);
+      ld_valid_s1 <= ld_valid_s0;
     end
   end
 
   always @(posedge clk) begin
     if (ld_valid_s0) begin
-      ld_idx_s1        <= ld_idx_s0;
-      ld_rob_s1        <= ld_rob_s0;
-      ld_addr_s1       <= ld_addr_s0;
-      ld_size_s1       <= ld_size_s0;
-      ld_signed_s1     <= ld_signed_s0;
-      ld_ptr_s1        <= ld_ptr_s0;
-      ld_way_known_s1  <= ld_way_known_s0;
-      ld_way_s1        <= ld_way_s0;
-      ld_oldest_s1     <= ld_oldest_s0;
-      ld_mask_s1       <= span_s0[GRF_DW_BYTES-1:0];
-      ld_misalign_s1   <= misalign_s0;
-      ld_tag_block_s1  <= tag_block;
-      ld_hash_s1       <= hash_fold(ld_addr_s0[GRF_TAG_LSB+:GRF_TAG_W]);
-      ld_hash_row_s1   <= hash_q[set_s0*GRF_WAYS*GRF_WPRED_W+:GRF_WAYS*GRF_WPRED_W];
-      ld_hash_valid_s1 <= ld_way_valid_s0;
+      ld_idx_s1       <= ld_idx_s0;
+      ld_rob_s1       <= ld_rob_s0;
+      ld_addr_s1      <= ld_addr_s0;
+      ld_size_s1      <= ld_size_s0;
+      ld_signed_s1    <= ld_signed_s0;
+      ld_ptr_s1       <= ld_ptr_s0;
+      ld_way_known_s1 <= ld_way_known_s0;
+      ld_way_s1       <= ld_way_s0;
+      ld_oldest_s1    <= ld_oldest_s0;
+      ld_mask_s1      <= span_s0[GRF_DW_BYTES-1:0];
+      ld_misalign_s1  <= misalign_s0;
+      ld_tag_block_s1 <= tag_block;
+      ld_hash_s1      <= hash_fold(ld_addr_s0[GRF_TAG_LSB+:GRF_TAG_W]);
+      ld_set_sel_s1   <= set_sel_s0;
     end
   end
 
+  wire ld_flushed_s1 = flush_valid_q && ((ld_rob_s1 - rob_head_q) >= flush_age_q);
   wire [GRF_SET_W-1:0] ld_set_s1 = ld_addr_s1[GRF_LINE_OFF_W+:GRF_SET_W];
   wire [GRF_LINE_ADDR_W-1:0] ld_line_s1 = ld_addr_s1[GRF_PA_W-1:GRF_LINE_OFF_W];
-  wire [GRF_WAYS*2-1:0] ld_mesi_row_s1 = mesi_q[ld_set_s1*GRF_WAYS*2+:GRF_WAYS*2];
+  wire [OFF_W-1:0] ld_offset_s1 = ld_addr_s1[OFF_W-1:0];
+
+  // State and hashes of the set, read together with a one-hot set select
+  reg [GRF_WAYS*2-1:0] ld_mesi_row_s1;
+  reg [GRF_WAYS*GRF_WPRED_W-1:0] ld_hash_row_s1;
+  integer set_index;
+
+  always @(*) begin
+    ld_mesi_row_s1 = {(GRF_WAYS * 2) {1'b0}};
+    ld_hash_row_s1 = {(GRF_WAYS * GRF_WPRED_W) {1'b0}};
+    for (set_index = 0; set_index < GRF_SETS; set_index = set_index + 1) begin
+      ld_mesi_row_s1 = ld_mesi_row_s1 | ({(GRF_WAYS * 2) {ld_set_sel_s1[set_index]}} &
+          mesi_q[set_index*GRF_WAYS*2+:GRF_WAYS*2]);
+      ld_hash_row_s1 = ld_hash_row_s1 | ({(GRF_WAYS * GRF_WPRED_W) {ld_set_sel_s1[set_index]}} &
+          hash_q[set_index*GRF_WAYS*GRF_WPRED_W+:GRF_WAYS*GRF_WPRED_W]);
+    end
+  end
+
   reg [GRF_WAYS-1:0] ld_way_valid_s1;
   reg [GRF_WAYS-1:0] ld_tag_match_s1;
   reg [GRF_WAYS-1:0] ld_hash_match_s1;
@@ -342,17 +366,20 @@ module grf_dpipe_ld (
       ld_way_valid_s1[way_index] = ld_mesi_row_s1[way_index*2+:2] != GRF_MESI_I;
       ld_tag_match_s1[way_index] = tag_row[way_index*GRF_TAG_W+:GRF_TAG_W] ==
           ld_addr_s1[GRF_TAG_LSB+:GRF_TAG_W];
-      ld_hash_match_s1[way_index] = ld_hash_valid_s1[way_index] &&
+      ld_hash_match_s1[way_index] = ld_way_valid_s1[way_index] &&
           ld_hash_row_s1[way_index*GRF_WPRED_W+:GRF_WPRED_W] == ld_hash_s1;
     end
   end
 
-  // Way prediction picks the row read at the end of s1; the tag compare only
-  // checks it in s2, because the macro output is too late for the address.
+  // Way prediction picks the row read at the end of s1. The tag compare runs
+  // beside it and is checked against the prediction in s2, because the tag
+  // macro output is too late for the data macro address.
   wire ld_hit_any_hash_s1 = |ld_hash_match_s1;
   wire ld_pred_ok_s1 = ld_way_known_s1 || (regs_en_waypred && ld_hit_any_hash_s1);
   wire [GRF_WAY_W-1:0] ld_pred_way_s1 = ld_way_known_s1 ? ld_way_s1 : first_way(ld_hash_match_s1);
   wire [GRF_WAYS-1:0] ld_hit_ways_s1 = ld_tag_match_s1 & ld_way_valid_s1;
+  wire [GRF_WAY_W-1:0] ld_hit_way_s1 = first_way(ld_hit_ways_s1);
+  wire ld_way_right_s1 = ld_pred_ok_s1 && ld_pred_way_s1 == ld_hit_way_s1;
 
   assign bank_req = ld_valid_s1 && !ld_misalign_s1 && !ld_tag_block_s1 && ld_pred_ok_s1;
   assign bank_sel = ld_addr_s1[OFF_W+:GRF_BANK_W];
@@ -363,31 +390,64 @@ module grf_dpipe_ld (
   assign fwd_mask_s1 = ld_mask_s1;
   assign fwd_ptr_s1 = ld_ptr_s1;
 
-  wire ld_overtaken_s1 = (lost_valid && lost_kind != 2'd2 && lost_line == ld_line_s1) ||
+  // An eviction of the set is matched by way against the load's own tag hit
+  wire ld_evicted_s1 = evict_valid && evict_set == ld_set_s1 && ld_hit_ways_s1[evict_way];
+  wire ld_overtaken_s1 = (snoop_lost_valid && snoop_lost_line == ld_line_s1) || ld_evicted_s1 ||
       (fill_valid && fill_line == ld_line_s1);
+
+  // Byte selects of the alignment, one-hot so that s2 needs no shifter
+  reg [GRF_DW_BYTES*GRF_DW_BYTES-1:0] ld_byte_sel_s1;
+  reg [GRF_DW_BYTES-1:0] ld_sign_sel_s1;
+  reg [GRF_DW_BYTES-1:0] ld_sign_fill_s1;
+  reg [OFF_W:0] ld_bytes_s1;
+  integer out_byte;
+  integer in_byte;
+
+  always @(*) begin
+    case (ld_size_s1)
+      GRF_SIZE_B: ld_bytes_s1 = 4'd1;
+      GRF_SIZE_H: ld_bytes_s1 = 4'd2;
+      GRF_SIZE_W: ld_bytes_s1 = 4'd4;
+      default:    ld_bytes_s1 = 4'd8;
+    endcase
+    for (out_byte = 0; out_byte < GRF_DW_BYTES; out_byte = out_byte + 1) begin
+      ld_sign_fill_s1[out_byte] = ld_signed_s1 && out_byte[OFF_W:0] >= ld_bytes_s1;
+      for (in_byte = 0; in_byte < GRF_DW_BYTES; in_byte = in_byte + 1) begin
+        ld_byte_sel_s1[out_byte*GRF_DW_BYTES+in_byte] = out_byte[OFF_W:0] < ld_bytes_s1 &&
+            in_byte[OFF_W:0] == {1'b0, ld_offset_s1} + out_byte[OFF_W:0];
+      end
+    end
+    for (in_byte = 0; in_byte < GRF_DW_BYTES; in_byte = in_byte + 1) begin
+      ld_sign_sel_s1[in_byte] = ld_signed_s1 &&
+          in_byte[OFF_W:0] == {1'b0, ld_offset_s1} + ld_bytes_s1 - 1'b1;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // s2
   // --------------------------------------------------------------------------
 
-  reg ld_valid_s2;
-  reg [GRF_LQ_IDX_W-1:0] ld_idx_s2;
-  reg [GRF_ROB_TAG_W-1:0] ld_rob_s2;
-  reg [GRF_PA_W-1:0] ld_addr_s2;
-  reg [1:0] ld_size_s2;
-  reg ld_signed_s2;
-  reg ld_oldest_s2;
-  reg [GRF_DW_BYTES-1:0] ld_mask_s2;
-  reg ld_misalign_s2;
-  reg ld_tag_block_s2;
-  reg [GRF_WAYS-1:0] ld_hit_ways_s2;
-  reg ld_pred_ok_s2;
-  reg [GRF_WAY_W-1:0] ld_pred_way_s2;
-  reg ld_granted_s2;
-  reg ld_overtaken_s2;
-  reg ld_predicting_s2;
+  reg                                 ld_valid_s2;
+  reg [             GRF_LQ_IDX_W-1:0] ld_idx_s2;
+  reg [            GRF_ROB_TAG_W-1:0] ld_rob_s2;
+  reg [                 GRF_PA_W-1:0] ld_addr_s2;
+  reg                                 ld_oldest_s2;
+  reg [             GRF_DW_BYTES-1:0] ld_mask_s2;
+  reg                                 ld_misalign_s2;
+  reg                                 ld_tag_block_s2;
+  reg [                 GRF_WAYS-1:0] ld_hit_ways_s2;
+  reg                                 ld_hit_s2;
+  reg [                GRF_WAY_W-1:0] ld_hit_way_s2;
+  reg                                 ld_way_right_s2;
+  reg                                 ld_granted_s2;
+  reg                                 ld_overtaken_s2;
+  reg                                 ld_predicting_s2;
+  reg [                GRF_BANKS-1:0] ld_bank_sel_s2;
+  reg [GRF_DW_BYTES*GRF_DW_BYTES-1:0] ld_byte_sel_s2;
+  reg [             GRF_DW_BYTES-1:0] ld_sign_sel_s2;
+  reg [             GRF_DW_BYTES-1:0] ld_sign_fill_s2;
 
-  reg ld_flushed_s2;
+  reg                                 ld_flushed_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -404,41 +464,48 @@ module grf_dpipe_ld (
       ld_idx_s2        <= ld_idx_s1;
       ld_rob_s2        <= ld_rob_s1;
       ld_addr_s2       <= ld_addr_s1;
-      ld_size_s2       <= ld_size_s1;
-      ld_signed_s2     <= ld_signed_s1;
       ld_oldest_s2     <= ld_oldest_s1;
       ld_mask_s2       <= ld_mask_s1;
       ld_misalign_s2   <= ld_misalign_s1;
       ld_tag_block_s2  <= ld_tag_block_s1;
       ld_hit_ways_s2   <= ld_hit_ways_s1;
-      ld_pred_ok_s2    <= ld_pred_ok_s1;
-      ld_pred_way_s2   <= ld_pred_way_s1;
+      ld_hit_s2        <= |ld_hit_ways_s1;
+      ld_hit_way_s2    <= ld_hit_way_s1;
+      ld_way_right_s2  <= ld_way_right_s1;
       ld_granted_s2    <= bank_req && bank_gnt;
       ld_overtaken_s2  <= ld_overtaken_s1;
       ld_predicting_s2 <= regs_en_waypred && !ld_way_known_s1;
+      ld_bank_sel_s2   <= {{(GRF_BANKS - 1) {1'b0}}, 1'b1} << ld_addr_s1[OFF_W+:GRF_BANK_W];
+      ld_byte_sel_s2   <= ld_byte_sel_s1;
+      ld_sign_sel_s2   <= ld_sign_sel_s1;
+      ld_sign_fill_s2  <= ld_sign_fill_s1;
     end
   end
 
   wire [GRF_LINE_ADDR_W-1:0] ld_line_s2 = ld_addr_s2[GRF_PA_W-1:GRF_LINE_OFF_W];
-  wire [OFF_W-1:0] ld_offset_s2 = ld_addr_s2[OFF_W-1:0];
-  wire ld_hit_s2 = |ld_hit_ways_s2;
-  wire [GRF_WAY_W-1:0] ld_hit_way_s2 = first_way(ld_hit_ways_s2);
-  wire [GRF_DATA_W-1:0] ld_cache_s2 = bank_rdata[ld_addr_s2[OFF_W+:GRF_BANK_W]*GRF_DATA_W+:GRF_DATA_W];
+  wire [GRF_SET_W-1:0] ld_set_s2 = ld_addr_s2[GRF_LINE_OFF_W+:GRF_SET_W];
   wire [GRF_DW_BYTES-1:0] ld_sq_bytes_s2 = sq_fwd_mask_s2 & ld_mask_s2;
   wire [GRF_DW_BYTES-1:0] ld_fwd_bytes_s2 = (sq_fwd_mask_s2 | sb_fwd_mask_s2) & ld_mask_s2;
   wire ld_all_fwd_s2 = ld_fwd_bytes_s2 == ld_mask_s2;
-  wire ld_overtaken_now_s2 = ld_overtaken_s2 ||
-      (lost_valid && lost_kind != 2'd2 && lost_line == ld_line_s2) ||
+  wire ld_evicted_s2 = evict_valid && evict_set == ld_set_s2 && ld_hit_ways_s2[evict_way];
+  wire ld_overtaken_now_s2 = ld_overtaken_s2 || ld_evicted_s2 ||
+      (snoop_lost_valid && snoop_lost_line == ld_line_s2) ||
       (fill_valid && fill_line == ld_line_s2);
-  wire ld_way_right_s2 = ld_pred_ok_s2 && ld_pred_way_s2 == ld_hit_way_s2;
 
   // Merge per byte, SQ over SB over cache, then align and extend
+  reg [GRF_DATA_W-1:0] ld_cache_s2;
   reg [GRF_DATA_W-1:0] ld_merged_s2;
-  reg [GRF_DATA_W-1:0] ld_shifted_s2;
   reg [GRF_DATA_W-1:0] ld_result_s2;
+  reg ld_sign_s2;
+  integer bank_index;
   integer byte_index;
 
   always @(*) begin
+    ld_cache_s2 = {GRF_DATA_W{1'b0}};
+    for (bank_index = 0; bank_index < GRF_BANKS; bank_index = bank_index + 1) begin
+      ld_cache_s2 = ld_cache_s2 | ({GRF_DATA_W{ld_bank_sel_s2[bank_index]}} &
+          bank_rdata[bank_index*GRF_DATA_W+:GRF_DATA_W]);
+    end
     for (byte_index = 0; byte_index < GRF_DW_BYTES; byte_index = byte_index + 1) begin
       if (sq_fwd_mask_s2[byte_index]) begin
         ld_merged_s2[byte_index*8+:8] = sq_fwd_data_s2[byte_index*8+:8];
@@ -448,13 +515,17 @@ module grf_dpipe_ld (
         ld_merged_s2[byte_index*8+:8] = ld_cache_s2[byte_index*8+:8];
       end
     end
-    ld_shifted_s2 = ld_merged_s2 >> {ld_offset_s2, 3'b000};
-    case (ld_size_s2)
-      GRF_SIZE_B: ld_result_s2 = {{56{ld_signed_s2 & ld_shifted_s2[7]}}, ld_shifted_s2[7:0]};
-      GRF_SIZE_H: ld_result_s2 = {{48{ld_signed_s2 & ld_shifted_s2[15]}}, ld_shifted_s2[15:0]};
-      GRF_SIZE_W: ld_result_s2 = {{32{ld_signed_s2 & ld_shifted_s2[31]}}, ld_shifted_s2[31:0]};
-      default:    ld_result_s2 = ld_shifted_s2;
-    endcase
+    ld_sign_s2 = 1'b0;
+    for (in_byte = 0; in_byte < GRF_DW_BYTES; in_byte = in_byte + 1) begin
+      ld_sign_s2 = ld_sign_s2 | (ld_sign_sel_s2[in_byte] & ld_merged_s2[in_byte*8+7]);
+    end
+    for (out_byte = 0; out_byte < GRF_DW_BYTES; out_byte = out_byte + 1) begin
+      ld_result_s2[out_byte*8+:8] = {8{ld_sign_fill_s2[out_byte] & ld_sign_s2}};
+      for (in_byte = 0; in_byte < GRF_DW_BYTES; in_byte = in_byte + 1) begin
+        ld_result_s2[out_byte*8+:8] = ld_result_s2[out_byte*8+:8] |
+            ({8{ld_byte_sel_s2[out_byte*GRF_DW_BYTES+in_byte]}} & ld_merged_s2[in_byte*8+:8]);
+      end
+    end
   end
 
   // Outcome
@@ -500,7 +571,7 @@ module grf_dpipe_ld (
   assign mreq_oldest = ld_oldest_s2;
 
   assign use_valid = ld_valid_s2 && ld_outcome_s2 == OUT_HIT;
-  assign use_set = ld_addr_s2[GRF_LINE_OFF_W+:GRF_SET_W];
+  assign use_set = ld_set_s2;
   assign use_way = ld_hit_way_s2;
 
   assign alt_ready = !ld_valid_s2;

@@ -48,6 +48,7 @@ module grf_dpipe_mp (
     tag_wr_row,
     tag_wr_way,
     tag_wr_tag,
+    tag_busy,
     mesi_q,
     plru_q,
     mp_wr_valid_m2,
@@ -119,6 +120,11 @@ module grf_dpipe_mp (
     dp_lost_valid,
     dp_lost_line,
     dp_lost_kind,
+    snoop_lost_valid,
+    snoop_lost_line,
+    evict_valid,
+    evict_set,
+    evict_way,
     mreq_valid,
     mreq_line,
     mreq_kind,
@@ -238,6 +244,9 @@ module grf_dpipe_mp (
   output wire [GRF_WAY_W-1:0] tag_wr_way;
   output wire [GRF_TAG_W-1:0] tag_wr_tag;
 
+  // Tag write possible this cycle, from registers only
+  output wire tag_busy;
+
   input wire [ENTRIES*2-1:0] mesi_q;
   input wire [GRF_SETS*GRF_PLRU_W-1:0] plru_q;
 
@@ -323,6 +332,11 @@ module grf_dpipe_mp (
   output wire dp_lost_valid;
   output wire [GRF_LINE_ADDR_W-1:0] dp_lost_line;
   output wire [1:0] dp_lost_kind;
+  output wire snoop_lost_valid;
+  output wire [GRF_LINE_ADDR_W-1:0] snoop_lost_line;
+  output wire evict_valid;
+  output wire [GRF_SET_W-1:0] evict_set;
+  output wire [GRF_WAY_W-1:0] evict_way;
 
   // MSHR port 3 (m2), answer in m3
   output wire mreq_valid;
@@ -591,6 +605,8 @@ module grf_dpipe_mp (
   wire [GRF_TAG_W-1:0] mp_tag_m1 = mp_line_m1[GRF_LINE_ADDR_W-1:GRF_SET_W];
   wire [GRF_WAYS*2-1:0] mp_mesi_row_m1 = mesi_q[mp_set_m1*GRF_WAYS*2+:GRF_WAYS*2];
   reg [GRF_WAYS-1:0] mp_way_valid_m1;
+  reg [GRF_WAYS-1:0] mp_way_dirty_m1;
+  reg [GRF_WAYS-1:0] mp_tag_match_m1;
   reg mp_tag_hit_m1;
   reg [GRF_WAY_W-1:0] mp_tag_way_m1;
 
@@ -599,7 +615,10 @@ module grf_dpipe_mp (
     mp_tag_way_m1 = {GRF_WAY_W{1'b0}};
     for (way_index = GRF_WAYS - 1; way_index >= 0; way_index = way_index - 1) begin
       mp_way_valid_m1[way_index] = mp_mesi_row_m1[way_index*2+:2] != GRF_MESI_I;
-      if (mp_way_valid_m1[way_index] && tag_row[way_index*GRF_TAG_W+:GRF_TAG_W] == mp_tag_m1) begin
+      mp_way_dirty_m1[way_index] = mp_mesi_row_m1[way_index*2+:2] == GRF_MESI_M;
+      mp_tag_match_m1[way_index] = mp_way_valid_m1[way_index] &&
+          tag_row[way_index*GRF_TAG_W+:GRF_TAG_W] == mp_tag_m1;
+      if (mp_tag_match_m1[way_index]) begin
         mp_tag_hit_m1 = 1'b1;
         mp_tag_way_m1 = way_index[GRF_WAY_W-1:0];
       end
@@ -612,6 +631,15 @@ module grf_dpipe_mp (
   wire [1:0] mp_state_m1 = mp_mesi_row_m1[mp_use_way_m1*2+:2];
   wire mp_hit_m1 = mp_kept_way_m1 ? mp_state_m1 != GRF_MESI_I : mp_tag_hit_m1;
   wire mp_victim_m1 = mp_op_m1 == OP_FILL && mp_first_m1 && !mp_tag_hit_m1;
+
+  // Banks that the operation will hold in m2. A snoop counts as dirty from
+  // its matching ways directly, without the way choice, because drains wait
+  // on this in the same cycle.
+  wire mp_dirty_snoop_m1 = mp_snoop_m1 && |(mp_tag_match_m1 & mp_way_dirty_m1);
+  wire [GRF_BANKS-1:0] mp_banks_next_m1 = (mp_dirty_snoop_m1 || mp_victim_m1) ?
+      {GRF_BANKS{1'b1}} : (mp_op_m1 == OP_AMO) ? one_bank(
+      mp_off_m1[OFF_W-1:3]
+  ) : {GRF_BANKS{1'b0}};
 
   // Snoop against the RRB and against a drain in d1
   wire mp_meet_m1 = drn_valid_d1 && drn_line_d1 == mp_line_m1;
@@ -711,14 +739,18 @@ module grf_dpipe_mp (
   reg [     GRF_LINE_W-1:0] mp_wbq_data_m2;
   reg [          ROW_W-1:0] mp_tag_row_m2;
   reg [       GRF_WAYS-1:0] mp_reserved_m2;
+  reg [       GRF_SETS-1:0] mp_set_sel_m2;
+  reg [      GRF_BANKS-1:0] mp_banks_m2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mp_valid_m2 <= 1'b0;
       mp_op_m2    <= OP_SNP;
+      mp_banks_m2 <= {GRF_BANKS{1'b0}};
     end else begin
       mp_valid_m2 <= mp_go_m1;
       mp_op_m2    <= mp_op_m1;
+      mp_banks_m2 <= mp_go_m1 ? mp_banks_next_m1 : {GRF_BANKS{1'b0}};
     end
   end
 
@@ -746,6 +778,7 @@ module grf_dpipe_mp (
       mp_victim_m2   <= mp_victim_m1;
       mp_reserved_m2 <= mp_reserved_m1;
       mp_tag_row_m2  <= tag_row;
+      mp_set_sel_m2  <= {{(GRF_SETS - 1) {1'b0}}, 1'b1} << mp_set_m1;
     end
     if (mp_valid_m1 && mp_snoop_m1) begin
       mp_wbq_hit_m2    <= mshr_wbq_hit;
@@ -755,7 +788,18 @@ module grf_dpipe_mp (
   end
 
   wire [GRF_SET_W-1:0] mp_set_m2 = mp_line_m2[GRF_SET_W-1:0];
-  wire [GRF_WAYS*2-1:0] mp_mesi_row_m2 = mesi_q[mp_set_m2*GRF_WAYS*2+:GRF_WAYS*2];
+  reg [GRF_WAYS*2-1:0] mp_mesi_row_m2;
+  integer set_index;
+
+  // State is read again in m2, through a one-hot set select taken in m1
+  always @(*) begin
+    mp_mesi_row_m2 = {(GRF_WAYS * 2) {1'b0}};
+    for (set_index = 0; set_index < GRF_SETS; set_index = set_index + 1) begin
+      mp_mesi_row_m2 = mp_mesi_row_m2 | ({(GRF_WAYS * 2) {mp_set_sel_m2[set_index]}} &
+          mesi_q[set_index*GRF_WAYS*2+:GRF_WAYS*2]);
+    end
+  end
+
   wire [1:0] mp_cur_state_m2 = mp_mesi_row_m2[mp_way_m2*2+:2];
   wire mp_cur_owned_m2 = mp_cur_state_m2 == GRF_MESI_E || mp_cur_state_m2 == GRF_MESI_M;
   wire mp_is_snoop_m2 = mp_valid_m2 && mp_snoop_m2;
@@ -804,6 +848,7 @@ module grf_dpipe_mp (
 
   // Tags of invalid ways are written as zero so that no row holds unknown bits
   assign tag_wr_valid = mp_evict_m2;
+  assign tag_busy = mp_is_fill_m2 && mp_victim_m2;
   assign tag_wr_set = mp_set_m2;
   assign tag_wr_way = mp_vic_way_m2;
   assign tag_wr_tag = mp_tag_m2;
@@ -868,6 +913,15 @@ module grf_dpipe_mp (
   assign dp_lost_valid = mp_wr_valid_m2;
   assign dp_lost_line = mp_is_snoop_m2 ? mp_line_m2 : {mp_vic_tag_m2, mp_set_m2};
   assign dp_lost_kind = !mp_is_snoop_m2 ? LOST_EVICT : mp_unique_m2 ? LOST_UNIQUE : LOST_SHARED;
+
+  // The same broadcast in the form that the load pipes match. A shared snoop
+  // leaves loads alone, and an eviction is matched by set and way, so the
+  // victim tag never sits on the path from coh_vic_way_m2.
+  assign snoop_lost_valid = mp_is_snoop_m2 && mp_snp_change_m2 && mp_unique_m2;
+  assign snoop_lost_line = mp_line_m2;
+  assign evict_valid = mp_evict_m2 && mp_vic_valid_m2;
+  assign evict_set = mp_set_m2;
+  assign evict_way = mp_vic_way_m2;
 
   assign dp_snp_line_valid_m2 = mp_is_snoop_m2;
   assign dp_snp_line_m2 = mp_line_m2;
@@ -973,12 +1027,7 @@ module grf_dpipe_mp (
 
   // At most one stage uses the banks in a cycle, because of the m0 block
   wire mp_read_line_m2 = (mp_is_snoop_m2 && mp_snp_dirty_m2) || (mp_evict_m2 && mp_vic_dirty_m2);
-  wire [GRF_BANKS-1:0] bank_m2 = ((mp_is_snoop_m2 && mp_snp_dirty_m2) || (mp_is_fill_m2 && mp_victim_m2)) ?
-      {GRF_BANKS{1'b1}} : mp_is_amo_m2 ? one_bank(
-      mp_off_m2[OFF_W-1:3]
-  ) : {GRF_BANKS{1'b0}};
-
-  assign mp_bank = bank_m2 | out_bank;
+  assign mp_bank = mp_banks_m2 | out_bank;
 
   always @(*) begin
     mp_ce_lane = out_ce_lane;
@@ -998,11 +1047,7 @@ module grf_dpipe_mp (
   end
 
   // Banks of the next cycle, from registers only, for drains and clock gates
-  wire mp_dirty_snoop_m1 = mp_valid_m1 && mp_snoop_m1 && mp_hit_m1 && mp_state_m1 == GRF_MESI_M;
-  wire [GRF_BANKS-1:0] next_m2 = (mp_dirty_snoop_m1 || (mp_valid_m1 && mp_victim_m1)) ?
-      {GRF_BANKS{1'b1}} : (mp_valid_m1 && mp_op_m1 == OP_AMO) ? one_bank(
-      mp_off_m1[OFF_W-1:3]
-  ) : {GRF_BANKS{1'b0}};
+  wire [GRF_BANKS-1:0] next_m2 = mp_valid_m1 ? mp_banks_next_m1 : {GRF_BANKS{1'b0}};
   wire [GRF_BANKS-1:0] next_m3 = mp_is_fill_m2 ? beat_banks(mp_beats_m2) : {GRF_BANKS{1'b0}};
 
   assign mp_bank_next = next_m2 | next_m3 | out_bank_next;

@@ -10,6 +10,7 @@ module grf_dpipe_st (
     sq_lkp_line_t0,
     sq_lkp_ssn_t0,
     dp_lkp_ready_t0,
+    tag_busy,
     tag_block,
     tag_wr_set,
     tag_wr_way,
@@ -81,7 +82,10 @@ module grf_dpipe_st (
   input wire [GRF_SSN_W-1:0] sq_lkp_ssn_t0;
   output wire dp_lkp_ready_t0;
 
-  // Tag copy and the fill's tag write
+  // Tag copy and the fill's tag write. A lookup waits while a write is
+  // possible, which is known from registers, and only the write itself is
+  // folded into the match.
+  input wire tag_busy;
   input wire tag_block;
   input wire [GRF_SET_W-1:0] tag_wr_set;
   input wire [GRF_WAY_W-1:0] tag_wr_way;
@@ -174,9 +178,9 @@ module grf_dpipe_st (
   // Lookup t0
   // --------------------------------------------------------------------------
 
-  wire lkp_take = sq_lkp_valid_t0 && !tag_block;
+  wire lkp_take = sq_lkp_valid_t0 && !tag_busy;
 
-  assign dp_lkp_ready_t0 = !tag_block;
+  assign dp_lkp_ready_t0 = !tag_busy;
   assign tag_rd_ce = lkp_take;
   assign tag_rd_set = sq_lkp_line_t0[GRF_SET_W-1:0];
 
