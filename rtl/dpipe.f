@@ -2,6 +2,7 @@
 rtl/common/grf_ram_sp.v
 rtl/common/grf_clkgate.v
 rtl/dpipe/grf_dpipe_state.v
+rtl/dpipe/grf_dpipe_pfm.v
 rtl/dpipe/grf_dpipe_tags.v
 rtl/dpipe/grf_dpipe_bank.v
 rtl/dpipe/grf_dpipe_data.v

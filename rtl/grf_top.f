@@ -30,6 +30,7 @@ rtl/rrb/grf_rrb_rel.v
 rtl/rrb/grf_rrb_pin.v
 rtl/rrb/grf_rrb.v
 rtl/dpipe/grf_dpipe_state.v
+rtl/dpipe/grf_dpipe_pfm.v
 rtl/dpipe/grf_dpipe_tags.v
 rtl/dpipe/grf_dpipe_bank.v
 rtl/dpipe/grf_dpipe_data.v

@@ -320,7 +320,7 @@ module grf_dpipe (
   output wire [1:0] dp_lost_kind;
   output wire dp_fill_used_valid;
   output wire [GRF_MSHR_IDX_W-1:0] dp_fill_used_mshr;
-  output reg dp_pf_used_valid;
+  output wire dp_pf_used_valid;
 
   // MSHR requests
   output wire [PORTS-1:0] dp_mreq_valid;
@@ -486,38 +486,23 @@ module grf_dpipe (
   wire [      GRF_WAY_W-1:0] amo_use_way;
 
   // Prefetched lines: the first demand use in a cycle is reported and cleared
-  localparam integer PF_SOURCES = 4;
+  wire                       pf_clr_valid;
+  wire [      GRF_SET_W-1:0] pf_clr_set;
+  wire [      GRF_WAY_W-1:0] pf_clr_way;
 
-  wire    [          PF_SOURCES-1:0] pf_src_valid = {amo_use_valid, st_wr_valid, ld_use_valid};
-  wire    [PF_SOURCES*GRF_SET_W-1:0] pf_src_set = {amo_use_set, st_wr_set, ld_use_set};
-  wire    [PF_SOURCES*GRF_WAY_W-1:0] pf_src_way = {amo_use_way, st_wr_way, ld_use_way};
-  reg                                pf_clr_valid;
-  reg     [           GRF_SET_W-1:0] pf_clr_set;
-  reg     [           GRF_WAY_W-1:0] pf_clr_way;
-  integer                            pf_source;
+  grf_dpipe_pfm u_pfm (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .use_valid({amo_use_valid, st_wr_valid, ld_use_valid}),
+      .use_set  ({amo_use_set, st_wr_set, ld_use_set}),
+      .use_way  ({amo_use_way, st_wr_way, ld_use_way}),
+      .pfm_q    (pfm_q),
+      .clr_valid(pf_clr_valid),
+      .clr_set  (pf_clr_set),
+      .clr_way  (pf_clr_way)
+  );
 
-  always @(*) begin
-    pf_clr_valid = 1'b0;
-    pf_clr_set   = {GRF_SET_W{1'b0}};
-    pf_clr_way   = {GRF_WAY_W{1'b0}};
-    for (pf_source = PF_SOURCES - 1; pf_source >= 0; pf_source = pf_source - 1) begin
-      if (pf_src_valid[pf_source] &&
-          pfm_q[{pf_src_set[pf_source*GRF_SET_W+:GRF_SET_W],
-                 pf_src_way[pf_source*GRF_WAY_W+:GRF_WAY_W]}]) begin
-        pf_clr_valid = 1'b1;
-        pf_clr_set   = pf_src_set[pf_source*GRF_SET_W+:GRF_SET_W];
-        pf_clr_way   = pf_src_way[pf_source*GRF_WAY_W+:GRF_WAY_W];
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dp_pf_used_valid <= 1'b0;
-    end else begin
-      dp_pf_used_valid <= pf_clr_valid;
-    end
-  end
+  assign dp_pf_used_valid = pf_clr_valid;
 
   grf_dpipe_state u_state (
       .clk              (clk),

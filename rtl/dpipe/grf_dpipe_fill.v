@@ -96,14 +96,23 @@ module grf_dpipe_fill (
   // Offer check
   // --------------------------------------------------------------------------
 
-  // A FRESH entry of the same line means the offer was already installed
+  // Each entry's verdict is formed before the offer's index picks it, so the
+  // index only drives a one-hot select. A FRESH entry of the same line means
+  // the offer was already installed.
+  reg [GRF_MSHR_ENTRIES-1:0] entry_ok;
+  reg [GRF_MSHR_ENTRIES-1:0] offer_sel;
+
   always @(*) begin
-    case (phase[of_idx])
-      PHASE_FILLING: of_ok = (of_beats & ~written[of_idx]) != {GRF_BEATS{1'b0}};
-      PHASE_FRESH:   of_ok = line[of_idx] != of_line;
-      default:       of_ok = 1'b1;
-    endcase
-    of_ok = of_ok && of_valid && !of_inflight[of_idx] && of_beats != {GRF_BEATS{1'b0}};
+    for (entry = 0; entry < GRF_MSHR_ENTRIES; entry = entry + 1) begin
+      case (phase[entry])
+        PHASE_FILLING: entry_ok[entry] = (of_beats & ~written[entry]) != {GRF_BEATS{1'b0}};
+        PHASE_FRESH:   entry_ok[entry] = line[entry] != of_line;
+        default:       entry_ok[entry] = 1'b1;
+      endcase
+      entry_ok[entry]  = entry_ok[entry] && !of_inflight[entry];
+      offer_sel[entry] = of_idx == entry[GRF_MSHR_IDX_W-1:0];
+    end
+    of_ok = of_valid && of_beats != {GRF_BEATS{1'b0}} && |(entry_ok & offer_sel);
   end
 
   assign of_cont = phase[of_idx] == PHASE_FILLING;
@@ -125,26 +134,40 @@ module grf_dpipe_fill (
     end
   end
 
+  // The first source whose line is fresh reports its entry. The entry of
+  // every source is found from registers, and the late use strobes only
+  // choose among the sources.
+  reg [   GRF_MSHR_ENTRIES-1:0] fresh_hit   [0:USES-1];
+  reg [               USES-1:0] fresh_any;
+  reg [USES*GRF_MSHR_IDX_W-1:0] fresh_entry;
+  reg [               USES-1:0] fresh_taken;
+
   always @(*) begin
-    use_fresh  = {GRF_LD_PORTS{1'b0}};
-    used_valid = 1'b0;
-    used_mshr  = {GRF_MSHR_IDX_W{1'b0}};
-    used_clear = {GRF_MSHR_ENTRIES{1'b0}};
     for (source = 0; source < USES; source = source + 1) begin
-      for (entry = 0; entry < GRF_MSHR_ENTRIES; entry = entry + 1) begin
-        if (use_valid[source] && phase[entry] == PHASE_FRESH &&
+      fresh_entry[source*GRF_MSHR_IDX_W+:GRF_MSHR_IDX_W] = {GRF_MSHR_IDX_W{1'b0}};
+      for (entry = GRF_MSHR_ENTRIES - 1; entry >= 0; entry = entry - 1) begin
+        fresh_hit[source][entry] = phase[entry] == PHASE_FRESH &&
             line[entry][GRF_SET_W-1:0] == use_set[source*GRF_SET_W+:GRF_SET_W] &&
-            way[entry] == use_way[source*GRF_WAY_W+:GRF_WAY_W]) begin
-          if (source < GRF_LD_PORTS) begin
-            use_fresh[source] = 1'b1;
-          end
-          if (!used_valid) begin
-            used_valid        = 1'b1;
-            used_mshr         = entry[GRF_MSHR_IDX_W-1:0];
-            used_clear[entry] = 1'b1;
-          end
+            way[entry] == use_way[source*GRF_WAY_W+:GRF_WAY_W];
+        if (fresh_hit[source][entry]) begin
+          fresh_entry[source*GRF_MSHR_IDX_W+:GRF_MSHR_IDX_W] = entry[GRF_MSHR_IDX_W-1:0];
         end
       end
+      fresh_any[source] = |fresh_hit[source];
+    end
+    fresh_taken = use_valid & fresh_any;
+    use_fresh   = fresh_taken[GRF_LD_PORTS-1:0];
+
+    used_valid  = |fresh_taken;
+    used_mshr   = {GRF_MSHR_IDX_W{1'b0}};
+    for (source = USES - 1; source >= 0; source = source - 1) begin
+      if (fresh_taken[source]) begin
+        used_mshr = fresh_entry[source*GRF_MSHR_IDX_W+:GRF_MSHR_IDX_W];
+      end
+    end
+    used_clear = {GRF_MSHR_ENTRIES{1'b0}};
+    if (used_valid) begin
+      used_clear[used_mshr] = 1'b1;
     end
   end
 

@@ -98,6 +98,7 @@ module grf_dpipe_mp_out #(
   localparam integer AGE_W = 5;
   localparam integer OFF_W = GRF_LINE_OFF_W;
   localparam integer COUNT_W = $clog2(RESP_DEPTH) + 1;
+  localparam integer WORDS = GRF_LINE_W / 32;
 
   localparam [2:0] OP_SNP = 3'd0;
   localparam [2:0] OP_REL = 3'd1;
@@ -258,6 +259,8 @@ module grf_dpipe_mp_out #(
   reg [                1:0] mp_grant_m3;
   reg                       mp_prefetch_m3;
   reg [          OFF_W-1:0] mp_off_m3;
+  reg [          WORDS-1:0] mp_word_sel_m3;
+  reg [      GRF_BANKS-1:0] mp_dword_sel_m3;
   reg [                1:0] mp_size_m3;
   reg [   GRF_SB_IDX_W-1:0] mp_sbidx_m3;
   reg [                2:0] mp_resp_m3;
@@ -294,6 +297,8 @@ module grf_dpipe_mp_out #(
       mp_grant_m3     <= mp_grant_m2;
       mp_prefetch_m3  <= mp_prefetch_m2;
       mp_off_m3       <= mp_off_m2;
+      mp_word_sel_m3  <= {{(WORDS - 1) {1'b0}}, 1'b1} << mp_off_m2[OFF_W-1:2];
+      mp_dword_sel_m3 <= one_bank(mp_off_m2[OFF_W-1:3]);
       mp_size_m3      <= mp_size_m2;
       mp_sbidx_m3     <= mp_sbidx_m2;
       mp_resp_m3      <= mp_resp_m2;
@@ -363,15 +368,26 @@ module grf_dpipe_mp_out #(
   assign dp_vic_line = mp_vic_line_m3;
   assign dp_vic_data = bank_rdata;
 
-  // AMO old value, aligned to bit 0 and sign-extended from a word
-  wire [GRF_DATA_W-1:0] mp_dword_m3 = bank_rdata[mp_off_m3[OFF_W-1:3]*GRF_DATA_W+:GRF_DATA_W];
-  wire [GRF_DATA_W-1:0] mp_shifted_m3 = mp_dword_m3 >> {mp_off_m3[2:0], 3'b000};
+  // AMO old value, aligned to bit 0 and sign-extended from a word. Only
+  // aligned words and doublewords complete, so one-hot word and doubleword
+  // selects from m2 replace the shifter on the path into grf_atom.
+  reg     [GRF_DATA_W-1:0] mp_old_m3;
+  integer                  word_index;
 
   always @(*) begin
+    mp_old_m3 = {GRF_DATA_W{1'b0}};
+    for (word_index = 0; word_index < WORDS; word_index = word_index + 1) begin
+      mp_old_m3[31:0] = mp_old_m3[31:0] | ({32{mp_word_sel_m3[word_index]}} &
+          bank_rdata[word_index*32+:32]);
+    end
+    for (word_index = 0; word_index < GRF_BANKS; word_index = word_index + 1) begin
+      mp_old_m3[63:32] = mp_old_m3[63:32] | ({32{mp_dword_sel_m3[word_index]}} &
+          bank_rdata[word_index*GRF_DATA_W+32+:32]);
+    end
     if (mp_size_m3 == GRF_SIZE_D) begin
-      dp_amo_old_data = mp_shifted_m3;
+      dp_amo_old_data = mp_old_m3;
     end else begin
-      dp_amo_old_data = {{32{mp_shifted_m3[31]}}, mp_shifted_m3[31:0]};
+      dp_amo_old_data = {{32{mp_old_m3[31]}}, mp_old_m3[31:0]};
     end
   end
 

@@ -55,11 +55,14 @@ module grf_dpipe_mp_sel (
 
   reg     [ WAIT_W-1:0] wait_count                                                 [0:CLASSES-1];
   reg                   prefer_pf;
-  wire    [CLASSES-1:0] class_req = {req_pf | req_prb, req_amo, req_snp, req_fill};
-  wire    [CLASSES-1:0] class_now = class_req & ~{1'b0, rel_soon, 1'b0, rel_soon};
-  reg     [CLASSES-1:0] boosted;
+  reg     [CLASSES-1:0] starving;
   reg     [CLASSES-1:0] class_gnt;
+  reg     [CLASSES-1:0] grant_with_fill;
+  reg     [CLASSES-1:0] grant_without_fill;
   integer               class_index;
+
+  wire    [CLASSES-1:0] class_req = {req_pf | req_prb, req_amo, req_snp, req_fill};
+  wire                  class_open = !block && !req_retry && !req_rel;
 
   // --------------------------------------------------------------------------
   // Priority
@@ -68,41 +71,53 @@ module grf_dpipe_mp_sel (
   // A class that lost 16 cycles in a row goes ahead of the normal order, the
   // lowest class first. Released and returning snoops stay on top because
   // their answer time is bounded.
-  always @(*) begin
-    for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin
-      boosted[class_index] = class_req[class_index] && wait_count[class_index] == STARVE_LIMIT;
-    end
-
-    gnt_retry = 1'b0;
-    gnt_rel   = 1'b0;
-    class_gnt = {CLASSES{1'b0}};
-    if (!block) begin
-      if (req_retry) begin
-        gnt_retry = 1'b1;
-      end else if (req_rel) begin
-        gnt_rel = 1'b1;
-      end else if (|boosted) begin
-        for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin
-          if (boosted[class_index]) begin
-            class_gnt = {CLASSES{1'b0}};
-            class_gnt[class_index] = 1'b1;
+  function [CLASSES-1:0] arbitrate;
+    input [CLASSES-1:0] requests;
+    input [CLASSES-1:0] waited;
+    input open;
+    input soon;
+    reg [CLASSES-1:0] raised;
+    reg [CLASSES-1:0] ordinary;
+    integer candidate;
+    begin
+      arbitrate = {CLASSES{1'b0}};
+      raised    = requests & waited;
+      ordinary  = requests & ~{1'b0, soon, 1'b0, soon};
+      if (open && |raised) begin
+        for (candidate = 0; candidate < CLASSES; candidate = candidate + 1) begin
+          if (raised[candidate]) begin
+            arbitrate = {CLASSES{1'b0}};
+            arbitrate[candidate] = 1'b1;
           end
         end
-      end else begin
-        for (class_index = CLASSES - 1; class_index >= 0; class_index = class_index - 1) begin
-          if (class_now[class_index]) begin
-            class_gnt = {CLASSES{1'b0}};
-            class_gnt[class_index] = 1'b1;
+      end else if (open) begin
+        for (candidate = CLASSES - 1; candidate >= 0; candidate = candidate - 1) begin
+          if (ordinary[candidate]) begin
+            arbitrate = {CLASSES{1'b0}};
+            arbitrate[candidate] = 1'b1;
           end
         end
       end
     end
+  endfunction
 
-    gnt_fill = class_gnt[CLASS_FILL];
-    gnt_snp  = class_gnt[CLASS_SNP];
-    gnt_amo  = class_gnt[CLASS_AMO];
-    gnt_pf   = class_gnt[CLASS_PROBE] && req_pf && (prefer_pf || !req_prb);
-    gnt_prb  = class_gnt[CLASS_PROBE] && req_prb && !(prefer_pf && req_pf);
+  // The fill request comes late from the MSHR offer check, so the choice is
+  // made for both of its values and the request only selects one of them.
+  always @(*) begin
+    for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin
+      starving[class_index] = wait_count[class_index] == STARVE_LIMIT;
+    end
+    grant_with_fill = arbitrate({class_req[CLASSES-1:1], 1'b1}, starving, class_open, rel_soon);
+    grant_without_fill = arbitrate({class_req[CLASSES-1:1], 1'b0}, starving, class_open, rel_soon);
+
+    class_gnt = req_fill ? grant_with_fill : grant_without_fill;
+    gnt_retry = !block && req_retry;
+    gnt_rel   = !block && !req_retry && req_rel;
+    gnt_fill  = class_gnt[CLASS_FILL];
+    gnt_snp   = class_gnt[CLASS_SNP];
+    gnt_amo   = class_gnt[CLASS_AMO];
+    gnt_pf    = class_gnt[CLASS_PROBE] && req_pf && (prefer_pf || !req_prb);
+    gnt_prb   = class_gnt[CLASS_PROBE] && req_prb && !(prefer_pf && req_pf);
   end
 
   // --------------------------------------------------------------------------

@@ -2447,7 +2447,7 @@ module tb_grf_dpipe;
       cover_overtaken += int'(u_dut.g_pipe[0].u_ld.ld_valid_s2 && u_dut.g_pipe[0].u_ld.ld_overtaken_now_s2);
       cover_drain_bypass += int'(u_dut.u_st.drn_valid_d1 && u_dut.u_st.drn_bypass_d1);
       cover_answer_queued += int'(u_dut.u_mp.resp_count != 0);
-      cover_boost += int'(u_dut.u_mp.u_sel.boosted != 0 && !u_dut.u_mp.u_sel.block);
+      cover_boost += int'((u_dut.u_mp.u_sel.class_req & u_dut.u_mp.u_sel.starving) != 0 && !u_dut.u_mp.u_sel.block);
       cover_split_fill += int'(u_dut.u_mp.mp_is_fill_m2 && !u_dut.u_mp.mp_first_m2);
       cover_upgrade += int'(u_dut.u_mp.mp_is_fill_m2 && u_dut.u_mp.mp_first_m2 && !u_dut.u_mp.mp_victim_m2);
     end
