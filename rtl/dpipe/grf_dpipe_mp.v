@@ -1025,8 +1025,10 @@ module grf_dpipe_mp (
   // Data banks
   // --------------------------------------------------------------------------
 
-  // At most one stage uses the banks in a cycle, because of the m0 block
-  wire mp_read_line_m2 = (mp_is_snoop_m2 && mp_snp_dirty_m2) || (mp_evict_m2 && mp_vic_dirty_m2);
+  // At most one stage uses the banks in a cycle, because of the m0 block. A
+  // fill with a victim reads the line even when the victim turns out clean or
+  // the fill stops, so that the victim choice from coh only steers the row.
+  wire mp_read_line_m2 = (mp_is_snoop_m2 && mp_snp_dirty_m2) || (mp_is_fill_m2 && mp_victim_m2);
   assign mp_bank = mp_banks_m2 | out_bank;
 
   always @(*) begin
