@@ -11,6 +11,7 @@ rtl/dpipe/grf_dpipe_st.v
 rtl/dpipe/grf_dpipe_fill.v
 rtl/dpipe/grf_dpipe_snprsp.v
 rtl/dpipe/grf_dpipe_mp_sel.v
+rtl/dpipe/grf_dpipe_mp_m2.v
 rtl/dpipe/grf_dpipe_mp_out.v
 rtl/dpipe/grf_dpipe_mp.v
 rtl/dpipe/grf_dpipe.v

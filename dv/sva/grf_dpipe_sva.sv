@@ -383,25 +383,33 @@ bind grf_dpipe grf_dpipe_sva u_grf_dpipe_sva (
 // ----------------------------------------------------------------------------
 
 module grf_dpipe_mp_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       tag_wr_valid,
-    input logic       tag_rd_ce,
-    input logic       mp_is_snoop_m2,
-    input logic       mp_hit_m2,
-    input logic [1:0] mp_state_m2,
-    input logic [1:0] mp_cur_state_m2,
-    input logic       mp_data_use_m2,
-    input logic       out_data_use,
-    input logic       mp_retry_m1,
-    input logic       hold_valid_q,
-    input logic       gnt_retry,
-    input logic [2:0] resp_count,
-    input logic [3:0] snoops_in_flight,
-    input logic       mp_write_m4,
-    input logic       atom_amo_new_valid,
-    input logic       mp_fill_m3,
-    input logic       mp_valid_m4
+    input logic        clk,
+    input logic        rst_n,
+    input logic        tag_wr_valid,
+    input logic        tag_rd_ce,
+    input logic        mp_is_snoop_m2,
+    input logic        mp_hit_m2,
+    input logic [ 1:0] mp_state_m2,
+    input logic [ 1:0] mp_cur_state_m2,
+    input logic        mp_data_use_m2,
+    input logic [ 7:0] mp_banks_m2,
+    input logic [ 7:0] mp_banks_need_m2,
+    input logic        dp_lost_valid,
+    input logic [ 1:0] dp_lost_kind,
+    input logic [37:0] dp_lost_line,
+    input logic        snoop_lost_valid,
+    input logic        evict_valid,
+    input logic [ 5:0] evict_set,
+    input logic        out_data_use,
+    input logic        mp_retry_m1,
+    input logic        hold_valid_q,
+    input logic        gnt_retry,
+    input logic [ 2:0] resp_count,
+    input logic [ 3:0] snoops_in_flight,
+    input logic        mp_write_m4,
+    input logic        atom_amo_new_valid,
+    input logic        mp_fill_m3,
+    input logic        mp_valid_m4
 );
 
   default clocking cb @(posedge clk);
@@ -437,31 +445,55 @@ module grf_dpipe_mp_sva (
   assert property (mp_write_m4 |-> atom_amo_new_valid)
   else $error("grf_dpipe_mp: AMO written without its value");
 
+  // The m2 bank use is registered from m1 and must equal what m2 needs
+  a_banks_registered :
+  assert property (mp_banks_m2 == mp_banks_need_m2)
+  else $error("grf_dpipe_mp: registered m2 bank use differs from the m2 operation");
+
+  // The load pipes' form of the lost broadcast covers the same events
+  a_snoop_lost_form :
+  assert property (snoop_lost_valid == (dp_lost_valid && dp_lost_kind == 2'd1))
+  else $error("grf_dpipe_mp: unique snoop loss and its broadcast differ");
+
+  a_evict_form :
+  assert property (evict_valid == (dp_lost_valid && dp_lost_kind == 2'd0) &&
+                   (!evict_valid || dp_lost_line[5:0] == evict_set))
+  else $error("grf_dpipe_mp: eviction and its broadcast differ");
+
   c_retry :
   cover property (mp_retry_m1);
 
 endmodule
 
 bind grf_dpipe_mp grf_dpipe_mp_sva u_grf_dpipe_mp_sva (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .tag_wr_valid      (tag_wr_valid),
-    .tag_rd_ce         (tag_rd_ce),
-    .mp_is_snoop_m2    (mp_is_snoop_m2),
-    .mp_hit_m2         (mp_hit_m2),
-    .mp_state_m2       (mp_state_m2),
-    .mp_cur_state_m2   (mp_cur_state_m2),
-    .mp_data_use_m2    (mp_banks_m2 != 8'd0),
-    .out_data_use      (out_bank != 8'd0),
-    .mp_retry_m1       (mp_retry_m1),
-    .hold_valid_q      (hold_valid_q),
-    .gnt_retry         (gnt_retry),
-    .resp_count        (resp_count),
-    .snoops_in_flight  (snoops_in_flight),
-    .mp_write_m4       (mp_wr_valid_m4),
+    .clk(clk),
+    .rst_n(rst_n),
+    .tag_wr_valid(tag_wr_valid),
+    .tag_rd_ce(tag_rd_ce),
+    .mp_is_snoop_m2(mp_is_snoop_m2),
+    .mp_hit_m2(u_m2.mp_hit_m2),
+    .mp_state_m2(u_m2.mp_state_m2),
+    .mp_cur_state_m2(u_m2.mp_cur_state_m2),
+    .mp_data_use_m2(mp_banks_m2 != 8'd0),
+    .mp_banks_m2(mp_banks_m2),
+    .mp_banks_need_m2  (((mp_is_snoop_m2 && mp_snp_dirty_m2) || (mp_is_fill_m2 && mp_victim_m2)) ?
+                        8'hFF : (u_m2.mp_is_amo_m2 ? 8'd1 << mp_off_m2[5:3] : 8'd0)),
+    .dp_lost_valid(dp_lost_valid),
+    .dp_lost_kind(dp_lost_kind),
+    .dp_lost_line(dp_lost_line),
+    .snoop_lost_valid(snoop_lost_valid),
+    .evict_valid(evict_valid),
+    .evict_set(evict_set),
+    .out_data_use(out_bank != 8'd0),
+    .mp_retry_m1(mp_retry_m1),
+    .hold_valid_q(hold_valid_q),
+    .gnt_retry(gnt_retry),
+    .resp_count(resp_count),
+    .snoops_in_flight(snoops_in_flight),
+    .mp_write_m4(mp_wr_valid_m4),
     .atom_amo_new_valid(atom_amo_new_valid),
-    .mp_fill_m3        (u_out.mp_is_fill_m3),
-    .mp_valid_m4       (u_out.mp_valid_m4)
+    .mp_fill_m3(u_out.mp_is_fill_m3),
+    .mp_valid_m4(u_out.mp_valid_m4)
 );
 
 // ----------------------------------------------------------------------------
@@ -618,4 +650,37 @@ bind grf_dpipe_state grf_dpipe_state_sva u_grf_dpipe_state_sva (
     .mp_entry_m4    ({mp_wr_set_m4, mp_wr_way_m4}),
     .drn_wr_valid_d1(drn_wr_valid_d1),
     .drn_entry_d1   ({drn_wr_set_d1, drn_wr_way_d1})
+);
+
+// ----------------------------------------------------------------------------
+// Prefetched-line marker use
+// ----------------------------------------------------------------------------
+
+module grf_dpipe_pfm_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       clr_valid,
+    input logic [8:0] clr_entry
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // An entry waiting for its clear is not reported a second time
+  a_one_report :
+  assert property (clr_valid && $past(clr_valid) |-> clr_entry != $past(clr_entry))
+  else $error("grf_dpipe_pfm: prefetched line reported twice");
+
+  c_clear :
+  cover property (clr_valid);
+
+endmodule
+
+bind grf_dpipe_pfm grf_dpipe_pfm_sva u_grf_dpipe_pfm_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .clr_valid(clr_valid),
+    .clr_entry({clr_set, clr_way})
 );

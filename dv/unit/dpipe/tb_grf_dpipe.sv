@@ -2442,7 +2442,7 @@ module tb_grf_dpipe;
       cover_wbb_abort += int'(u_dut.u_mp.mp_is_fill_m2 && u_dut.u_mp.mp_victim_m2 &&
                               u_dut.u_mp.mp_vic_dirty_m2 && !mshr_wbb_free);
       cover_reserved_abort += int'(u_dut.u_mp.mp_is_fill_m2 && u_dut.u_mp.mp_victim_m2 &&
-                                   u_dut.u_mp.mp_reserved_m2[u_dut.u_mp.mp_vic_way_m2]);
+                                   u_dut.u_mp.u_m2.mp_reserved_m2[u_dut.u_mp.u_m2.mp_vic_way_m2]);
       cover_tag_block += int'(u_dut.tag_wr_valid && lq_ld_valid_s0 != 0);
       cover_overtaken += int'(u_dut.g_pipe[0].u_ld.ld_valid_s2 && u_dut.g_pipe[0].u_ld.ld_overtaken_now_s2);
       cover_drain_bypass += int'(u_dut.u_st.drn_valid_d1 && u_dut.u_st.drn_bypass_d1);
