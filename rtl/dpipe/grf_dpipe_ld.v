@@ -249,9 +249,11 @@ module grf_dpipe_ld (
     endcase
   end
 
-  assign tag_rd_ce  = ld_valid_s0 && !misalign_s0;
+  // A misaligned load still reads its tags and wakes its bank, which keeps
+  // the size decode off the macro enable and the clock gates.
+  assign tag_rd_ce  = ld_valid_s0;
   assign tag_rd_set = set_s0;
-  assign wake_valid = ld_valid_s0 && !misalign_s0;
+  assign wake_valid = ld_valid_s0;
   assign wake_bank  = ld_addr_s0[OFF_W+:GRF_BANK_W];
 
   // --------------------------------------------------------------------------
@@ -316,23 +318,23 @@ module grf_dpipe_ld (
     end
   end
 
+  // The payload is taken in every cycle, because nothing reads it while
+  // ld_valid_s1 is low, and the issue valid arrives late.
   always @(posedge clk) begin
-    if (ld_valid_s0) begin
-      ld_idx_s1       <= ld_idx_s0;
-      ld_rob_s1       <= ld_rob_s0;
-      ld_addr_s1      <= ld_addr_s0;
-      ld_size_s1      <= ld_size_s0;
-      ld_signed_s1    <= ld_signed_s0;
-      ld_ptr_s1       <= ld_ptr_s0;
-      ld_way_known_s1 <= ld_way_known_s0;
-      ld_way_s1       <= ld_way_s0;
-      ld_oldest_s1    <= ld_oldest_s0;
-      ld_mask_s1      <= span_s0[GRF_DW_BYTES-1:0];
-      ld_misalign_s1  <= misalign_s0;
-      ld_tag_block_s1 <= tag_block;
-      ld_hash_s1      <= hash_fold(ld_addr_s0[GRF_TAG_LSB+:GRF_TAG_W]);
-      ld_set_sel_s1   <= set_sel_s0;
-    end
+    ld_idx_s1       <= ld_idx_s0;
+    ld_rob_s1       <= ld_rob_s0;
+    ld_addr_s1      <= ld_addr_s0;
+    ld_size_s1      <= ld_size_s0;
+    ld_signed_s1    <= ld_signed_s0;
+    ld_ptr_s1       <= ld_ptr_s0;
+    ld_way_known_s1 <= ld_way_known_s0;
+    ld_way_s1       <= ld_way_s0;
+    ld_oldest_s1    <= ld_oldest_s0;
+    ld_mask_s1      <= span_s0[GRF_DW_BYTES-1:0];
+    ld_misalign_s1  <= misalign_s0;
+    ld_tag_block_s1 <= tag_block;
+    ld_hash_s1      <= hash_fold(ld_addr_s0[GRF_TAG_LSB+:GRF_TAG_W]);
+    ld_set_sel_s1   <= set_sel_s0;
   end
 
   wire ld_flushed_s1 = flush_valid_q && ((ld_rob_s1 - rob_head_q) >= flush_age_q);

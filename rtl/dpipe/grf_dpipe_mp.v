@@ -544,16 +544,29 @@ module grf_dpipe_mp (
 
   reg [GRF_LINE_ADDR_W-1:0] mp_line_m0;
 
+  // The grants are one-hot, so the source fields are picked with AND-OR
+  // selects instead of a priority chain behind the late grants.
+  reg [GRF_SNP_ID_W-1:0] mp_id_m0;
+  reg mp_unique_m0;
+  reg [AGE_W-1:0] mp_age_m0;
+  reg [2:0] mp_op_m0;
+
   always @(*) begin
-    case (1'b1)
-      gnt_retry: mp_line_m0 = hold_line_q;
-      gnt_rel:   mp_line_m0 = rrb_rel_line;
-      gnt_fill:  mp_line_m0 = mshr_mpf_line;
-      gnt_snp:   mp_line_m0 = coh_snp_line;
-      gnt_amo:   mp_line_m0 = atom_mp_addr[GRF_PA_W-1:OFF_W];
-      gnt_pf:    mp_line_m0 = pf_req_line;
-      default:   mp_line_m0 = sb_prb_line;
-    endcase
+    mp_line_m0 = ({GRF_LINE_ADDR_W{gnt_retry}} & hold_line_q) |
+        ({GRF_LINE_ADDR_W{gnt_rel}} & rrb_rel_line) |
+        ({GRF_LINE_ADDR_W{gnt_fill}} & mshr_mpf_line) |
+        ({GRF_LINE_ADDR_W{gnt_snp}} & coh_snp_line) |
+        ({GRF_LINE_ADDR_W{gnt_amo}} & atom_mp_addr[GRF_PA_W-1:OFF_W]) |
+        ({GRF_LINE_ADDR_W{gnt_pf}} & pf_req_line) | ({GRF_LINE_ADDR_W{gnt_prb}} & sb_prb_line);
+    mp_id_m0 = ({GRF_SNP_ID_W{gnt_retry}} & hold_id) | ({GRF_SNP_ID_W{gnt_rel}} & rrb_rel_snp_id) |
+        ({GRF_SNP_ID_W{!gnt_retry && !gnt_rel}} & coh_snp_id);
+    mp_unique_m0 = (gnt_retry && hold_unique) || (gnt_rel && rrb_rel_unique) ||
+        (!gnt_retry && !gnt_rel && coh_snp_unique);
+    mp_age_m0 = ({AGE_W{gnt_retry}} & age_step(hold_age)) |
+        ({AGE_W{gnt_rel}} & age_step({1'b0, rrb_rel_age}));
+    mp_op_m0 = ({3{gnt_retry}} & hold_op) | ({3{gnt_rel}} & OP_REL) | ({3{gnt_fill}} & OP_FILL) |
+        ({3{gnt_snp}} & OP_SNP) | ({3{gnt_amo}} & OP_AMO) | ({3{gnt_pf}} & OP_PF) |
+        ({3{gnt_prb}} & OP_PRB);
   end
 
   // A released snoop reads the tags as well, although its entry kept the way.
@@ -594,40 +607,28 @@ module grf_dpipe_mp (
     end
   end
 
+  // The fields are taken in every cycle, because nothing reads them while
+  // mp_valid_m1 is low, and an enable would hang on the late grants.
   always @(posedge clk) begin
-    if (any_gnt) begin
-      mp_line_m1 <= mp_line_m0;
-      mp_way_m1 <= of_way;
-      mp_id_m1 <= gnt_retry ? hold_id : gnt_rel ? rrb_rel_snp_id : coh_snp_id;
-      mp_unique_m1 <= gnt_retry ? hold_unique : gnt_rel ? rrb_rel_unique : coh_snp_unique;
-      mp_age_m1 <= gnt_retry ? age_step(
-          hold_age
-      ) : gnt_rel ? age_step(
-          {1'b0, rrb_rel_age}
-      ) : {AGE_W{1'b0}};
-      mp_mshr_m1 <= mshr_mpf_idx;
-      mp_beats_m1 <= of_cont ? (mshr_mpf_beat_mask & ~of_written) : mshr_mpf_beat_mask;
-      mp_first_m1 <= !of_cont;
-      mp_final_m1    <= (mshr_mpf_beat_mask | (of_cont ? of_written : {GRF_BEATS{1'b0}})) ==
-          {GRF_BEATS{1'b1}};
-      mp_grant_m1 <= mshr_mpf_grant;
-      mp_prefetch_m1 <= mshr_mpf_prefetch;
-      mp_off_m1 <= atom_mp_addr[OFF_W-1:0];
-      mp_size_m1 <= atom_mp_size;
-      mp_sc_m1 <= atom_mp_type == GRF_SOP_SC;
-      mp_oldest_m1 <= gnt_amo ? atom_mp_oldest : sb_prb_oldest;
-      mp_ssn_m1 <= gnt_amo ? atom_mp_ssn : sb_prb_ssn;
-      mp_sbidx_m1 <= sb_prb_idx;
-      case (1'b1)
-        gnt_retry: mp_op_m1 <= hold_op;
-        gnt_rel:   mp_op_m1 <= OP_REL;
-        gnt_fill:  mp_op_m1 <= OP_FILL;
-        gnt_snp:   mp_op_m1 <= OP_SNP;
-        gnt_amo:   mp_op_m1 <= OP_AMO;
-        gnt_pf:    mp_op_m1 <= OP_PF;
-        default:   mp_op_m1 <= OP_PRB;
-      endcase
-    end
+    mp_line_m1 <= mp_line_m0;
+    mp_way_m1 <= of_way;
+    mp_id_m1 <= mp_id_m0;
+    mp_unique_m1 <= mp_unique_m0;
+    mp_age_m1 <= mp_age_m0;
+    mp_mshr_m1 <= mshr_mpf_idx;
+    mp_beats_m1 <= of_cont ? (mshr_mpf_beat_mask & ~of_written) : mshr_mpf_beat_mask;
+    mp_first_m1 <= !of_cont;
+    mp_final_m1 <= (mshr_mpf_beat_mask | (of_cont ? of_written : {GRF_BEATS{1'b0}})) ==
+        {GRF_BEATS{1'b1}};
+    mp_grant_m1 <= mshr_mpf_grant;
+    mp_prefetch_m1 <= mshr_mpf_prefetch;
+    mp_off_m1 <= atom_mp_addr[OFF_W-1:0];
+    mp_size_m1 <= atom_mp_size;
+    mp_sc_m1 <= atom_mp_type == GRF_SOP_SC;
+    mp_oldest_m1 <= gnt_amo ? atom_mp_oldest : sb_prb_oldest;
+    mp_ssn_m1 <= gnt_amo ? atom_mp_ssn : sb_prb_ssn;
+    mp_sbidx_m1 <= sb_prb_idx;
+    mp_op_m1 <= mp_op_m0;
   end
 
   wire [GRF_SET_W-1:0] mp_set_m1 = mp_line_m1[GRF_SET_W-1:0];
@@ -967,8 +968,15 @@ module grf_dpipe_mp (
     end
   end
 
-  // Banks of the next cycle, from registers only, for drains and clock gates
-  wire [GRF_BANKS-1:0] next_m2 = mp_valid_m1 ? mp_banks_next_m1 : {GRF_BANKS{1'b0}};
+  // Banks of the next cycle for drains and clock gates. They come from
+  // registers and the state flops only, without the tag compare of m1, so a
+  // snoop to a set holding a dirty way and every first fill pass count as
+  // whole-line users.
+  wire mp_may_read_m1 = (mp_snoop_m1 && |mp_way_dirty_m1) || (mp_op_m1 == OP_FILL && mp_first_m1);
+  wire [GRF_BANKS-1:0] next_m2 = !mp_valid_m1 ? {GRF_BANKS{1'b0}} : mp_may_read_m1 ?
+      {GRF_BANKS{1'b1}} : (mp_op_m1 == OP_AMO) ? one_bank(
+      mp_off_m1[OFF_W-1:3]
+  ) : {GRF_BANKS{1'b0}};
   wire [GRF_BANKS-1:0] next_m3 = mp_is_fill_m2 ? beat_banks(mp_beats_m2) : {GRF_BANKS{1'b0}};
 
   assign mp_bank_next = next_m2 | next_m3 | out_bank_next;

@@ -338,8 +338,10 @@ module grf_dpipe_st (
     end
   end
 
+  // The payload follows the SB's offer, so the late take decision does not
+  // enable the line-wide data register.
   always @(posedge clk) begin
-    if (drn_take_d0) begin
+    if (sb_drn_valid_d0) begin
       drn_idx_d1   <= sb_drn_idx_d0;
       drn_line_d1  <= sb_drn_line_d0;
       drn_way_d1   <= sb_drn_way_d0;
