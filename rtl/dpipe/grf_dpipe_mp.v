@@ -416,6 +416,7 @@ module grf_dpipe_mp (
   reg mp_valid_m1;
   reg [2:0] mp_op_m1;
   reg [GRF_LINE_ADDR_W-1:0] mp_line_m1;
+  reg [GRF_SETS-1:0] mp_set_sel_m1;
   reg [GRF_WAY_W-1:0] mp_way_m1;
   reg [GRF_SNP_ID_W-1:0] mp_id_m1;
   reg mp_unique_m1;
@@ -611,6 +612,7 @@ module grf_dpipe_mp (
   // mp_valid_m1 is low, and an enable would hang on the late grants.
   always @(posedge clk) begin
     mp_line_m1 <= mp_line_m0;
+    mp_set_sel_m1 <= {{(GRF_SETS - 1) {1'b0}}, 1'b1} << mp_line_m0[GRF_SET_W-1:0];
     mp_way_m1 <= of_way;
     mp_id_m1 <= mp_id_m0;
     mp_unique_m1 <= mp_unique_m0;
@@ -633,7 +635,22 @@ module grf_dpipe_mp (
 
   wire [GRF_SET_W-1:0] mp_set_m1 = mp_line_m1[GRF_SET_W-1:0];
   wire [GRF_TAG_W-1:0] mp_tag_m1 = mp_line_m1[GRF_LINE_ADDR_W-1:GRF_SET_W];
-  wire [GRF_WAYS*2-1:0] mp_mesi_row_m1 = mesi_q[mp_set_m1*GRF_WAYS*2+:GRF_WAYS*2];
+  reg [GRF_WAYS*2-1:0] mp_mesi_row_m1;
+  reg [GRF_PLRU_W-1:0] mp_plru_m1;
+  integer set_index;
+
+  // State and PLRU bits of the set, through a one-hot select taken in m0
+  always @(*) begin
+    mp_mesi_row_m1 = {(GRF_WAYS * 2) {1'b0}};
+    mp_plru_m1 = {GRF_PLRU_W{1'b0}};
+    for (set_index = 0; set_index < GRF_SETS; set_index = set_index + 1) begin
+      mp_mesi_row_m1 = mp_mesi_row_m1 | ({(GRF_WAYS * 2) {mp_set_sel_m1[set_index]}} &
+          mesi_q[set_index*GRF_WAYS*2+:GRF_WAYS*2]);
+      mp_plru_m1 = mp_plru_m1 | ({GRF_PLRU_W{mp_set_sel_m1[set_index]}} &
+          plru_q[set_index*GRF_PLRU_W+:GRF_PLRU_W]);
+    end
+  end
+
   reg [GRF_WAYS-1:0] mp_way_valid_m1;
   reg [GRF_WAYS-1:0] mp_way_dirty_m1;
   reg [GRF_WAYS-1:0] mp_tag_match_m1;
@@ -711,7 +728,7 @@ module grf_dpipe_mp (
   assign dp_vicq_set_m1 = mp_set_m1;
   assign dp_vicq_mshr_m1 = mp_mshr_m1;
   assign dp_vicq_valid_ways_m1 = mp_way_valid_m1 | mp_reserved_m1;
-  assign dp_vicq_plru_m1 = plru_q[mp_set_m1*GRF_PLRU_W+:GRF_PLRU_W];
+  assign dp_vicq_plru_m1 = mp_plru_m1;
   assign dp_vicq_prefetch_m1 = mp_prefetch_m1;
 
   // A snoop that meets an in-order drain in d1 goes around again behind it
@@ -752,7 +769,7 @@ module grf_dpipe_mp (
       .mp_op_m1(mp_op_m1),
       .mp_snoop_m1(mp_snoop_m1),
       .mp_line_m1(mp_line_m1),
-      .mp_set_m1(mp_set_m1),
+      .mp_set_sel_m1(mp_set_sel_m1),
       .mp_use_way_m1(mp_use_way_m1),
       .mp_id_m1(mp_id_m1),
       .mp_unique_m1(mp_unique_m1),

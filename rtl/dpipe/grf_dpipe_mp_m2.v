@@ -10,7 +10,7 @@ module grf_dpipe_mp_m2 (
     mp_op_m1,
     mp_snoop_m1,
     mp_line_m1,
-    mp_set_m1,
+    mp_set_sel_m1,
     mp_use_way_m1,
     mp_id_m1,
     mp_unique_m1,
@@ -132,7 +132,7 @@ module grf_dpipe_mp_m2 (
   input wire [2:0] mp_op_m1;
   input wire mp_snoop_m1;
   input wire [GRF_LINE_ADDR_W-1:0] mp_line_m1;
-  input wire [GRF_SET_W-1:0] mp_set_m1;
+  input wire [GRF_SETS-1:0] mp_set_sel_m1;
   input wire [GRF_WAY_W-1:0] mp_use_way_m1;
   input wire [GRF_SNP_ID_W-1:0] mp_id_m1;
   input wire mp_unique_m1;
@@ -297,7 +297,7 @@ module grf_dpipe_mp_m2 (
       mp_victim_m2   <= mp_victim_m1;
       mp_reserved_m2 <= mp_reserved_m1;
       mp_tag_row_m2  <= tag_row;
-      mp_set_sel_m2  <= {{(GRF_SETS - 1) {1'b0}}, 1'b1} << mp_set_m1;
+      mp_set_sel_m2  <= mp_set_sel_m1;
     end
     if (mp_valid_m1 && mp_snoop_m1) begin
       mp_wbq_hit_m2    <= mshr_wbq_hit;
@@ -311,7 +311,7 @@ module grf_dpipe_mp_m2 (
   reg [GRF_WAYS*2-1:0] mp_mesi_row_m2;
   integer set_index;
 
-  // State is read again in m2, through a one-hot set select taken in m1
+  // State is read again in m2, through the one-hot set select of m1
   always @(*) begin
     mp_mesi_row_m2 = {(GRF_WAYS * 2) {1'b0}};
     for (set_index = 0; set_index < GRF_SETS; set_index = set_index + 1) begin
@@ -349,18 +349,35 @@ module grf_dpipe_mp_m2 (
     end
   end
 
-  // Fill: victim from coh, or the way already holding the line
+  // Fill: victim from coh, or the way already holding the line. Every way's
+  // verdict is formed from registers, and the victim way from coh only
+  // drives a one-hot select over them.
   wire [GRF_WAY_W-1:0] mp_vic_way_m2 = coh_vic_way_m2;
-  wire [1:0] mp_vic_state_m2 = mp_mesi_row_m2[mp_vic_way_m2*2+:2];
-  wire mp_vic_valid_m2 = mp_vic_state_m2 != GRF_MESI_I;
-  assign mp_vic_dirty_m2 = mp_vic_state_m2 == GRF_MESI_M;
+  wire [ GRF_WAYS-1:0] mp_vic_sel_m2 = {{(GRF_WAYS - 1) {1'b0}}, 1'b1} << coh_vic_way_m2;
+  reg  [ GRF_WAYS-1:0] mp_way_valid_m2;
+  reg  [ GRF_WAYS-1:0] mp_way_dirty_m2;
+  reg  [GRF_TAG_W-1:0] mp_vic_tag_sel_m2;
+
+  always @(*) begin
+    mp_vic_tag_sel_m2 = {GRF_TAG_W{1'b0}};
+    for (way_index = 0; way_index < GRF_WAYS; way_index = way_index + 1) begin
+      mp_way_valid_m2[way_index] = mp_mesi_row_m2[way_index*2+:2] != GRF_MESI_I;
+      mp_way_dirty_m2[way_index] = mp_mesi_row_m2[way_index*2+:2] == GRF_MESI_M;
+      mp_vic_tag_sel_m2 = mp_vic_tag_sel_m2 | ({GRF_TAG_W{mp_vic_sel_m2[way_index]}} &
+          mp_tag_row_m2[way_index*GRF_TAG_W+:GRF_TAG_W]);
+    end
+  end
+
+  wire mp_vic_valid_m2 = |(mp_vic_sel_m2 & mp_way_valid_m2);
+  assign mp_vic_dirty_m2 = |(mp_vic_sel_m2 & mp_way_dirty_m2);
+  wire [GRF_WAYS-1:0] mp_way_blocked_m2 = mp_reserved_m2 | (mp_way_dirty_m2 & {GRF_WAYS{!mshr_wbb_free}});
   wire mp_abort_m2 = mp_victim_m2 && (!coh_vic_valid_m2 || coh_vic_park_m2 || coh_vic_drop_m2 ||
-      mp_reserved_m2[mp_vic_way_m2] || (mp_vic_dirty_m2 && !mshr_wbb_free));
+      |(mp_vic_sel_m2 & mp_way_blocked_m2));
   assign mp_fill_go_m2 = mp_is_fill_m2 && !mp_abort_m2;
   assign mp_evict_m2 = mp_fill_go_m2 && mp_victim_m2;
   assign mp_fill_way_m2 = mp_victim_m2 ? mp_vic_way_m2 : mp_way_m2;
   wire [GRF_TAG_W-1:0] mp_tag_m2 = mp_line_m2[GRF_LINE_ADDR_W-1:GRF_SET_W];
-  assign mp_vic_tag_m2 = mp_tag_row_m2[mp_vic_way_m2*GRF_TAG_W+:GRF_TAG_W];
+  assign mp_vic_tag_m2 = mp_vic_tag_sel_m2;
 
   assign dp_mpf_drop = mp_is_fill_m2 && mp_victim_m2 && coh_vic_valid_m2 && coh_vic_drop_m2;
   assign dp_mpf_drop_idx = mp_mshr_m2;
@@ -374,9 +391,9 @@ module grf_dpipe_mp_m2 (
 
   always @(*) begin
     for (way_index = 0; way_index < GRF_WAYS; way_index = way_index + 1) begin
-      if (way_index[GRF_WAY_W-1:0] == mp_vic_way_m2) begin
+      if (mp_vic_sel_m2[way_index]) begin
         tag_wr_row[way_index*GRF_TAG_W+:GRF_TAG_W] = mp_tag_m2;
-      end else if (mp_mesi_row_m2[way_index*2+:2] != GRF_MESI_I || mp_reserved_m2[way_index]) begin
+      end else if (mp_way_valid_m2[way_index] || mp_reserved_m2[way_index]) begin
         tag_wr_row[way_index*GRF_TAG_W+:GRF_TAG_W] = mp_tag_row_m2[way_index*GRF_TAG_W+:GRF_TAG_W];
       end else begin
         tag_wr_row[way_index*GRF_TAG_W+:GRF_TAG_W] = {GRF_TAG_W{1'b0}};
