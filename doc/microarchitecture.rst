@@ -47,25 +47,38 @@ Each of the two load pipes has four stages and its own tag copy.
 Stage   Work
 ======  ===================================================================
 s0      LQ selects the load (a replay or a new load straight from the
-        port); the set index is muxed to the pipe's tag macro.
-s1      Tag row out of the macro and compared; way-prediction hashes
-        compared (predicted way); SQ and SB address compares; the
+        port); the set index is muxed to the pipe's tag macro and decoded
+        into a one-hot set select.
+s1      Tag row out of the macro and compared; state and way-prediction
+        hashes of the set read and compared (predicted way); SQ and SB
+        address compares; byte selects of the alignment formed; the
         predicted way's row is clocked into the load's data bank.
 s2      Data captured; prediction checked against the tag hit; SQ and SB
-        choose forwarding sources per byte; a miss requests an MSHR.
-s3      Bytes merged, aligned and sign-extended into the result register;
-        the outcome goes to the LQ and the data to the core port.
+        choose forwarding sources per byte; bytes merged, aligned and
+        sign-extended into the result register; a miss requests an MSHR.
+s3      The outcome goes to the LQ and the data to the core port.
 ======  ===================================================================
 
 A load whose hash matches no valid way misses without reading data. A
 mispredicted load, or one that loses its bank, replays with the way known.
+
+The state and the hashes of a set are read together in s1, so a way filled
+while the load was in s0 is already predicted with its new hash. A load in s1
+or s2 is overtaken, and replays, when a SnpUnique or a fill names its line, or
+when an eviction names its set and the victim way is the way of the load's own
+tag hit. A flush seen in the load's s0 cycle is checked in s1 against
+registered copies of the flush and the ROB head, with the same result as a
+check in s0.
 
 2.2 Store pipe
 --------------
 
 The store pipe has the third tag copy. It does two jobs in alternate slots:
 the lookup of an issued store (t0 tag read, t1 compare and state read, hint
-returned to the SQ in t2) and the drain of an SB entry.
+returned to the SQ in t2) and the drain of an SB entry. A lookup is not taken
+while a first fill pass that chose a victim is in m2, because that pass may
+write the tags. The ready is formed from registers, so a lookup also waits in
+the rare cycle in which such a pass is stopped.
 
 ======  ===================================================================
 Stage   Drain work
@@ -92,14 +105,14 @@ counter that raises the lowest class after 16 lost cycles.
 ======  ===================================================================
 Stage   Work
 ======  ===================================================================
-m0      Source selected; set index to the tag macro (a released snoop
-        uses its kept way and needs no tag lookup).
+m0      Source selected with one-hot grants; set index to the tag macro
+        and to a one-hot set select.
 m1      Tag row compared and state read; a snoop is matched against the
         RRB entries and against a drain in d1 to the same line; a fill
         asks for its victim.
 m2      State and tag update; victim chosen; data banks read (a whole
-        line in one cycle, for a dirty victim or a dirty snoop hit);
-        line-lost broadcast.
+        line in one cycle, for a dirty snoop hit or for any fill pass
+        that chose a victim); line-lost broadcast.
 m3      Fill data written and fill broadcast; snoop response and data to
         grf_coh; victim data to the write-back buffer; AMO old value out.
 m4      AMO new value written.
@@ -110,6 +123,19 @@ in d1 or in the cycle after its write, unless its class is starving, so that a
 released snoop enters m0 two cycles after the releasing write. In grf_coh a
 released snoop's response goes ahead of an urgent CompAck, and a CompAck that
 is not urgent leaves the last RSP credit to snoop responses.
+
+The banks that an operation holds in m2 are registered at the end of m1. The
+banks of the next cycle, which drains and the bank clock gates look at in d0,
+come from registers and the state flops only: a snoop in m1 to a set that
+holds a dirty way, and every first fill pass, count as whole-line users. The
+victim way from grf_coh arrives in m2 and only selects among verdicts that
+were formed for every way, so it never passes through the state or tag reads.
+A fill pass with a victim reads the line even when the victim proves clean or
+the pass stops.
+
+The fill request of the MSHR is checked against every fill-progress entry
+before its index picks one, and the source choice is made for both values of
+that request, which then selects the result.
 
 A fill writes each beat as it arrives; its first pass picks the way and later
 passes write the remaining beats. After a fill pass the pipe starts nothing
@@ -126,6 +152,30 @@ released snoop in m0. A victim in m1 is matched against the RRB entries and a
 drain in d1 like a snoop. A snoop counts a drain in d1 only if the drain
 passes its state check.
 
+2.4 Modules of grf_dpipe
+------------------------
+
+The pipes and arrays of grf_dpipe are split into the modules listed below.
+
+====================  ==================================================================
+Module                Contents
+====================  ==================================================================
+grf_dpipe             arrays, data banks and the four pipes wired together
+grf_dpipe_ld          one load pipe, s0 to s3
+grf_dpipe_st          store pipe, lookups (t0 to t2) and drains (d0 to d2)
+grf_dpipe_mp          maintenance pipe, m0 and m1, bank use and fill progress
+grf_dpipe_mp_sel      source choice of m0 with the starvation counters
+grf_dpipe_mp_m2       stage m2: snoop outcome, victim, tag and state writes, broadcasts
+grf_dpipe_mp_out      stages m3 and m4
+grf_dpipe_snprsp      snoop answer queue
+grf_dpipe_fill        fill progress and fresh-line markers per MSHR
+grf_dpipe_state       MESI, way-prediction hash, PLRU and prefetched-line flops
+grf_dpipe_pfm         first demand use of prefetched lines
+grf_dpipe_tags        four tag copies
+grf_dpipe_data        data banks and their arbitration
+grf_dpipe_bank        one data bank with its clock gate and lane macros
+====================  ==================================================================
+
 3 Arrays
 ========
 
@@ -141,11 +191,16 @@ Tags                  4 copies (load 0, load 1, store,          4 x fakeram7_64x
 MESI state            2 bits a way                              flops
 Way-prediction hash   8-bit XOR fold of PA[43:12] a way         flops
 PLRU                  7 bits a set                              flops
+Prefetched-line mark  1 bit a way                               flops
 ====================  ========================================  ==========================
 
 Each lane macro has its own write enable, so a partial store is one write and
 no read. Two accesses conflict only when they need the same bank. Two reads of
 the same bank and the same row share the read.
+
+The first demand use of a prefetched line in a cycle is reported on
+``dp_pf_used_valid`` in the next cycle, and its mark is cleared in that same
+cycle. A use of that way in the cycle of the clear is not reported again.
 
 4 Unit interfaces
 =================
