@@ -201,6 +201,8 @@ the same bank and the same row share the read.
 The first demand use of a prefetched line in a cycle is reported on
 ``dp_pf_used_valid`` in the next cycle, and its mark is cleared in that same
 cycle. A use of that way in the cycle of the clear is not reported again.
+PLRU touches are likewise applied in the cycle after the use. A data-way read
+is reported on ``dp_ev_way_read`` in the cycle after the read.
 
 4 Unit interfaces
 =================

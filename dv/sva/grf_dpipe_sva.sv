@@ -507,7 +507,10 @@ module grf_dpipe_snprsp_sva #(
     input logic       rst_n,
     input logic       push,
     input logic       pop,
-    input logic [2:0] count
+    input logic [2:0] count,
+    input logic       empty,
+    input logic [3:0] head_pick,
+    input logic [1:0] head
 );
 
   default clocking cb @(posedge clk);
@@ -525,16 +528,24 @@ module grf_dpipe_snprsp_sva #(
   assert property (count <= 3'(DEPTH))
   else $error("grf_dpipe_snprsp: count out of range");
 
+  // The flags that select the output follow the count and the head pointer
+  a_select_flops :
+  assert property (empty == (count == 3'd0) && head_pick == (empty ? 4'd0 : 4'd1 << head))
+  else $error("grf_dpipe_snprsp: output select flops disagree with the count or head");
+
 endmodule
 
 bind grf_dpipe_snprsp grf_dpipe_snprsp_sva #(
     .DEPTH(DEPTH)
 ) u_grf_dpipe_snprsp_sva (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .push (push),
-    .pop  (pop),
-    .count(count)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .push     (push),
+    .pop      (pop),
+    .count    (count),
+    .empty    (empty),
+    .head_pick(head_pick),
+    .head     (head)
 );
 
 // ----------------------------------------------------------------------------

@@ -728,7 +728,7 @@ module grf_dpipe (
       .mesi_q         (mesi_q),
       .hash_q         (hash_q),
       .fill_valid     (dp_fill_valid),
-      .fill_line      (dp_fill_line),
+      .fill_line_next (dp_snp_line_m2),
       .fill_way       (dp_fill_way),
       .fill_state     (dp_fill_state),
       .hint_valid     (dp_hint_valid_t2),

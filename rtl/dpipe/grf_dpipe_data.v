@@ -53,7 +53,7 @@ module grf_dpipe_data (
   input wire [PIPES*GRF_BANK_W-1:0] ld_bank;
   input wire [PIPES*GRF_DATA_ROW_W-1:0] ld_row;
   output wire [PIPES-1:0] ld_gnt;
-  output wire [PIPES-1:0] ld_read;
+  output reg [PIPES-1:0] ld_read;
 
   input wire [GRF_BANKS-1:0] wake;
   output wire [GRF_LINE_W-1:0] rdata;
@@ -70,8 +70,17 @@ module grf_dpipe_data (
 
   assign ld_gnt[0] = ld_req[0] && bank_free[bank_0];
   assign ld_gnt[1] = ld_req[1] && bank_free[bank_1] && (!ld_req[0] || bank_0 != bank_1 || same_row);
-  assign ld_read[0] = ld_gnt[0];
-  assign ld_read[1] = ld_gnt[1] && !(ld_gnt[0] && same_row);
+
+  // Way-read events are counted one cycle late, which keeps the bank
+  // arbitration off the event port.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ld_read <= {PIPES{1'b0}};
+    end else begin
+      ld_read[0] <= ld_gnt[0];
+      ld_read[1] <= ld_gnt[1] && !(ld_gnt[0] && same_row);
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Banks

@@ -21,7 +21,7 @@ module grf_dpipe_st (
     mesi_q,
     hash_q,
     fill_valid,
-    fill_line,
+    fill_line_next,
     fill_way,
     fill_state,
     hint_valid,
@@ -98,7 +98,7 @@ module grf_dpipe_st (
   input wire [ENTRIES*GRF_WPRED_W-1:0] hash_q;
 
   input wire fill_valid;
-  input wire [GRF_LINE_ADDR_W-1:0] fill_line;
+  input wire [GRF_LINE_ADDR_W-1:0] fill_line_next;
   input wire [GRF_WAY_W-1:0] fill_way;
   input wire [1:0] fill_state;
 
@@ -191,6 +191,7 @@ module grf_dpipe_st (
   reg                       lkp_valid_t1;
   reg [   GRF_SQ_IDX_W-1:0] lkp_idx_t1;
   reg [GRF_LINE_ADDR_W-1:0] lkp_line_t1;
+  reg [       GRF_SETS-1:0] lkp_set_sel_t1;
   reg [      GRF_SSN_W-1:0] lkp_ssn_t1;
   reg                       lkp_ask_t1;
 
@@ -209,15 +210,25 @@ module grf_dpipe_st (
 
   always @(posedge clk) begin
     if (lkp_take) begin
-      lkp_idx_t1  <= sq_lkp_idx_t0;
+      lkp_idx_t1 <= sq_lkp_idx_t0;
       lkp_line_t1 <= sq_lkp_line_t0;
-      lkp_ssn_t1  <= sq_lkp_ssn_t0;
+      lkp_set_sel_t1 <= {{(GRF_SETS - 1) {1'b0}}, 1'b1} << sq_lkp_line_t0[GRF_SET_W-1:0];
+      lkp_ssn_t1 <= sq_lkp_ssn_t0;
     end
   end
 
   wire [GRF_SET_W-1:0] lkp_set_t1 = lkp_line_t1[GRF_SET_W-1:0];
   wire [GRF_TAG_W-1:0] lkp_tag_t1 = lkp_line_t1[GRF_LINE_ADDR_W-1:GRF_SET_W];
-  wire [GRF_WAYS*2-1:0] lkp_mesi_row_t1 = mesi_q[lkp_set_t1*GRF_WAYS*2+:GRF_WAYS*2];
+  reg [GRF_WAYS*2-1:0] lkp_mesi_row_t1;
+  integer set_index;
+
+  always @(*) begin
+    lkp_mesi_row_t1 = {(GRF_WAYS * 2) {1'b0}};
+    for (set_index = 0; set_index < GRF_SETS; set_index = set_index + 1) begin
+      lkp_mesi_row_t1 = lkp_mesi_row_t1 | ({(GRF_WAYS * 2) {lkp_set_sel_t1[set_index]}} &
+          mesi_q[set_index*GRF_WAYS*2+:GRF_WAYS*2]);
+    end
+  end
   reg [GRF_WAYS-1:0] lkp_match_t1;
   reg [GRF_WAYS-1:0] lkp_match_next_t1;
   reg lkp_owned_t1;
@@ -246,10 +257,11 @@ module grf_dpipe_st (
   // Lookup t2
   // --------------------------------------------------------------------------
 
-  reg                       lkp_valid_t2;
-  reg [   GRF_SQ_IDX_W-1:0] lkp_idx_t2;
-  reg [GRF_LINE_ADDR_W-1:0] lkp_line_t2;
-  reg [       GRF_WAYS-1:0] lkp_match_t2;
+  reg                    lkp_valid_t2;
+  reg [GRF_SQ_IDX_W-1:0] lkp_idx_t2;
+  reg [    GRF_SETS-1:0] lkp_set_sel_t2;
+  reg                    lkp_fill_match_t2;
+  reg [    GRF_WAYS-1:0] lkp_match_t2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -261,17 +273,26 @@ module grf_dpipe_st (
 
   always @(posedge clk) begin
     if (lkp_valid_t1) begin
-      lkp_idx_t2   <= lkp_idx_t1;
-      lkp_line_t2  <= lkp_line_t1;
+      lkp_idx_t2 <= lkp_idx_t1;
+      lkp_set_sel_t2 <= lkp_set_sel_t1;
+      lkp_fill_match_t2 <= fill_line_next == lkp_line_t1;
       lkp_match_t2 <= lkp_match_next_t1;
     end
   end
 
-  wire [ GRF_SET_W-1:0] lkp_set_t2 = lkp_line_t2[GRF_SET_W-1:0];
-  wire [GRF_WAYS*2-1:0] lkp_mesi_row_t2 = mesi_q[lkp_set_t2*GRF_WAYS*2+:GRF_WAYS*2];
+  reg [GRF_WAYS*2-1:0] lkp_mesi_row_t2;
+
+  always @(*) begin
+    lkp_mesi_row_t2 = {(GRF_WAYS * 2) {1'b0}};
+    for (set_index = 0; set_index < GRF_SETS; set_index = set_index + 1) begin
+      lkp_mesi_row_t2 = lkp_mesi_row_t2 | ({(GRF_WAYS * 2) {lkp_set_sel_t2[set_index]}} &
+          mesi_q[set_index*GRF_WAYS*2+:GRF_WAYS*2]);
+    end
+  end
 
   // State is read again in t2 so that the hint is never older than the cycle
-  // it is delivered in; a fill of the line in this cycle is folded in.
+  // it is delivered in; a fill of the line in this cycle is folded in. The
+  // fill's line is compared in t1, while it is still the line of m2.
   always @(*) begin
     hint_hit   = 1'b0;
     hint_way   = {GRF_WAY_W{1'b0}};
@@ -284,7 +305,7 @@ module grf_dpipe_st (
             lkp_mesi_row_t2[way_index*2+:2] == GRF_MESI_M;
       end
     end
-    if (fill_valid && fill_line == lkp_line_t2) begin
+    if (fill_valid && lkp_fill_match_t2) begin
       hint_hit   = 1'b1;
       hint_way   = fill_way;
       hint_owned = fill_state == GRF_MESI_E || fill_state == GRF_MESI_M;

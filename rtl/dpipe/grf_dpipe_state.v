@@ -101,14 +101,33 @@ module grf_dpipe_state (
     end
   endfunction
 
+  // Touches are applied one cycle after the use. The replacement order only
+  // lags by that cycle, and the late hit strobes of the load pipes reach a
+  // register instead of the 64 set updates.
+  reg     [           PLRU_SOURCES-1:0] touch_valid;
+  reg     [ PLRU_SOURCES*GRF_SET_W-1:0] touch_set;
+  reg     [ PLRU_SOURCES*GRF_WAY_W-1:0] touch_way;
   reg     [PLRU_SOURCES*GRF_PLRU_W-1:0] plru_new;
   integer                               source;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      touch_valid <= {PLRU_SOURCES{1'b0}};
+    end else begin
+      touch_valid <= plru_up_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    touch_set <= plru_up_set;
+    touch_way <= plru_up_way;
+  end
 
   always @(*) begin
     for (source = 0; source < PLRU_SOURCES; source = source + 1) begin
       plru_new[source*GRF_PLRU_W+:GRF_PLRU_W] = plru_touch(
-        plru_q[plru_up_set[source*GRF_SET_W+:GRF_SET_W]*GRF_PLRU_W+:GRF_PLRU_W],
-        plru_up_way[source*GRF_WAY_W+:GRF_WAY_W]
+        plru_q[touch_set[source*GRF_SET_W+:GRF_SET_W]*GRF_PLRU_W+:GRF_PLRU_W],
+        touch_way[source*GRF_WAY_W+:GRF_WAY_W]
       );
     end
   end
@@ -133,7 +152,7 @@ module grf_dpipe_state (
         plru_next  = plru_bits;
         plru_write = 1'b0;
         for (pick = PLRU_SOURCES - 1; pick >= 0; pick = pick - 1) begin
-          if (plru_up_valid[pick] && plru_up_set[pick*GRF_SET_W+:GRF_SET_W] == set_index) begin
+          if (touch_valid[pick] && touch_set[pick*GRF_SET_W+:GRF_SET_W] == set_index) begin
             plru_next  = plru_new[pick*GRF_PLRU_W+:GRF_PLRU_W];
             plru_write = 1'b1;
           end
