@@ -386,6 +386,7 @@ module grf_dpipe_mp_sva (
     input logic        clk,
     input logic        rst_n,
     input logic        tag_wr_valid,
+    input logic        tag_busy,
     input logic        tag_rd_ce,
     input logic        mp_is_snoop_m2,
     input logic        mp_hit_m2,
@@ -393,7 +394,11 @@ module grf_dpipe_mp_sva (
     input logic [ 1:0] mp_cur_state_m2,
     input logic        mp_data_use_m2,
     input logic [ 7:0] mp_banks_m2,
-    input logic [ 7:0] mp_banks_need_m2,
+    input logic        mp_snp_dirty_m2,
+    input logic        mp_is_fill_m2,
+    input logic        mp_victim_m2,
+    input logic        mp_is_amo_m2,
+    input logic [ 2:0] mp_amo_bank_m2,
     input logic        dp_lost_valid,
     input logic [ 1:0] dp_lost_kind,
     input logic [37:0] dp_lost_line,
@@ -445,9 +450,17 @@ module grf_dpipe_mp_sva (
   assert property (mp_write_m4 |-> atom_amo_new_valid)
   else $error("grf_dpipe_mp: AMO written without its value");
 
+  // Store lookups are held off by tag_busy, so it must cover every write
+  a_tag_write_busy :
+  assert property (tag_wr_valid |-> tag_busy)
+  else $error("grf_dpipe_mp: tag write without tag_busy");
+
   // The m2 bank use is registered from m1 and must equal what m2 needs
+  wire       line_use_m2 = (mp_is_snoop_m2 && mp_snp_dirty_m2) || (mp_is_fill_m2 && mp_victim_m2);
+  wire [7:0] banks_use_m2 = line_use_m2 ? 8'hFF : mp_is_amo_m2 ? 8'd1 << mp_amo_bank_m2 : 8'd0;
+
   a_banks_registered :
-  assert property (mp_banks_m2 == mp_banks_need_m2)
+  assert property (mp_banks_m2 == banks_use_m2)
   else $error("grf_dpipe_mp: registered m2 bank use differs from the m2 operation");
 
   // The load pipes' form of the lost broadcast covers the same events
@@ -466,34 +479,38 @@ module grf_dpipe_mp_sva (
 endmodule
 
 bind grf_dpipe_mp grf_dpipe_mp_sva u_grf_dpipe_mp_sva (
-    .clk(clk),
-    .rst_n(rst_n),
-    .tag_wr_valid(tag_wr_valid),
-    .tag_rd_ce(tag_rd_ce),
-    .mp_is_snoop_m2(mp_is_snoop_m2),
-    .mp_hit_m2(u_m2.mp_hit_m2),
-    .mp_state_m2(u_m2.mp_state_m2),
-    .mp_cur_state_m2(u_m2.mp_cur_state_m2),
-    .mp_data_use_m2(mp_banks_m2 != 8'd0),
-    .mp_banks_m2(mp_banks_m2),
-    .mp_banks_need_m2  (((mp_is_snoop_m2 && mp_snp_dirty_m2) || (mp_is_fill_m2 && mp_victim_m2)) ?
-                        8'hFF : (u_m2.mp_is_amo_m2 ? 8'd1 << mp_off_m2[5:3] : 8'd0)),
-    .dp_lost_valid(dp_lost_valid),
-    .dp_lost_kind(dp_lost_kind),
-    .dp_lost_line(dp_lost_line),
-    .snoop_lost_valid(snoop_lost_valid),
-    .evict_valid(evict_valid),
-    .evict_set(evict_set),
-    .out_data_use(out_bank != 8'd0),
-    .mp_retry_m1(mp_retry_m1),
-    .hold_valid_q(hold_valid_q),
-    .gnt_retry(gnt_retry),
-    .resp_count(resp_count),
-    .snoops_in_flight(snoops_in_flight),
-    .mp_write_m4(mp_wr_valid_m4),
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .tag_wr_valid      (tag_wr_valid),
+    .tag_busy          (tag_busy),
+    .tag_rd_ce         (tag_rd_ce),
+    .mp_is_snoop_m2    (mp_is_snoop_m2),
+    .mp_hit_m2         (u_m2.mp_hit_m2),
+    .mp_state_m2       (u_m2.mp_state_m2),
+    .mp_cur_state_m2   (u_m2.mp_cur_state_m2),
+    .mp_data_use_m2    (mp_banks_m2 != 8'd0),
+    .mp_banks_m2       (mp_banks_m2),
+    .mp_snp_dirty_m2   (mp_snp_dirty_m2),
+    .mp_is_fill_m2     (mp_is_fill_m2),
+    .mp_victim_m2      (mp_victim_m2),
+    .mp_is_amo_m2      (u_m2.mp_is_amo_m2),
+    .mp_amo_bank_m2    (mp_off_m2[5:3]),
+    .dp_lost_valid     (dp_lost_valid),
+    .dp_lost_kind      (dp_lost_kind),
+    .dp_lost_line      (dp_lost_line),
+    .snoop_lost_valid  (snoop_lost_valid),
+    .evict_valid       (evict_valid),
+    .evict_set         (evict_set),
+    .out_data_use      (out_bank != 8'd0),
+    .mp_retry_m1       (mp_retry_m1),
+    .hold_valid_q      (hold_valid_q),
+    .gnt_retry         (gnt_retry),
+    .resp_count        (resp_count),
+    .snoops_in_flight  (snoops_in_flight),
+    .mp_write_m4       (mp_wr_valid_m4),
     .atom_amo_new_valid(atom_amo_new_valid),
-    .mp_fill_m3(u_out.mp_is_fill_m3),
-    .mp_valid_m4(u_out.mp_valid_m4)
+    .mp_fill_m3        (u_out.mp_is_fill_m3),
+    .mp_valid_m4       (u_out.mp_valid_m4)
 );
 
 // ----------------------------------------------------------------------------
