@@ -204,7 +204,7 @@ set port_budgets {
   {dp_prb_res_way         out  0.85  0.02  reg}
   {dp_prb_res_mshr        out  0.50  0.02  logic}
   {dp_prb_res_retry       out  0.50  0.02  logic}
-  {dp_ev_way_read         out  0.50  0.02  logic}
+  {dp_ev_way_read         out  0.85  0.02  reg}
   {dp_ev_mispred          out  0.85  0.02  reg}
   {dp_ev_hit              out  0.85  0.02  reg}
   {dp_bank_gated          out  0.50  0.02  logic}

@@ -48,7 +48,7 @@ set port_budgets {
   {dp_bank_gated       in   0.50  0.02  u_dpipe.logic}
   {lq_ev_load          in   0.15  0.02  u_lq.reg}
   {sq_ev_store         in   0.15  0.02  u_sq.reg}
-  {dp_ev_way_read      in   0.50  0.02  u_dpipe.logic}
+  {dp_ev_way_read      in   0.15  0.02  u_dpipe.reg}
   {dp_ev_mispred       in   0.15  0.02  u_dpipe.reg}
   {dp_ev_hit           in   0.15  0.02  u_dpipe.reg}
   {mshr_ev_miss        in   0.15  0.02  u_mshr.reg}
