@@ -259,6 +259,7 @@ module grf_dpipe_mp_m2 (
   reg                     mp_wbq_queued_m2;
   reg     [    ROW_W-1:0] mp_tag_row_m2;
   reg     [ GRF_WAYS-1:0] mp_reserved_m2;
+  reg                     mp_wbb_free_m2;
   reg     [ GRF_SETS-1:0] mp_set_sel_m2;
 
   always @(posedge clk or negedge rst_n) begin
@@ -296,6 +297,7 @@ module grf_dpipe_mp_m2 (
       mp_state_m2    <= mp_state_m1;
       mp_victim_m2   <= mp_victim_m1;
       mp_reserved_m2 <= mp_reserved_m1;
+      mp_wbb_free_m2 <= mshr_wbb_free;
       mp_tag_row_m2  <= tag_row;
       mp_set_sel_m2  <= mp_set_sel_m1;
     end
@@ -351,7 +353,10 @@ module grf_dpipe_mp_m2 (
 
   // Fill: victim from coh, or the way already holding the line. Every way's
   // verdict is formed from registers, and the victim way from coh only
-  // drives a one-hot select over them.
+  // drives a one-hot select over them. Room in the write-back buffer is
+  // sampled in m1: only this pipe fills the buffer, and the fill pass before
+  // this one wrote its victim no later than that cycle.
+  // Room that appears in m2 is seen by the next pass.
   wire [GRF_WAY_W-1:0] mp_vic_way_m2 = coh_vic_way_m2;
   wire [ GRF_WAYS-1:0] mp_vic_sel_m2 = {{(GRF_WAYS - 1) {1'b0}}, 1'b1} << coh_vic_way_m2;
   reg  [ GRF_WAYS-1:0] mp_way_valid_m2;
@@ -370,7 +375,7 @@ module grf_dpipe_mp_m2 (
 
   wire mp_vic_valid_m2 = |(mp_vic_sel_m2 & mp_way_valid_m2);
   assign mp_vic_dirty_m2 = |(mp_vic_sel_m2 & mp_way_dirty_m2);
-  wire [GRF_WAYS-1:0] mp_way_blocked_m2 = mp_reserved_m2 | (mp_way_dirty_m2 & {GRF_WAYS{!mshr_wbb_free}});
+  wire [GRF_WAYS-1:0] mp_way_blocked_m2 = mp_reserved_m2 | (mp_way_dirty_m2 & {GRF_WAYS{!mp_wbb_free_m2}});
   wire mp_abort_m2 = mp_victim_m2 && (!coh_vic_valid_m2 || coh_vic_park_m2 || coh_vic_drop_m2 ||
       |(mp_vic_sel_m2 & mp_way_blocked_m2));
   assign mp_fill_go_m2 = mp_is_fill_m2 && !mp_abort_m2;

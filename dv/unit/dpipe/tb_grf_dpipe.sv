@@ -1437,6 +1437,8 @@ module tb_grf_dpipe;
 
   int fill_slot[SLOTS];
   bit vic_check;
+  // Write-back buffer room of the previous cycle, which the pipe samples in m1
+  bit wbb_free_m1 = 1'b1;
   int vic_check_mshr;
   int vic_check_way;
   bit vic_check_park;
@@ -1680,7 +1682,7 @@ module tb_grf_dpipe;
       reserved = reserved_ways(set, idx);
       abort = vic_check_park || vic_check_drop || reserved[way] ||
           (model.way_taken(set, way) && model.state_of(model.owner[set][way]) == GRF_MESI_M &&
-           !mshr_wbb_free);
+           !wbb_free_m1);
       check(dp_mpf_drop == vic_check_drop, "prefetch fill drop");
       if (dp_mpf_drop) begin
         check(dp_mpf_drop_idx == GRF_MSHR_IDX_W'(idx), "dropped fill");
@@ -2405,6 +2407,7 @@ module tb_grf_dpipe;
       vic_check_park = vic_next_park;
       vic_check_drop = vic_next_drop;
       vic_next = 1'b0;
+      wbb_free_m1 = mshr_wbb_free;
       wb_q <= wb;
       rb_q <= rb;
       dr_offer_q <= dr_offer;
@@ -2440,7 +2443,7 @@ module tb_grf_dpipe;
       mispred_count += int'(dp_ev_mispred[0]) + int'(dp_ev_mispred[1]);
       retry_count += int'(u_dut.u_mp.mp_retry_m1);
       cover_wbb_abort += int'(u_dut.u_mp.mp_is_fill_m2 && u_dut.u_mp.mp_victim_m2 &&
-                              u_dut.u_mp.mp_vic_dirty_m2 && !mshr_wbb_free);
+                              u_dut.u_mp.mp_vic_dirty_m2 && !u_dut.u_mp.u_m2.mp_wbb_free_m2);
       cover_reserved_abort += int'(u_dut.u_mp.mp_is_fill_m2 && u_dut.u_mp.mp_victim_m2 &&
                                    u_dut.u_mp.u_m2.mp_reserved_m2[u_dut.u_mp.u_m2.mp_vic_way_m2]);
       cover_tag_block += int'(u_dut.tag_wr_valid && lq_ld_valid_s0 != 0);
