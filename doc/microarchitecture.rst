@@ -130,6 +130,9 @@ come from registers and the state flops only: a snoop in m1 to a set that
 holds a dirty way, and every first fill pass, count as whole-line users. The
 victim way from grf_coh arrives in m2 and only selects among verdicts that
 were formed for every way, so it never passes through the state or tag reads.
+The room in the write-back buffer (``mshr_wbb_free``) is sampled in m1. Only
+this pipe fills that buffer, and the previous fill pass wrote its victim no
+later than that cycle, so the sample cannot overstate the room in m2.
 A fill pass with a victim reads the line even when the victim proves clean or
 the pass stops.
 
