@@ -551,6 +551,14 @@ module grf_dpipe_mp (
   reg mp_unique_m0;
   reg [AGE_W-1:0] mp_age_m0;
   reg [2:0] mp_op_m0;
+  reg [GRF_SETS-1:0] mp_set_sel_m0;
+
+  function [GRF_SETS-1:0] set_select;
+    input [GRF_SET_W-1:0] set;
+    begin
+      set_select = {{(GRF_SETS - 1) {1'b0}}, 1'b1} << set;
+    end
+  endfunction
 
   always @(*) begin
     mp_line_m0 = ({GRF_LINE_ADDR_W{gnt_retry}} & hold_line_q) |
@@ -568,6 +576,17 @@ module grf_dpipe_mp (
     mp_op_m0 = ({3{gnt_retry}} & hold_op) | ({3{gnt_rel}} & OP_REL) | ({3{gnt_fill}} & OP_FILL) |
         ({3{gnt_snp}} & OP_SNP) | ({3{gnt_amo}} & OP_AMO) | ({3{gnt_pf}} & OP_PF) |
         ({3{gnt_prb}} & OP_PRB);
+
+    // Each source's set is decoded before the grant picks one
+    mp_set_sel_m0 = {GRF_SETS{gnt_retry}} & set_select(hold_line_q[GRF_SET_W-1:0]);
+    mp_set_sel_m0 = mp_set_sel_m0 | ({GRF_SETS{gnt_rel}} & set_select(rrb_rel_line[GRF_SET_W-1:0]));
+    mp_set_sel_m0 = mp_set_sel_m0 |
+        ({GRF_SETS{gnt_fill}} & set_select(mshr_mpf_line[GRF_SET_W-1:0]));
+    mp_set_sel_m0 = mp_set_sel_m0 | ({GRF_SETS{gnt_snp}} & set_select(coh_snp_line[GRF_SET_W-1:0]));
+    mp_set_sel_m0 = mp_set_sel_m0 |
+        ({GRF_SETS{gnt_amo}} & set_select(atom_mp_addr[OFF_W+:GRF_SET_W]));
+    mp_set_sel_m0 = mp_set_sel_m0 | ({GRF_SETS{gnt_pf}} & set_select(pf_req_line[GRF_SET_W-1:0]));
+    mp_set_sel_m0 = mp_set_sel_m0 | ({GRF_SETS{gnt_prb}} & set_select(sb_prb_line[GRF_SET_W-1:0]));
   end
 
   // A released snoop reads the tags as well, although its entry kept the way.
@@ -612,7 +631,7 @@ module grf_dpipe_mp (
   // mp_valid_m1 is low, and an enable would hang on the late grants.
   always @(posedge clk) begin
     mp_line_m1 <= mp_line_m0;
-    mp_set_sel_m1 <= {{(GRF_SETS - 1) {1'b0}}, 1'b1} << mp_line_m0[GRF_SET_W-1:0];
+    mp_set_sel_m1 <= mp_set_sel_m0;
     mp_way_m1 <= of_way;
     mp_id_m1 <= mp_id_m0;
     mp_unique_m1 <= mp_unique_m0;
