@@ -238,6 +238,10 @@ module grf_dpipe_mp_m2 (
   output reg mreq_oldest;
   output reg [GRF_SSN_W-1:0] mreq_ssn;
 
+  // --------------------------------------------------------------------------
+  // Helpers
+  // --------------------------------------------------------------------------
+
   function [AGE_W-1:0] age_step;
     input [AGE_W-1:0] age;
     begin
@@ -247,8 +251,10 @@ module grf_dpipe_mp_m2 (
 
   integer                 way_index;
 
-
   // --------------------------------------------------------------------------
+  // Registers
+  // --------------------------------------------------------------------------
+
   reg                     mp_unique_m2;
   reg                     mp_sc_m2;
   reg                     mp_oldest_m2;
@@ -330,7 +336,10 @@ module grf_dpipe_mp_m2 (
   wire mp_is_pf_m2 = mp_valid_m2 && mp_op_m2 == OP_PF;
   wire mp_is_prb_m2 = mp_valid_m2 && mp_op_m2 == OP_PRB;
 
+  // --------------------------------------------------------------------------
   // Snoop outcome
+  // --------------------------------------------------------------------------
+
   wire mp_snp_present_m2 = mp_hit_m2;
   assign mp_snp_dirty_m2 = mp_snp_present_m2 && mp_state_m2 == GRF_MESI_M;
   wire mp_snp_owned_m2 = mp_state_m2 == GRF_MESI_E || mp_state_m2 == GRF_MESI_M;
@@ -351,12 +360,16 @@ module grf_dpipe_mp_m2 (
     end
   end
 
-  // Fill: victim from coh, or the way already holding the line. Every way's
-  // verdict is formed from registers, and the victim way from coh only
-  // drives a one-hot select over them. Room in the write-back buffer is
-  // sampled in m1: only this pipe fills the buffer, and the fill pass before
-  // this one wrote its victim no later than that cycle.
-  // Room that appears in m2 is seen by the next pass.
+  // --------------------------------------------------------------------------
+  // Victim and tag write
+  // --------------------------------------------------------------------------
+
+  // The victim comes from coh, or the way already holds the line. Every way's
+  // verdict is formed from registers, and the victim way from coh only drives
+  // a one-hot select over them. Room in the write-back buffer is sampled in
+  // m1, because only this pipe fills the buffer and the pass before this one
+  // wrote its victim no later than that cycle. Room freed in m2 is seen by
+  // the next pass.
   wire [GRF_WAY_W-1:0] mp_vic_way_m2 = coh_vic_way_m2;
   wire [ GRF_WAYS-1:0] mp_vic_sel_m2 = {{(GRF_WAYS - 1) {1'b0}}, 1'b1} << coh_vic_way_m2;
   reg  [ GRF_WAYS-1:0] mp_way_valid_m2;
@@ -406,7 +419,10 @@ module grf_dpipe_mp_m2 (
     end
   end
 
+  // --------------------------------------------------------------------------
   // AMO and probes
+  // --------------------------------------------------------------------------
+
   assign mp_amo_aligned_m2 = (mp_size_m2 == GRF_SIZE_D && mp_off_m2[2:0] == 3'd0) ||
       (mp_size_m2 == GRF_SIZE_W && mp_off_m2[1:0] == 2'd0);
   assign mp_owned_m2 = mp_hit_m2 && mp_cur_owned_m2;
@@ -438,7 +454,10 @@ module grf_dpipe_mp_m2 (
     endcase
   end
 
-  // State writes and broadcasts of m2
+  // --------------------------------------------------------------------------
+  // State writes and broadcasts
+  // --------------------------------------------------------------------------
+
   assign mp_wr_valid_m2 = (mp_is_snoop_m2 && mp_snp_change_m2) || (mp_evict_m2 && mp_vic_valid_m2);
   assign mp_wr_set_m2   = mp_set_m2;
   assign mp_wr_way_m2   = mp_is_snoop_m2 ? mp_way_m2 : mp_vic_way_m2;
