@@ -321,7 +321,7 @@ module grf_dpipe (
   output wire [1:0] dp_lost_kind;
   output wire dp_fill_used_valid;
   output wire [GRF_MSHR_IDX_W-1:0] dp_fill_used_mshr;
-  output reg dp_pf_used_valid;
+  output wire dp_pf_used_valid;
 
   // MSHR requests
   output wire [PORTS-1:0] dp_mreq_valid;
@@ -447,6 +447,12 @@ module grf_dpipe (
   wire [                   ROW_W-1:0] tag_wr_row;
   wire [               GRF_WAY_W-1:0] tag_wr_way;
   wire [               GRF_TAG_W-1:0] tag_wr_tag;
+  wire                                tag_busy;
+  wire                                snoop_lost_valid;
+  wire [         GRF_LINE_ADDR_W-1:0] snoop_lost_line;
+  wire                                evict_valid;
+  wire [               GRF_SET_W-1:0] evict_set;
+  wire [               GRF_WAY_W-1:0] evict_way;
 
   grf_dpipe_tags u_tags (
       .clk     (clk),
@@ -458,19 +464,19 @@ module grf_dpipe (
       .rd_row  (tag_rd_row)
   );
 
-  wire                       m2_wr_valid;
-  wire [      GRF_SET_W-1:0] m2_wr_set;
-  wire [      GRF_WAY_W-1:0] m2_wr_way;
-  wire [                1:0] m2_wr_state;
-  wire                       m3_wr_valid;
-  wire [      GRF_SET_W-1:0] m3_wr_set;
-  wire [      GRF_WAY_W-1:0] m3_wr_way;
-  wire [                1:0] m3_wr_state;
-  wire [    GRF_WPRED_W-1:0] m3_wr_hash;
-  wire                       m3_wr_prefetch;
-  wire                       m4_wr_valid;
-  wire [      GRF_SET_W-1:0] m4_wr_set;
-  wire [      GRF_WAY_W-1:0] m4_wr_way;
+  wire                       mp_wr_valid_m2;
+  wire [      GRF_SET_W-1:0] mp_wr_set_m2;
+  wire [      GRF_WAY_W-1:0] mp_wr_way_m2;
+  wire [                1:0] mp_wr_state_m2;
+  wire                       mp_wr_valid_m3;
+  wire [      GRF_SET_W-1:0] mp_wr_set_m3;
+  wire [      GRF_WAY_W-1:0] mp_wr_way_m3;
+  wire [                1:0] mp_wr_state_m3;
+  wire [    GRF_WPRED_W-1:0] mp_wr_hash_m3;
+  wire                       mp_wr_prefetch_m3;
+  wire                       mp_wr_valid_m4;
+  wire [      GRF_SET_W-1:0] mp_wr_set_m4;
+  wire [      GRF_WAY_W-1:0] mp_wr_way_m4;
   wire                       st_wr_valid;
   wire [      GRF_SET_W-1:0] st_wr_set;
   wire [      GRF_WAY_W-1:0] st_wr_way;
@@ -482,68 +488,53 @@ module grf_dpipe (
   wire [      GRF_WAY_W-1:0] amo_use_way;
 
   // Prefetched lines: the first demand use in a cycle is reported and cleared
-  localparam integer PF_SOURCES = 4;
+  wire                       pf_clr_valid;
+  wire [      GRF_SET_W-1:0] pf_clr_set;
+  wire [      GRF_WAY_W-1:0] pf_clr_way;
 
-  wire    [          PF_SOURCES-1:0] pf_src_valid = {amo_use_valid, st_wr_valid, ld_use_valid};
-  wire    [PF_SOURCES*GRF_SET_W-1:0] pf_src_set = {amo_use_set, st_wr_set, ld_use_set};
-  wire    [PF_SOURCES*GRF_WAY_W-1:0] pf_src_way = {amo_use_way, st_wr_way, ld_use_way};
-  reg                                pf_clr_valid;
-  reg     [           GRF_SET_W-1:0] pf_clr_set;
-  reg     [           GRF_WAY_W-1:0] pf_clr_way;
-  integer                            pf_source;
+  grf_dpipe_pfm u_pfm (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .use_valid({amo_use_valid, st_wr_valid, ld_use_valid}),
+      .use_set  ({amo_use_set, st_wr_set, ld_use_set}),
+      .use_way  ({amo_use_way, st_wr_way, ld_use_way}),
+      .pfm_q    (pfm_q),
+      .clr_valid(pf_clr_valid),
+      .clr_set  (pf_clr_set),
+      .clr_way  (pf_clr_way)
+  );
 
-  always @(*) begin
-    pf_clr_valid = 1'b0;
-    pf_clr_set   = {GRF_SET_W{1'b0}};
-    pf_clr_way   = {GRF_WAY_W{1'b0}};
-    for (pf_source = PF_SOURCES - 1; pf_source >= 0; pf_source = pf_source - 1) begin
-      if (pf_src_valid[pf_source] &&
-          pfm_q[{pf_src_set[pf_source*GRF_SET_W+:GRF_SET_W],
-                 pf_src_way[pf_source*GRF_WAY_W+:GRF_WAY_W]}]) begin
-        pf_clr_valid = 1'b1;
-        pf_clr_set   = pf_src_set[pf_source*GRF_SET_W+:GRF_SET_W];
-        pf_clr_way   = pf_src_way[pf_source*GRF_WAY_W+:GRF_WAY_W];
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dp_pf_used_valid <= 1'b0;
-    end else begin
-      dp_pf_used_valid <= pf_clr_valid;
-    end
-  end
+  assign dp_pf_used_valid = pf_clr_valid;
 
   grf_dpipe_state u_state (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .m2_wr_valid   (m2_wr_valid),
-      .m2_wr_set     (m2_wr_set),
-      .m2_wr_way     (m2_wr_way),
-      .m2_wr_state   (m2_wr_state),
-      .m3_wr_valid   (m3_wr_valid),
-      .m3_wr_set     (m3_wr_set),
-      .m3_wr_way     (m3_wr_way),
-      .m3_wr_state   (m3_wr_state),
-      .m3_wr_hash    (m3_wr_hash),
-      .m3_wr_prefetch(m3_wr_prefetch),
-      .m4_wr_valid   (m4_wr_valid),
-      .m4_wr_set     (m4_wr_set),
-      .m4_wr_way     (m4_wr_way),
-      .d1_wr_valid   (st_wr_valid),
-      .d1_wr_set     (st_wr_set),
-      .d1_wr_way     (st_wr_way),
-      .plru_up_valid ({ld_use_valid, st_wr_valid, m3_wr_valid}),
-      .plru_up_set   ({ld_use_set, st_wr_set, m3_wr_set}),
-      .plru_up_way   ({ld_use_way, st_wr_way, m3_wr_way}),
-      .pfm_clr_valid (pf_clr_valid),
-      .pfm_clr_set   (pf_clr_set),
-      .pfm_clr_way   (pf_clr_way),
-      .mesi_q        (mesi_q),
-      .hash_q        (hash_q),
-      .plru_q        (plru_q),
-      .pfm_q         (pfm_q)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .mp_wr_valid_m2   (mp_wr_valid_m2),
+      .mp_wr_set_m2     (mp_wr_set_m2),
+      .mp_wr_way_m2     (mp_wr_way_m2),
+      .mp_wr_state_m2   (mp_wr_state_m2),
+      .mp_wr_valid_m3   (mp_wr_valid_m3),
+      .mp_wr_set_m3     (mp_wr_set_m3),
+      .mp_wr_way_m3     (mp_wr_way_m3),
+      .mp_wr_state_m3   (mp_wr_state_m3),
+      .mp_wr_hash_m3    (mp_wr_hash_m3),
+      .mp_wr_prefetch_m3(mp_wr_prefetch_m3),
+      .mp_wr_valid_m4   (mp_wr_valid_m4),
+      .mp_wr_set_m4     (mp_wr_set_m4),
+      .mp_wr_way_m4     (mp_wr_way_m4),
+      .drn_wr_valid_d1  (st_wr_valid),
+      .drn_wr_set_d1    (st_wr_set),
+      .drn_wr_way_d1    (st_wr_way),
+      .plru_up_valid    ({ld_use_valid, st_wr_valid, mp_wr_valid_m3}),
+      .plru_up_set      ({ld_use_set, st_wr_set, mp_wr_set_m3}),
+      .plru_up_way      ({ld_use_way, st_wr_way, mp_wr_way_m3}),
+      .pfm_clr_valid    (pf_clr_valid),
+      .pfm_clr_set      (pf_clr_set),
+      .pfm_clr_way      (pf_clr_way),
+      .mesi_q           (mesi_q),
+      .hash_q           (hash_q),
+      .plru_q           (plru_q),
+      .pfm_q            (pfm_q)
   );
 
   // --------------------------------------------------------------------------
@@ -659,9 +650,11 @@ module grf_dpipe (
           .sq_fwd_ssn_s2     (sq_fwd_ssn_s2[pipe*GRF_SSN_W+:GRF_SSN_W]),
           .sb_fwd_mask_s2    (sb_fwd_mask_s2[pipe*GRF_DW_BYTES+:GRF_DW_BYTES]),
           .sb_fwd_data_s2    (sb_fwd_data_s2[pipe*GRF_DATA_W+:GRF_DATA_W]),
-          .lost_valid        (dp_lost_valid),
-          .lost_line         (dp_lost_line),
-          .lost_kind         (dp_lost_kind),
+          .snoop_lost_valid  (snoop_lost_valid),
+          .snoop_lost_line   (snoop_lost_line),
+          .evict_valid       (evict_valid),
+          .evict_set         (evict_set),
+          .evict_way         (evict_way),
           .fill_valid        (dp_fill_valid),
           .fill_line         (dp_fill_line),
           .mreq_valid        (dp_mreq_valid[pipe]),
@@ -713,8 +706,8 @@ module grf_dpipe (
   // Store pipe
   // --------------------------------------------------------------------------
 
-  wire                       st_d1_valid;
-  wire [GRF_LINE_ADDR_W-1:0] st_d1_line;
+  wire                       drn_valid_d1;
+  wire [GRF_LINE_ADDR_W-1:0] drn_line_d1;
   wire                       hold_valid;
   wire [GRF_LINE_ADDR_W-1:0] hold_line;
 
@@ -726,6 +719,7 @@ module grf_dpipe (
       .sq_lkp_line_t0 (sq_lkp_line_t0),
       .sq_lkp_ssn_t0  (sq_lkp_ssn_t0),
       .dp_lkp_ready_t0(dp_lkp_ready_t0),
+      .tag_busy       (tag_busy),
       .tag_block      (tag_wr_valid),
       .tag_wr_set     (tag_wr_set),
       .tag_wr_way     (tag_wr_way),
@@ -736,7 +730,7 @@ module grf_dpipe (
       .mesi_q         (mesi_q),
       .hash_q         (hash_q),
       .fill_valid     (dp_fill_valid),
-      .fill_line      (dp_fill_line),
+      .fill_line_next (dp_snp_line_m2),
       .fill_way       (dp_fill_way),
       .fill_state     (dp_fill_state),
       .hint_valid     (dp_hint_valid_t2),
@@ -759,14 +753,14 @@ module grf_dpipe (
       .rrb_sb_grant_d0(rrb_sb_grant_d0),
       .dp_drn_ready_d0(dp_drn_ready_d0),
       .mp_bank_next   (mp_bank_next),
-      .m2_upd_valid   (m2_wr_valid),
-      .m2_upd_set     (m2_wr_set),
-      .m2_upd_way     (m2_wr_way),
-      .m2_upd_state   (m2_wr_state),
+      .mp_upd_valid_m2(mp_wr_valid_m2),
+      .mp_upd_set_m2  (mp_wr_set_m2),
+      .mp_upd_way_m2  (mp_wr_way_m2),
+      .mp_upd_state_m2(mp_wr_state_m2),
       .hold_valid     (hold_valid),
       .hold_line      (hold_line),
-      .d1_valid       (st_d1_valid),
-      .d1_line        (st_d1_line),
+      .drn_valid_d1   (drn_valid_d1),
+      .drn_line_d1    (drn_line_d1),
       .dr_bank        (dr_bank),
       .dr_we_lane     (dr_we_lane),
       .dr_row         (dr_row),
@@ -844,21 +838,22 @@ module grf_dpipe (
       .tag_wr_row           (tag_wr_row),
       .tag_wr_way           (tag_wr_way),
       .tag_wr_tag           (tag_wr_tag),
+      .tag_busy             (tag_busy),
       .mesi_q               (mesi_q),
       .plru_q               (plru_q),
-      .m2_wr_valid          (m2_wr_valid),
-      .m2_wr_set            (m2_wr_set),
-      .m2_wr_way            (m2_wr_way),
-      .m2_wr_state          (m2_wr_state),
-      .m3_wr_valid          (m3_wr_valid),
-      .m3_wr_set            (m3_wr_set),
-      .m3_wr_way            (m3_wr_way),
-      .m3_wr_state          (m3_wr_state),
-      .m3_wr_hash           (m3_wr_hash),
-      .m3_wr_prefetch       (m3_wr_prefetch),
-      .m4_wr_valid          (m4_wr_valid),
-      .m4_wr_set            (m4_wr_set),
-      .m4_wr_way            (m4_wr_way),
+      .mp_wr_valid_m2       (mp_wr_valid_m2),
+      .mp_wr_set_m2         (mp_wr_set_m2),
+      .mp_wr_way_m2         (mp_wr_way_m2),
+      .mp_wr_state_m2       (mp_wr_state_m2),
+      .mp_wr_valid_m3       (mp_wr_valid_m3),
+      .mp_wr_set_m3         (mp_wr_set_m3),
+      .mp_wr_way_m3         (mp_wr_way_m3),
+      .mp_wr_state_m3       (mp_wr_state_m3),
+      .mp_wr_hash_m3        (mp_wr_hash_m3),
+      .mp_wr_prefetch_m3    (mp_wr_prefetch_m3),
+      .mp_wr_valid_m4       (mp_wr_valid_m4),
+      .mp_wr_set_m4         (mp_wr_set_m4),
+      .mp_wr_way_m4         (mp_wr_way_m4),
       .use_valid            ({st_wr_valid, ld_use_valid}),
       .use_set              ({st_wr_set, ld_use_set}),
       .use_way              ({st_wr_way, ld_use_way}),
@@ -879,9 +874,9 @@ module grf_dpipe (
       .dp_park_idx_m1       (dp_park_idx_m1),
       .dp_park_snp_id_m1    (dp_park_snp_id_m1),
       .dp_park_unique_m1    (dp_park_unique_m1),
-      .d1_valid             (st_d1_valid),
-      .d1_line              (st_d1_line),
-      .d2_written           (dp_drn_done_ok_d2),
+      .drn_valid_d1         (drn_valid_d1),
+      .drn_line_d1          (drn_line_d1),
+      .drn_written_d2       (dp_drn_done_ok_d2),
       .hold_valid           (hold_valid),
       .hold_line            (hold_line),
       .dp_wbq_valid_m1      (dp_wbq_valid_m1),
@@ -916,6 +911,11 @@ module grf_dpipe (
       .dp_lost_valid        (dp_lost_valid),
       .dp_lost_line         (dp_lost_line),
       .dp_lost_kind         (dp_lost_kind),
+      .snoop_lost_valid     (snoop_lost_valid),
+      .snoop_lost_line      (snoop_lost_line),
+      .evict_valid          (evict_valid),
+      .evict_set            (evict_set),
+      .evict_way            (evict_way),
       .mreq_valid           (dp_mreq_valid[PORT_MP]),
       .mreq_line            (dp_mreq_line[PORT_MP*GRF_LINE_ADDR_W+:GRF_LINE_ADDR_W]),
       .mreq_kind            (dp_mreq_kind[PORT_MP*2+:2]),

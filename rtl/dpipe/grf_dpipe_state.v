@@ -5,22 +5,22 @@
 module grf_dpipe_state (
     clk,
     rst_n,
-    m2_wr_valid,
-    m2_wr_set,
-    m2_wr_way,
-    m2_wr_state,
-    m3_wr_valid,
-    m3_wr_set,
-    m3_wr_way,
-    m3_wr_state,
-    m3_wr_hash,
-    m3_wr_prefetch,
-    m4_wr_valid,
-    m4_wr_set,
-    m4_wr_way,
-    d1_wr_valid,
-    d1_wr_set,
-    d1_wr_way,
+    mp_wr_valid_m2,
+    mp_wr_set_m2,
+    mp_wr_way_m2,
+    mp_wr_state_m2,
+    mp_wr_valid_m3,
+    mp_wr_set_m3,
+    mp_wr_way_m3,
+    mp_wr_state_m3,
+    mp_wr_hash_m3,
+    mp_wr_prefetch_m3,
+    mp_wr_valid_m4,
+    mp_wr_set_m4,
+    mp_wr_way_m4,
+    drn_wr_valid_d1,
+    drn_wr_set_d1,
+    drn_wr_way_d1,
     plru_up_valid,
     plru_up_set,
     plru_up_way,
@@ -43,26 +43,26 @@ module grf_dpipe_state (
   input wire rst_n;
 
   // Snoop and eviction updates (m2)
-  input wire m2_wr_valid;
-  input wire [GRF_SET_W-1:0] m2_wr_set;
-  input wire [GRF_WAY_W-1:0] m2_wr_way;
-  input wire [1:0] m2_wr_state;
+  input wire mp_wr_valid_m2;
+  input wire [GRF_SET_W-1:0] mp_wr_set_m2;
+  input wire [GRF_WAY_W-1:0] mp_wr_way_m2;
+  input wire [1:0] mp_wr_state_m2;
 
   // Fill install (m3)
-  input wire m3_wr_valid;
-  input wire [GRF_SET_W-1:0] m3_wr_set;
-  input wire [GRF_WAY_W-1:0] m3_wr_way;
-  input wire [1:0] m3_wr_state;
-  input wire [GRF_WPRED_W-1:0] m3_wr_hash;
-  input wire m3_wr_prefetch;
+  input wire mp_wr_valid_m3;
+  input wire [GRF_SET_W-1:0] mp_wr_set_m3;
+  input wire [GRF_WAY_W-1:0] mp_wr_way_m3;
+  input wire [1:0] mp_wr_state_m3;
+  input wire [GRF_WPRED_W-1:0] mp_wr_hash_m3;
+  input wire mp_wr_prefetch_m3;
 
   // AMO write (m4) and drain write (d1), both E to M
-  input wire m4_wr_valid;
-  input wire [GRF_SET_W-1:0] m4_wr_set;
-  input wire [GRF_WAY_W-1:0] m4_wr_way;
-  input wire d1_wr_valid;
-  input wire [GRF_SET_W-1:0] d1_wr_set;
-  input wire [GRF_WAY_W-1:0] d1_wr_way;
+  input wire mp_wr_valid_m4;
+  input wire [GRF_SET_W-1:0] mp_wr_set_m4;
+  input wire [GRF_WAY_W-1:0] mp_wr_way_m4;
+  input wire drn_wr_valid_d1;
+  input wire [GRF_SET_W-1:0] drn_wr_set_d1;
+  input wire [GRF_WAY_W-1:0] drn_wr_way_d1;
 
   // PLRU touches, source 0 first
   input wire [PLRU_SOURCES-1:0] plru_up_valid;
@@ -101,14 +101,33 @@ module grf_dpipe_state (
     end
   endfunction
 
+  // Touches are applied one cycle after the use. The replacement order only
+  // lags by that cycle, and the late hit strobes of the load pipes reach a
+  // register instead of the 64 set updates.
+  reg     [           PLRU_SOURCES-1:0] touch_valid;
+  reg     [ PLRU_SOURCES*GRF_SET_W-1:0] touch_set;
+  reg     [ PLRU_SOURCES*GRF_WAY_W-1:0] touch_way;
   reg     [PLRU_SOURCES*GRF_PLRU_W-1:0] plru_new;
   integer                               source;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      touch_valid <= {PLRU_SOURCES{1'b0}};
+    end else begin
+      touch_valid <= plru_up_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    touch_set <= plru_up_set;
+    touch_way <= plru_up_way;
+  end
 
   always @(*) begin
     for (source = 0; source < PLRU_SOURCES; source = source + 1) begin
       plru_new[source*GRF_PLRU_W+:GRF_PLRU_W] = plru_touch(
-        plru_q[plru_up_set[source*GRF_SET_W+:GRF_SET_W]*GRF_PLRU_W+:GRF_PLRU_W],
-        plru_up_way[source*GRF_WAY_W+:GRF_WAY_W]
+        plru_q[touch_set[source*GRF_SET_W+:GRF_SET_W]*GRF_PLRU_W+:GRF_PLRU_W],
+        touch_way[source*GRF_WAY_W+:GRF_WAY_W]
       );
     end
   end
@@ -133,7 +152,7 @@ module grf_dpipe_state (
         plru_next  = plru_bits;
         plru_write = 1'b0;
         for (pick = PLRU_SOURCES - 1; pick >= 0; pick = pick - 1) begin
-          if (plru_up_valid[pick] && plru_up_set[pick*GRF_SET_W+:GRF_SET_W] == set_index) begin
+          if (touch_valid[pick] && touch_set[pick*GRF_SET_W+:GRF_SET_W] == set_index) begin
             plru_next  = plru_new[pick*GRF_PLRU_W+:GRF_PLRU_W];
             plru_write = 1'b1;
           end
@@ -151,10 +170,10 @@ module grf_dpipe_state (
       for (way_index = 0; way_index < GRF_WAYS; way_index = way_index + 1) begin : g_way
         localparam integer ENTRY = set_index * GRF_WAYS + way_index;
 
-        wire hit_m2 = m2_wr_valid && m2_wr_set == set_index && m2_wr_way == way_index;
-        wire hit_m3 = m3_wr_valid && m3_wr_set == set_index && m3_wr_way == way_index;
-        wire hit_m4 = m4_wr_valid && m4_wr_set == set_index && m4_wr_way == way_index;
-        wire hit_d1 = d1_wr_valid && d1_wr_set == set_index && d1_wr_way == way_index;
+        wire hit_m2 = mp_wr_valid_m2 && mp_wr_set_m2 == set_index && mp_wr_way_m2 == way_index;
+        wire hit_m3 = mp_wr_valid_m3 && mp_wr_set_m3 == set_index && mp_wr_way_m3 == way_index;
+        wire hit_m4 = mp_wr_valid_m4 && mp_wr_set_m4 == set_index && mp_wr_way_m4 == way_index;
+        wire hit_d1 = drn_wr_valid_d1 && drn_wr_set_d1 == set_index && drn_wr_way_d1 == way_index;
         wire hit_clr = pfm_clr_valid && pfm_clr_set == set_index && pfm_clr_way == way_index;
 
         reg [1:0] state;
@@ -170,9 +189,9 @@ module grf_dpipe_state (
           if (!rst_n) begin
             state <= GRF_MESI_I;
           end else if (hit_m2) begin
-            state <= m2_wr_state;
+            state <= mp_wr_state_m2;
           end else if (hit_m3) begin
-            state <= m3_wr_state;
+            state <= mp_wr_state_m3;
           end else if (hit_m4 || hit_d1) begin
             state <= GRF_MESI_M;
           end
@@ -181,7 +200,7 @@ module grf_dpipe_state (
         // Way-prediction hash
         always @(posedge clk) begin
           if (hit_m3) begin
-            hash <= m3_wr_hash;
+            hash <= mp_wr_hash_m3;
           end
         end
 
@@ -189,10 +208,10 @@ module grf_dpipe_state (
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             prefetched <= 1'b0;
-          end else if (hit_m2 && m2_wr_state == GRF_MESI_I) begin
+          end else if (hit_m2 && mp_wr_state_m2 == GRF_MESI_I) begin
             prefetched <= 1'b0;
           end else if (hit_m3) begin
-            prefetched <= m3_wr_prefetch;
+            prefetched <= mp_wr_prefetch_m3;
           end else if (hit_clr) begin
             prefetched <= 1'b0;
           end

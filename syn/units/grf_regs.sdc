@@ -49,7 +49,7 @@ set port_budgets {
   {mshr_clk_gated      in   0.50  0.02  u_mshr.logic}
   {lq_ev_load          in   0.15  0.02  u_lq.reg}
   {sq_ev_store         in   0.15  0.02  u_sq.reg}
-  {dp_ev_way_read      in   0.50  0.02  u_dpipe.logic}
+  {dp_ev_way_read      in   0.15  0.02  u_dpipe.reg}
   {dp_ev_mispred       in   0.15  0.02  u_dpipe.reg}
   {dp_ev_hit           in   0.15  0.02  u_dpipe.reg}
   {mshr_ev_miss        in   0.15  0.02  u_mshr.reg}
