@@ -9,6 +9,9 @@ interface tb_grf_if (
 
   logic         rst_n;
 
+  // Channels the home model starves this cycle, for the cover points
+  logic [  5:0] home_starving = '0;
+
   // --------------------------------------------------------------------------
   // Core port
   // --------------------------------------------------------------------------

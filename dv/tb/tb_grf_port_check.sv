@@ -204,25 +204,147 @@ module tb_grf_port_check (
   else $error("grf_top %m: APB access phase with wait state or unknown read data");
 
   // --------------------------------------------------------------------------
-  // Cover points
+  // Credit counts and the first ready cycle
   // --------------------------------------------------------------------------
 
-  c_squash :
-  cover property (@(posedge clk) disable iff (!out_of_reset) bus.lsu_squash_valid);
-  c_writeback :
-  cover property (@(posedge clk) disable iff (!out_of_reset)
-    bus.lsu_req_valid && bus.lsu_req_opcode == GRF_REQ_WRITEBACK);
-  c_resp_i_wb :
-  cover property (@(posedge clk) disable iff (!out_of_reset)
-    bus.lsu_rsp_valid && bus.lsu_rsp_opcode == GRF_RSP_SNPRESP && bus.lsu_rsp_resp == GRF_SNPRESP_I_WB);
-  c_resp_s_d :
-  cover property (@(posedge clk) disable iff (!out_of_reset)
-    bus.lsu_rsp_valid && bus.lsu_rsp_opcode == GRF_RSP_SNPRESP && bus.lsu_rsp_resp == GRF_SNPRESP_S_D);
-  c_fill_error :
-  cover property (@(posedge clk) disable iff (!out_of_reset) bus.home_dat_valid && bus.home_dat_error);
-  c_both_loads :
+  localparam int CREDIT_W = 8;
+
+  logic [CREDIT_W-1:0] req_credits;
+  logic [CREDIT_W-1:0] rsp_credits;
+  logic [CREDIT_W-1:0] dat_credits;
+  logic [CREDIT_W-1:0] snp_credits;
+  logic                ready_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_credits <= CREDIT_W'(GRF_REQ_CREDITS);
+      rsp_credits <= CREDIT_W'(GRF_RSP_CREDITS);
+      dat_credits <= CREDIT_W'(GRF_DAT_CREDITS);
+      snp_credits <= CREDIT_W'(GRF_SNP_CREDITS);
+      ready_last  <= 1'b0;
+    end else begin
+      req_credits <= req_credits + CREDIT_W'(bus.home_req_credit) - CREDIT_W'(bus.lsu_req_valid);
+      rsp_credits <= rsp_credits + CREDIT_W'(bus.home_rsp_credit) - CREDIT_W'(bus.lsu_rsp_valid);
+      dat_credits <= dat_credits + CREDIT_W'(bus.home_dat_credit) - CREDIT_W'(bus.lsu_dat_valid);
+      snp_credits <= snp_credits + CREDIT_W'(bus.lsu_snp_credit) - CREDIT_W'(bus.home_snp_valid);
+      ready_last  <= bus.lsu_core_ready;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Cover points of the test plan
+  // --------------------------------------------------------------------------
+
+  wire first_ready = bus.lsu_core_ready && !ready_last;
+  wire snoop_resp  = bus.lsu_rsp_valid && bus.lsu_rsp_opcode == GRF_RSP_SNPRESP;
+  wire apb_read    = bus.apb_psel && bus.apb_penable && !bus.apb_pwrite;
+
+  // Allocation, issue and retirement
+  alloc_two_loads :
+  cover property (@(posedge clk) disable iff (!rst_n) bus.core_ld_alloc_valid == 2'b11);
+  alloc_store_pos0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    bus.core_ld_alloc_valid != 0 && bus.core_st_alloc_valid && bus.core_st_alloc_pos == 2'd0);
+  alloc_store_pos1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    bus.core_ld_alloc_valid != 0 && bus.core_st_alloc_valid && bus.core_st_alloc_pos == 2'd1);
+  alloc_store_pos2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    bus.core_ld_alloc_valid != 0 && bus.core_st_alloc_valid && bus.core_st_alloc_pos == 2'd2);
+  issue_two_loads :
+  cover property (@(posedge clk) disable iff (!rst_n) bus.core_ld_issue_valid == 2'b11);
+  issue_loads_and_store :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    bus.core_ld_issue_valid != 0 && bus.core_st_issue_valid);
+  retire_two_loads_and_store :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    bus.core_retire_ld == 2'b11 && bus.core_retire_st);
+  flush :
+  cover property (@(posedge clk) disable iff (!rst_n) bus.core_flush_valid);
+  squash :
+  cover property (@(posedge clk) disable iff (!rst_n) bus.lsu_squash_valid);
+  lq_full :
+  cover property (@(posedge clk) disable iff (!out_of_reset) bus.lsu_lq_free == 0);
+  sq_full :
+  cover property (@(posedge clk) disable iff (!out_of_reset) bus.lsu_sq_free == 0);
+
+  // Coherence channels
+  snoop_shared :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    bus.home_snp_valid && bus.home_snp_opcode == GRF_SNP_SHARED);
+  snoop_unique :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    bus.home_snp_valid && bus.home_snp_opcode == GRF_SNP_UNIQUE);
+  snoop_resp_0 :
+  cover property (@(posedge clk) disable iff (!rst_n) snoop_resp && bus.lsu_rsp_resp == 3'd0);
+  snoop_resp_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) snoop_resp && bus.lsu_rsp_resp == 3'd1);
+  snoop_resp_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) snoop_resp && bus.lsu_rsp_resp == 3'd2);
+  snoop_resp_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) snoop_resp && bus.lsu_rsp_resp == 3'd3);
+  snoop_resp_4 :
+  cover property (@(posedge clk) disable iff (!rst_n) snoop_resp && bus.lsu_rsp_resp == 3'd4);
+  req_opcode_0 :
+  cover property (@(posedge clk) disable iff (!rst_n) bus.lsu_req_valid && bus.lsu_req_opcode == 2'd0);
+  req_opcode_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) bus.lsu_req_valid && bus.lsu_req_opcode == 2'd1);
+  req_opcode_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) bus.lsu_req_valid && bus.lsu_req_opcode == 2'd2);
+  fill_grant_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) bus.home_dat_valid && bus.home_dat_grant == 2'd1);
+  fill_grant_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) bus.home_dat_valid && bus.home_dat_grant == 2'd2);
+  fill_grant_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) bus.home_dat_valid && bus.home_dat_grant == 2'd3);
+  fill_error :
+  cover property (@(posedge clk) disable iff (!rst_n) bus.home_dat_valid && bus.home_dat_error);
+  req_credits_empty :
+  cover property (@(posedge clk) disable iff (!out_of_reset) req_credits == 0);
+  rsp_credits_empty :
+  cover property (@(posedge clk) disable iff (!out_of_reset) rsp_credits == 0);
+  dat_credits_empty :
+  cover property (@(posedge clk) disable iff (!out_of_reset) dat_credits == 0);
+  snp_credits_empty :
+  cover property (@(posedge clk) disable iff (!out_of_reset) snp_credits == 0);
+
+  // Starvation is the home model's own state, shown on the bundle
+  starve_channel_0 :
+  cover property (@(posedge clk) disable iff (!rst_n) bus.home_starving[0]);
+  starve_channel_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) bus.home_starving[1]);
+  starve_channel_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) bus.home_starving[2]);
+  starve_channel_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) bus.home_starving[3]);
+  starve_channel_4 :
+  cover property (@(posedge clk) disable iff (!rst_n) bus.home_starving[4]);
+  starve_channel_5 :
+  cover property (@(posedge clk) disable iff (!rst_n) bus.home_starving[5]);
+  starve_all :
+  cover property (@(posedge clk) disable iff (!rst_n) &bus.home_starving);
+
+  // Devices and registers
+  axi_read_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    bus.m_axi_rvalid && bus.m_axi_rready && bus.m_axi_rresp != 2'd0);
+  axi_write_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    bus.m_axi_bvalid && bus.m_axi_bready && bus.m_axi_bresp != 2'd0);
+  mode_change_pending :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    apb_read && bus.apb_paddr == GRF_REG_MODE_STAT && bus.apb_prdata[4]);
+  first_cycle_alloc :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    first_ready && (bus.core_ld_alloc_valid != 0 || bus.core_st_alloc_valid));
+  first_cycle_apb :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    first_ready && bus.apb_psel && !bus.apb_penable);
+
+  // Others
+  both_load_results :
   cover property (@(posedge clk) disable iff (!out_of_reset) bus.lsu_ld_data_valid == 2'b11);
-  c_irq :
+  irq :
   cover property (@(posedge clk) disable iff (!out_of_reset) bus.lsu_irq);
 
 endmodule

@@ -13,6 +13,10 @@ module tb_grf_top;
   localparam int NCORES = 2;
 `endif
 
+  // Units in use, at most NCORES. A shared build elaborates four units and
+  // holds the ones above +units in reset, out of the home and the trace.
+  int units = NCORES;
+
   logic             clk;
   virtual tb_grf_if vif_table[NCORES];
 
@@ -174,9 +178,13 @@ module tb_grf_top;
     tb_tests         env;
     longint unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if ($value$plusargs("units=%d", units) && (units < 1 || units > NCORES)) begin
+      $fatal(1, "tb: +units=%0d, the build has %0d units", units, NCORES);
+    end
     #0.001;
-    env = new(NCORES, seed);
-    foreach (vif_table[c]) env.vifs[c] = vif_table[c];
+    for (int c = units; c < NCORES; c++) vif_table[c].rst_n = 1'b0;
+    env = new(units, seed);
+    foreach (env.vifs[c]) env.vifs[c] = vif_table[c];
     env.build();
     env.main();
   end

@@ -1056,6 +1056,7 @@ class tb_home;
     foreach (ports[c]) begin
       tb_home_port port;
       port = ports[c];
+      foreach (starving[ch]) port.vif.home_starving[ch] = starving[ch];
       if (!port.vif.rst_n) begin
         if (port.ready) reset_port(c);
         drive(port);
