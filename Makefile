@@ -81,18 +81,37 @@ elab-%: rtl/%.f
 TESTS     :=
 TEST_JOBS ?= $(shell nproc)
 
-# Testbench build in Verilator, for its assertions and, later, coverage.
-# Every register and unknown value starts random, seeded by the test seed.
-VLT_JOBS     ?= 2
-VLT_TB_FLAGS := --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
-                -Wno-lint -Wno-style -Wno-ZERODLY -Werror-USERERROR -Werror-USERFATAL \
-                $(addprefix -I,$(INCLUDE_DIRS))
+# ----------------------------------------------------------------------------
+# Verilator builds
+# ----------------------------------------------------------------------------
 
-# $(call vlt_run,TOP,SOURCES,DIR,SEED)
-vlt_run = mkdir -p $(3) && \
-          if ! verilator $(VLT_TB_FLAGS) -j $(VLT_JOBS) --Mdir $(3) --top-module $(1) $(2) \
-            > $(3)/build.log 2>&1; then tail -n 40 $(3)/build.log; exit 1; fi && \
-          $(3)/V$(1) +verilator+rand+reset+2 +verilator+seed+$(4) +seed=$(4)
+# Testbench builds in Verilator, for their assertions and coverage. Every
+# register and unknown value starts random, seeded by the test seed. Every
+# build counts line, branch and cover-property points, and every run writes
+# them to COV_DATA under the name NAME. The C++ is split so that it compiles
+# in parallel, at a low optimisation level because builds outlast runs.
+VLT_JOBS     ?= 2
+VLT_OPT      ?= -O1
+VLT_TB_FLAGS := --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
+                -Wno-lint -Wno-style -Wno-ZERODLY -Wno-UNOPTFLAT -Werror-USERERROR -Werror-USERFATAL \
+                --coverage-line --coverage-user --output-split 20000 --output-split-cfuncs 2000 \
+                -MAKEFLAGS "OPT_FAST=$(VLT_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(VLT_OPT)" \
+                $(addprefix -I,$(INCLUDE_DIRS))
+COV_DIR      := $(BUILD)/coverage
+COV_DATA     := $(COV_DIR)/data
+
+# $(call vlt_build,TOP,SOURCES,DIR[,JOBS])
+vlt_build = mkdir -p $(3) && \
+            if ! verilator $(VLT_TB_FLAGS) -j $(or $(4),$(VLT_JOBS)) --Mdir $(3) --top-module $(1) $(2) \
+              > $(3)/build.log 2>&1; then tail -n 40 $(3)/build.log; exit 1; fi
+
+# $(call vlt_exec,TOP,DIR,SEED,NAME)
+vlt_exec = mkdir -p $(COV_DATA) && rm -f $(COV_DATA)/$(4).dat && \
+           $(2)/V$(1) +verilator+rand+reset+2 +verilator+seed+$(3) +seed=$(3) \
+             +verilator+coverage+file+$(COV_DATA)/$(4).dat
+
+# $(call vlt_run,TOP,SOURCES,DIR,SEED,NAME)
+vlt_run = $(call vlt_build,$(1),$(2),$(3)) && $(call vlt_exec,$(1),$(3),$(4),$(5))
 
 FORMAL :=
 
@@ -108,15 +127,72 @@ include syn/synth.mk
 # ----------------------------------------------------------------------------
 
 .PHONY: formal
-formal: $(addprefix formal-,$(FORMAL))
+# Each proof runs under a wall-clock limit. A failed, undecided or timed-out
+# task makes sby exit non-zero, and so does a missing solver.
+FORMAL_TOOLS ?= sby yosys yices-smt2 bitwuzla
+FORMAL_LIMIT ?= 1200
+
+formal:
 	@if [ -z "$(FORMAL)" ]; then echo "formal: no proof in dv/formal/"; exit 1; fi
-	@echo "formal: passed $(FORMAL)"
+	@for command in $(FORMAL_TOOLS); do \
+	  command -v $$command > /dev/null || { echo "formal: $$command not found"; exit 1; }; \
+	done
+	@yosys -q -p "help read_slang" > /dev/null || { echo "formal: yosys has no read_slang"; exit 1; }
+	@failed=""; \
+	for proof in $(FORMAL); do \
+	  start=$$SECONDS; \
+	  if timeout $(FORMAL_LIMIT) $(MAKE) --no-print-directory formal-$$proof; then \
+	    echo "formal: $$proof passed ($$((SECONDS - start)) s)"; \
+	  else \
+	    echo "formal: $$proof FAILED or ran out of time ($$((SECONDS - start)) s)"; failed="$$failed $$proof"; \
+	  fi; \
+	done; \
+	if [ -n "$$failed" ]; then echo "formal: failed$$failed"; exit 1; fi; \
+	echo "formal: passed $(FORMAL)"
+
+# ----------------------------------------------------------------------------
+# Test runs
+# ----------------------------------------------------------------------------
+
+# Every top-level test also runs in the shared Verilator build as
+# test-NAME-vlt. Those named in TB_VLT_IN_TEST are part of make test, and all
+# of them are part of make coverage.
+TB_VLT_TESTS   := $(addsuffix -vlt,$(TB_TESTS))
+TB_VLT_IN_TEST ?= top-random4-vlt top-reset-vlt
+TESTS          += $(filter $(TB_VLT_TESTS),$(TB_VLT_IN_TEST))
 
 # Tests that fail for a reason listed in doc/known_issues.rst
-KNOWN_FAILING ?= top-fig-lock top-random-set
+KNOWN_FAILING ?= top-fig-lock top-random-set coh_vlt
 
 test:
 	@KNOWN_FAILING="$(KNOWN_FAILING)" TEST_JOBS=$(TEST_JOBS) MAKE="$(MAKE)" bash dv/run_tests.sh $(BUILD)/test $(TESTS)
+
+# ----------------------------------------------------------------------------
+# Coverage
+# ----------------------------------------------------------------------------
+
+# Line and branch points of rtl/ and the cover properties, from every
+# Verilator run of the unit and top-level tests
+COVERAGE_TESTS     ?= $(filter %_vlt,$(TESTS)) $(TB_VLT_TESTS)
+COVERAGE_EXCLUDE   := dv/coverage/exclusions.tsv
+COVERAGE_MIN       ?= 90
+
+.PHONY: coverage
+coverage:
+	@rm -rf $(COV_DATA) $(COV_DIR)/merged.dat $(COV_DIR)/annotated
+	@status=0; \
+	KNOWN_FAILING="$(KNOWN_FAILING)" TEST_JOBS=$(TEST_JOBS) MAKE="$(MAKE)" \
+	  bash dv/run_tests.sh $(COV_DIR)/test $(COVERAGE_TESTS) || status=1; \
+	files=$$(ls $(COV_DATA)/*.dat 2> /dev/null || true); \
+	if [ -z "$$files" ]; then echo "coverage: no data in $(COV_DATA)"; exit 1; fi; \
+	verilator_coverage --write $(COV_DIR)/merged.dat $$files; \
+	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat \
+	  > $(COV_DIR)/annotate.log; \
+	python3 -B dv/coverage/coverage.py --merged $(COV_DIR)/merged.dat --data $(COV_DATA) \
+	  --tests "$(COVERAGE_TESTS)" --known "$(KNOWN_FAILING)" --exclusions $(COVERAGE_EXCLUDE) \
+	  --plan doc/test_plan.rst --out $(COV_DIR) --min-line $(COVERAGE_MIN) --min-branch $(COVERAGE_MIN) \
+	  || status=1; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Protocol models

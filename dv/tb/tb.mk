@@ -23,6 +23,39 @@ TESTS += $(TB_TESTS)
 
 .PHONY: $(addprefix test-,$(TB_TESTS))
 
+# ----------------------------------------------------------------------------
+# Verilator build, shared by every top-level run
+# ----------------------------------------------------------------------------
+
+# It always holds four units. A run on two sets +units=2, which keeps the
+# other two in reset and away from the home and the trace.
+TB_VLT_DIR  := $(BUILD)/vlt/tb_grf_top
+TB_VLT_EXE  := $(TB_VLT_DIR)/Vtb_grf_top
+TB_VLT_DEPS := $(wildcard rtl/*.f rtl/*.v rtl/*/*.v rtl/include/*.vh $(MACRO_MODELS) dv/sva/*.sv \
+                 dv/tb/*.sv dv/tb/*.svh) $(TB_LIST)
+
+# The build is large enough to take every core of the machine
+TB_VLT_JOBS ?= $(shell nproc)
+
+$(TB_VLT_EXE): $(TB_VLT_DEPS)
+	$(call vlt_build,tb_grf_top,$(TB_SOURCES4),$(TB_VLT_DIR),$(TB_VLT_JOBS))
+	@touch $@
+
+# test-NAME-vlt runs test-NAME in that build, with its own trace folder.
+# TB_VLT names the run and its coverage data. Tests started in parallel
+# wait for one another at the build.
+TB_VLT ?=
+
+# $(call tb_sim,SOURCES,SEED)
+tb_sim = $(if $(TB_VLT),$(call vlt_exec,tb_grf_top,$(TB_VLT_DIR),$(2),$(TB_VLT)) \
+           +units=$(if $(findstring TB_NCORES=4,$(1)),4,2),$(call sim_run,tb_grf_top,$(1),$(2)))
+
+test-top-%-vlt:
+	@mkdir -p $(BUILD)/vlt
+	flock $(BUILD)/vlt/tb_grf_top.lock $(MAKE) --no-print-directory $(TB_VLT_EXE)
+	$(MAKE) --no-print-directory test-top-$* TB_VLT=top-$*-vlt TB_BUILD=$(BUILD)/vlt/top-$*
+	@test -s $(COV_DATA)/top-$*-vlt.dat || { echo "tb: test-top-$* left no Verilator data"; exit 1; }
+
 # $(call tb_check,NAME,MODEL): the trace of run NAME has a legal global order
 tb_check = $(TB_REF) check $(TB_BUILD)/$(1).trace --model $(2)
 
@@ -36,7 +69,7 @@ define tb_litmus
 	@mkdir -p $(TB_BUILD)
 	rm -f $(TB_BUILD)/$(1).trace.*
 	$(TB_LIT) pack $(TB_BUILD)/$(1).prog $(TB_LITMUS)
-	$(call sim_run,tb_grf_top,$(TB_SOURCES4),$(4)) +test=litmus +mode=$(2) +iters=$(TB_ITERS) \
+	$(call tb_sim,$(TB_SOURCES4),$(4)) +test=litmus +mode=$(2) +iters=$(TB_ITERS) \
 	  +prefix_stores=20 +prog=$(TB_BUILD)/$(1).prog +outcomes=$(TB_BUILD)/$(1).out \
 	  +trace=$(TB_BUILD)/$(1).trace
 	$(TB_LIT) judge $(TB_BUILD)/$(1).out --model $(3) $(TB_LITMUS)
@@ -62,7 +95,7 @@ test-top-litmus-rvwmo:
 # $(call tb_run,NAME,SOURCES,SEED,MODEL,PLUSARGS)
 define tb_run
 	@mkdir -p $(TB_BUILD)
-	$(call sim_run,tb_grf_top,$(2),$(3)) $(5) +trace=$(TB_BUILD)/$(1).trace
+	$(call tb_sim,$(2),$(3)) $(5) +trace=$(TB_BUILD)/$(1).trace
 	$(call tb_check,$(1),$(4))
 endef
 
@@ -79,15 +112,6 @@ test-top-random4-wmo:
 # under parked requests
 test-top-random-set:
 	$(call tb_run,random-set,$(TB_SOURCES),25,tso,+test=random +mode=rrb +same_set +ops=$(TB_OPS) +recall=20)
-
-# The Verilator build starts every register and unknown value at random. Its
-# build takes over ten minutes, so it is run by hand and not registered.
-.PHONY: test-top-random4-vlt
-test-top-random4-vlt:
-	@mkdir -p $(TB_BUILD)
-	$(call vlt_run,tb_grf_top,$(TB_SOURCES4),$(TB_BUILD)/vlt4,24) +test=random +ops=$(TB_OPS) +switch=tso \
-	  +trace=$(TB_BUILD)/random4-vlt.trace
-	$(call tb_check,random4-vlt,tso)
 
 # ----------------------------------------------------------------------------
 # Reset, errors and backpressure

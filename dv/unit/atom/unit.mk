@@ -14,5 +14,5 @@ test-atom:
 	$(call sim_run,tb_grf_atom,$(ATOM_SOURCES),2)
 
 test-atom_vlt:
-	$(call vlt_run,tb_grf_atom,$(ATOM_SOURCES),$(ATOM_BUILD)/vlt,1)
-	$(ATOM_BUILD)/vlt/Vtb_grf_atom +verilator+rand+reset+2 +verilator+seed+2 +seed=2
+	$(call vlt_run,tb_grf_atom,$(ATOM_SOURCES),$(ATOM_BUILD)/vlt,1,atom_vlt.1)
+	$(call vlt_exec,tb_grf_atom,$(ATOM_BUILD)/vlt,2,atom_vlt.2)

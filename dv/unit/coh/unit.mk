@@ -14,5 +14,5 @@ test-coh:
 	$(call sim_run,tb_grf_coh,$(COH_SOURCES),2)
 
 test-coh_vlt:
-	$(call vlt_run,tb_grf_coh,$(COH_SOURCES),$(COH_BUILD)/vlt,1)
-	$(COH_BUILD)/vlt/Vtb_grf_coh +verilator+rand+reset+2 +verilator+seed+2 +seed=2
+	$(call vlt_run,tb_grf_coh,$(COH_SOURCES),$(COH_BUILD)/vlt,1,coh_vlt.1)
+	$(call vlt_exec,tb_grf_coh,$(COH_BUILD)/vlt,2,coh_vlt.2)

@@ -14,5 +14,5 @@ test-dpipe:
 	$(call sim_run,tb_grf_dpipe,$(DPIPE_SOURCES),2)
 
 test-dpipe_vlt:
-	$(call vlt_run,tb_grf_dpipe,$(DPIPE_SOURCES),$(DPIPE_BUILD)/vlt,1)
-	$(DPIPE_BUILD)/vlt/Vtb_grf_dpipe +verilator+rand+reset+2 +verilator+seed+2 +seed=2
+	$(call vlt_run,tb_grf_dpipe,$(DPIPE_SOURCES),$(DPIPE_BUILD)/vlt,1,dpipe_vlt.1)
+	$(call vlt_exec,tb_grf_dpipe,$(DPIPE_BUILD)/vlt,2,dpipe_vlt.2)

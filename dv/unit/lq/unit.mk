@@ -14,5 +14,5 @@ test-lq:
 	$(call sim_run,tb_grf_lq,$(LQ_SOURCES),2)
 
 test-lq_vlt:
-	$(call vlt_run,tb_grf_lq,$(LQ_SOURCES),$(LQ_BUILD)/vlt,1)
-	$(LQ_BUILD)/vlt/Vtb_grf_lq +verilator+rand+reset+2 +verilator+seed+2 +seed=2
+	$(call vlt_run,tb_grf_lq,$(LQ_SOURCES),$(LQ_BUILD)/vlt,1,lq_vlt.1)
+	$(call vlt_exec,tb_grf_lq,$(LQ_BUILD)/vlt,2,lq_vlt.2)

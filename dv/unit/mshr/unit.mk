@@ -14,5 +14,5 @@ test-mshr:
 	$(call sim_run,tb_grf_mshr,$(MSHR_SOURCES),2)
 
 test-mshr_vlt:
-	$(call vlt_run,tb_grf_mshr,$(MSHR_SOURCES),$(MSHR_BUILD)/vlt,1)
-	$(MSHR_BUILD)/vlt/Vtb_grf_mshr +verilator+rand+reset+2 +verilator+seed+2 +seed=2
+	$(call vlt_run,tb_grf_mshr,$(MSHR_SOURCES),$(MSHR_BUILD)/vlt,1,mshr_vlt.1)
+	$(call vlt_exec,tb_grf_mshr,$(MSHR_BUILD)/vlt,2,mshr_vlt.2)

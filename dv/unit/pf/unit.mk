@@ -14,5 +14,5 @@ test-pf:
 	$(call sim_run,tb_grf_pf,$(PF_SOURCES),2)
 
 test-pf_vlt:
-	$(call vlt_run,tb_grf_pf,$(PF_SOURCES),$(PF_BUILD)/vlt,1)
-	$(PF_BUILD)/vlt/Vtb_grf_pf +verilator+rand+reset+2 +verilator+seed+2 +seed=2
+	$(call vlt_run,tb_grf_pf,$(PF_SOURCES),$(PF_BUILD)/vlt,1,pf_vlt.1)
+	$(call vlt_exec,tb_grf_pf,$(PF_BUILD)/vlt,2,pf_vlt.2)

@@ -14,5 +14,5 @@ test-regs:
 	$(call sim_run,tb_grf_regs,$(REGS_SOURCES),2)
 
 test-regs_vlt:
-	$(call vlt_run,tb_grf_regs,$(REGS_SOURCES),$(REGS_BUILD)/vlt,1)
-	$(REGS_BUILD)/vlt/Vtb_grf_regs +verilator+rand+reset+2 +verilator+seed+2 +seed=2
+	$(call vlt_run,tb_grf_regs,$(REGS_SOURCES),$(REGS_BUILD)/vlt,1,regs_vlt.1)
+	$(call vlt_exec,tb_grf_regs,$(REGS_BUILD)/vlt,2,regs_vlt.2)

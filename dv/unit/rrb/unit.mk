@@ -14,5 +14,5 @@ test-rrb:
 	$(call sim_run,tb_grf_rrb,$(RRB_SOURCES),2)
 
 test-rrb_vlt:
-	$(call vlt_run,tb_grf_rrb,$(RRB_SOURCES),$(RRB_BUILD)/vlt,1)
-	$(RRB_BUILD)/vlt/Vtb_grf_rrb +verilator+rand+reset+2 +verilator+seed+2 +seed=2
+	$(call vlt_run,tb_grf_rrb,$(RRB_SOURCES),$(RRB_BUILD)/vlt,1,rrb_vlt.1)
+	$(call vlt_exec,tb_grf_rrb,$(RRB_BUILD)/vlt,2,rrb_vlt.2)

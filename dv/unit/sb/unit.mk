@@ -14,5 +14,5 @@ test-sb:
 	$(call sim_run,tb_grf_sb,$(SB_SOURCES),2)
 
 test-sb_vlt:
-	$(call vlt_run,tb_grf_sb,$(SB_SOURCES),$(SB_BUILD)/vlt,1)
-	$(SB_BUILD)/vlt/Vtb_grf_sb +verilator+rand+reset+2 +verilator+seed+2 +seed=2
+	$(call vlt_run,tb_grf_sb,$(SB_SOURCES),$(SB_BUILD)/vlt,1,sb_vlt.1)
+	$(call vlt_exec,tb_grf_sb,$(SB_BUILD)/vlt,2,sb_vlt.2)

@@ -14,5 +14,5 @@ test-sq:
 	$(call sim_run,tb_grf_sq,$(SQ_SOURCES),2)
 
 test-sq_vlt:
-	$(call vlt_run,tb_grf_sq,$(SQ_SOURCES),$(SQ_BUILD)/vlt,1)
-	$(SQ_BUILD)/vlt/Vtb_grf_sq +verilator+rand+reset+2 +verilator+seed+2 +seed=2
+	$(call vlt_run,tb_grf_sq,$(SQ_SOURCES),$(SQ_BUILD)/vlt,1,sq_vlt.1)
+	$(call vlt_exec,tb_grf_sq,$(SQ_BUILD)/vlt,2,sq_vlt.2)
