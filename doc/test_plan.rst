@@ -8,7 +8,11 @@ Griffin-LSU Top-Level Test Plan
 The top-level testbench ``tb_grf_top`` (``dv/tb``) places two or four
 instances of ``grf_top`` on one clock and drives every port from models. It is
 written as plain SystemVerilog classes and runs in the simulator and in a
-Verilator build. The number of instances is set with ``+define+TB_NCORES``.
+Verilator build. The number of instances is set with ``+define+TB_NCORES``,
+and ``+units=N`` uses only the first N of them. The Verilator build always
+holds four instances, and a two-unit test runs in it with ``+units=2``. The
+unused instances stay in reset and are attached to neither the home nor the
+trace, so a test checks the same things in both builds.
 
 Every model acts once a cycle at the falling clock edge, in a fixed order, and
 test sequences change the models only at the rising edge. All random choices
@@ -119,7 +123,6 @@ top-litmus-rvwmo          4      The same in RVWMO
 top-random2               2      Random run with device accesses, flushes and home snoops
 top-random4               4      Random run with random MODE writes between the TSO modes
 top-random4-wmo           4      Random run in RVWMO with MODE writes among all three modes
-top-random4-vlt           4      top-random4 in the Verilator build from random initial state
 top-random-set            2      Random run in TSO with the RRB, every line in one cache set
 top-reset                 2      Register reset values; access, snoop and APB transfer in the
                                  first ready cycle; reset of every unit in mid-traffic; reset
@@ -135,6 +138,15 @@ top-fig-store             2      Store stream and store hits (section 5)
 top-fig-lock              4      Lock hand-off in TSO and in TSO with the RRB (section 5)
 top-fig-wayreads          2      Strided, pointer-chasing and random loads (section 5)
 ========================  =====  ================================================================
+
+Every test above also runs in the Verilator build as ``top-NAME-vlt``, with
+the same seed and plusargs, its own trace folder, and every register and
+unknown value started at random from the seed (``+verilator+rand+reset+2``).
+The list follows the tests of the simulator. Only top-random4-vlt and
+top-reset-vlt are part of ``make test``, because the others add more time
+than its share. All of them run in ``make coverage`` (section 6), and each
+can be run alone with its make target. The variable ``TB_VLT_IN_TEST``
+chooses the ones in ``make test``.
 
 In every litmus iteration the locations are placed on fresh pages, so their
 address order changes from one iteration to the next, and some lines are
@@ -172,9 +184,12 @@ DR-12   top-fig-store, stores alternating between two owned lines
 4 Cover points
 ==============
 
-The testbench counts its cover points and prints each as a ``COVER`` line at
-the end of a run. The port checker adds ``cover property`` statements for the
-Verilator coverage build. The cover points are listed below.
+Each cover point is a ``cover property`` of the port checker
+``tb_grf_port_check``, labelled with its name, and ``make coverage`` reports
+it as hit or missed from the Verilator coverage data summed over every
+instance and run. The testbench also counts them itself and prints each as a
+``COVER`` line at the end of a run. A missed cover point is reported but does
+not fail ``make coverage``. The cover points are listed below.
 
 ===============================  =============================================================
 Cover point                      Event
@@ -232,7 +247,38 @@ The parked-answer bound is not measured at the ports, because the time from a
 snoop to its response includes the wait for older stores. Only the unit's own
 PARK_WORST counter is read.
 
-6 Status
+6 Coverage
+==========
+
+``make coverage`` runs the Verilator tests of the units (``NAME_vlt``) and
+every top-level Verilator test, merges their data with ``verilator_coverage``
+and reports line and branch coverage of ``rtl/`` for each unit and overall.
+Every Verilator build counts line and branch points (``--coverage-line``) and
+cover properties (``--coverage-user``). Toggle coverage is not counted.
+
+A line point is one block of statements or one ``case`` item, as Verilator
+places them, and a branch point is one arm of an ``if`` or one side of a
+conditional operator. A point counts as hit when any instance in any run reached it.
+The goal is at least 90 % of line points and 90 % of branch points overall.
+The target fails below either figure, on a missing or unparsed data file of a
+test that is not known to fail, on a cover point of section 4 that has no
+cover property, and on an exclusion that matches no point.
+
+Points left out are listed, each with its reason, in
+``dv/coverage/exclusions.tsv``. The report is written to
+``build/coverage``. The files are listed below.
+
+===================  ============================================================
+File                 Contents
+===================  ============================================================
+report.txt           Line and branch figures of each unit, and every cover point
+uncovered.txt        Every point not hit, by unit, with its source line
+excluded.txt         Every point left out, with the reason
+annotated/           Sources annotated by ``verilator_coverage``
+merged.dat           Merged data of every run
+===================  ============================================================
+
+7 Status
 ========
 
 Every test runs against ``grf_top``. The failing tests and their causes are
