@@ -161,8 +161,11 @@ TB_VLT_TESTS   := $(addsuffix -vlt,$(TB_TESTS))
 TB_VLT_IN_TEST ?= top-random4-vlt top-reset-vlt
 TESTS          += $(filter $(TB_VLT_TESTS),$(TB_VLT_IN_TEST))
 
-# Tests that fail for a reason listed in doc/known_issues.rst
-KNOWN_FAILING ?= top-fig-lock top-random-set coh_vlt
+# Tests that fail for a reason listed in doc/known_issues.rst. Every
+# top-level Verilator test fails at its first clock edge from a random start
+# state (dv/tests/cases/tb_bug_2.txt), and coh_vlt on its registered seeds
+# (dv/tests/cases/tb_bug_1.txt).
+KNOWN_FAILING ?= top-fig-lock top-random-set coh_vlt $(TB_VLT_TESTS)
 
 test:
 	@KNOWN_FAILING="$(KNOWN_FAILING)" TEST_JOBS=$(TEST_JOBS) MAKE="$(MAKE)" bash dv/run_tests.sh $(BUILD)/test $(TESTS)

@@ -14,6 +14,7 @@ import sys
 
 UNIT_ORDER = ["common", "lq", "sq", "sb", "rrb", "dpipe", "mshr", "coh", "atom", "pf", "regs", "top"]
 PLAN_TITLE = "Cover points"
+PLAN_CHECKER = "tb_grf_port_check"
 
 
 class CoverageError(Exception):
@@ -206,8 +207,9 @@ def main():
     for fields, count in points:
         path = fields["f"]
         kind = fields["t"]
-        if kind == "" or fields.get("page", "").startswith("v_user"):
-            user[(fields.get("h", ""), fields.get("o", ""), path, fields["l"])] += count
+        if kind == "user" or fields.get("page", "").startswith("v_user"):
+            module = fields.get("page", "").split("/")[-1]
+            user[(module, fields.get("o", ""), path, fields["l"])] += count
             continue
         if not path.startswith("rtl/") or kind not in ("line", "branch"):
             continue
@@ -248,10 +250,13 @@ def main():
         print("coverage: no RTL points in the data")
         return 1
 
-    # Cover properties, by label in any instance
+    # Cover properties by label, summed over instances. Those of the port
+    # checker carry the plan's names; others are named by their module.
     cover = collections.defaultdict(int)
-    for (hierarchy, label, path, line), count in user.items():
-        name = label.split(".")[-1] if label else f"{path}:{line}"
+    for (module, label, path, line), count in user.items():
+        name = label or f"{path}:{line}"
+        if module != PLAN_CHECKER:
+            name = f"{module}.{name}"
         cover[name] += count
 
     os.makedirs(options.out, exist_ok=True)

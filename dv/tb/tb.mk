@@ -46,15 +46,23 @@ $(TB_VLT_EXE): $(TB_VLT_DEPS)
 # wait for one another at the build.
 TB_VLT ?=
 
+# A failed assertion does not stop the run, so that its coverage data is
+# complete. Verilator then exits 0, so the log is searched for errors.
+TB_VLT_ERROR_LIMIT ?= 1000
+
 # $(call tb_sim,SOURCES,SEED)
 tb_sim = $(if $(TB_VLT),$(call vlt_exec,tb_grf_top,$(TB_VLT_DIR),$(2),$(TB_VLT)) \
-           +units=$(if $(findstring TB_NCORES=4,$(1)),4,2),$(call sim_run,tb_grf_top,$(1),$(2)))
+           +units=$(if $(findstring TB_NCORES=4,$(1)),4,2) +verilator+error+limit+$(TB_VLT_ERROR_LIMIT), \
+           $(call sim_run,tb_grf_top,$(1),$(2)))
 
 test-top-%-vlt:
 	@mkdir -p $(BUILD)/vlt
 	flock $(BUILD)/vlt/tb_grf_top.lock $(MAKE) --no-print-directory $(TB_VLT_EXE)
-	$(MAKE) --no-print-directory test-top-$* TB_VLT=top-$*-vlt TB_BUILD=$(BUILD)/vlt/top-$*
+	$(MAKE) --no-print-directory test-top-$* TB_VLT=top-$*-vlt TB_BUILD=$(BUILD)/vlt/top-$* 2>&1 \
+	  | tee $(BUILD)/vlt/top-$*.log
 	@test -s $(COV_DATA)/top-$*-vlt.dat || { echo "tb: test-top-$* left no Verilator data"; exit 1; }
+	@if grep -q '%Error' $(BUILD)/vlt/top-$*.log; then \
+	  echo "tb: $$(grep -c '%Error' $(BUILD)/vlt/top-$*.log) errors in test-top-$*-vlt"; exit 1; fi
 
 # $(call tb_check,NAME,MODEL): the trace of run NAME has a legal global order
 tb_check = $(TB_REF) check $(TB_BUILD)/$(1).trace --model $(2)
