@@ -142,7 +142,9 @@ top-fig-wayreads          2      Strided, pointer-chasing and random loads (sect
 Every test above also runs in the Verilator build as ``top-NAME-vlt``, with
 the same seed and plusargs, its own trace folder, and every register and
 unknown value started at random from the seed (``+verilator+rand+reset+2``).
-The list follows the tests of the simulator. Only top-random4-vlt and
+A Verilator run goes on past a failed assertion, so that the coverage data
+of a failing run is complete, and the test fails when its log holds any
+error. The list follows the tests of the simulator. Only top-random4-vlt and
 top-reset-vlt are part of ``make test``, because the others add more time
 than its share. All of them run in ``make coverage`` (section 6), and each
 can be run alone with its make target. The variable ``TB_VLT_IN_TEST``
