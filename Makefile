@@ -126,12 +126,12 @@ include syn/synth.mk
 # Proofs
 # ----------------------------------------------------------------------------
 
-.PHONY: formal
 # Each proof runs under a wall-clock limit. A failed, undecided or timed-out
 # task makes sby exit non-zero, and so does a missing solver.
 FORMAL_TOOLS ?= sby yosys yices-smt2 bitwuzla
 FORMAL_LIMIT ?= 1200
 
+.PHONY: formal
 formal:
 	@if [ -z "$(FORMAL)" ]; then echo "formal: no proof in dv/formal/"; exit 1; fi
 	@for command in $(FORMAL_TOOLS); do \
@@ -176,9 +176,9 @@ test:
 
 # Line and branch points of rtl/ and the cover properties, from every
 # Verilator run of the unit and top-level tests
-COVERAGE_TESTS     ?= $(filter %_vlt,$(TESTS)) $(TB_VLT_TESTS)
-COVERAGE_EXCLUDE   := dv/coverage/exclusions.tsv
-COVERAGE_MIN       ?= 90
+COVERAGE_TESTS   ?= $(filter %_vlt,$(TESTS)) $(TB_VLT_TESTS)
+COVERAGE_EXCLUDE := dv/coverage/exclusions.tsv
+COVERAGE_MIN     ?= 90
 
 .PHONY: coverage
 coverage:
