@@ -293,13 +293,13 @@ The coverage measured by ``make coverage`` is listed below. The runs of
 top-random4-vlt, top-random-set-vlt, top-fig-lock-vlt and coh_vlt stop with a
 fatal error and leave no data, so the figures come from the other runs.
 
-============================  ===========  ==============
+============================  ===========  =======================
 Figure                        Goal         Measured
-============================  ===========  ==============
+============================  ===========  =======================
 Line points of ``rtl/``       >= 90 %      99.5 % (663 of 666)
 Branch points of ``rtl/``     >= 90 %      99.7 % (1146 of 1150)
 Cover points of section 4     reported     40 of 41 hit
-============================  ===========  ==============
+============================  ===========  =======================
 
 The cover point missed is snoop_resp_4 (a snoop answered I_WB). Verilator
 places line points only in procedural blocks, so continuous assignments are
