@@ -548,6 +548,7 @@ module grf_top (
   wire [7:0] dp_vicq_valid_ways_m1;
   wire [6:0] dp_vicq_plru_m1;
   wire dp_vicq_prefetch_m1;
+  wire [7:0] dp_vicq_reserved_m1;
   wire dp_mp_ready;
   wire dp_amo_old_valid;
   wire [63:0] dp_amo_old_data;
@@ -607,6 +608,8 @@ module grf_top (
   wire mshr_q_kept;
   wire mshr_q_has_store;
   wire [7:0] mshr_q_store_ssn;
+  wire mshr_q_park_spent;
+  wire mshr_clk_gated;
   wire mshr_repl_withdraw;
   wire [2:0] mshr_repl_withdraw_idx;
   wire [2:0] mshr_ev_miss;
@@ -1257,6 +1260,7 @@ module grf_top (
       .dp_vicq_valid_ways_m1(dp_vicq_valid_ways_m1),
       .dp_vicq_plru_m1(dp_vicq_plru_m1),
       .dp_vicq_prefetch_m1(dp_vicq_prefetch_m1),
+      .dp_vicq_reserved_m1(dp_vicq_reserved_m1),
       .coh_vic_valid_m2(coh_vic_valid_m2),
       .coh_vic_way_m2(coh_vic_way_m2),
       .coh_vic_park_m2(coh_vic_park_m2),
@@ -1310,6 +1314,7 @@ module grf_top (
   grf_mshr u_mshr (
       .clk(clk),
       .rst_n(rst_n_sync),
+      .regs_en_clkgate(regs_en_clkgate),
       .dp_mreq_valid(dp_mreq_valid),
       .dp_mreq_line(dp_mreq_line),
       .dp_mreq_kind(dp_mreq_kind),
@@ -1372,6 +1377,7 @@ module grf_top (
       .mshr_q_kept(mshr_q_kept),
       .mshr_q_has_store(mshr_q_has_store),
       .mshr_q_store_ssn(mshr_q_store_ssn),
+      .mshr_q_park_spent(mshr_q_park_spent),
       .coh_repl_park_valid(coh_repl_park_valid),
       .coh_repl_park_mshr(coh_repl_park_mshr),
       .coh_repl_park_ptr(coh_repl_park_ptr),
@@ -1382,7 +1388,8 @@ module grf_top (
       .dp_fill_used_valid(dp_fill_used_valid),
       .dp_fill_used_mshr(dp_fill_used_mshr),
       .mshr_ev_miss(mshr_ev_miss),
-      .mshr_ev_full(mshr_ev_full)
+      .mshr_ev_full(mshr_ev_full),
+      .mshr_clk_gated(mshr_clk_gated)
   );
 
   // --------------------------------------------------------------------------
@@ -1467,6 +1474,7 @@ module grf_top (
       .dp_vicq_valid_ways_m1(dp_vicq_valid_ways_m1),
       .dp_vicq_plru_m1(dp_vicq_plru_m1),
       .dp_vicq_prefetch_m1(dp_vicq_prefetch_m1),
+      .dp_vicq_reserved_m1(dp_vicq_reserved_m1),
       .coh_pin_q_set(coh_pin_q_set),
       .coh_mshr_q_idx(coh_mshr_q_idx),
       .rrb_pin_mask(rrb_pin_mask),
@@ -1476,6 +1484,7 @@ module grf_top (
       .mshr_q_kept(mshr_q_kept),
       .mshr_q_has_store(mshr_q_has_store),
       .mshr_q_store_ssn(mshr_q_store_ssn),
+      .mshr_q_park_spent(mshr_q_park_spent),
       .coh_vic_valid_m2(coh_vic_valid_m2),
       .coh_vic_way_m2(coh_vic_way_m2),
       .coh_vic_park_m2(coh_vic_park_m2),
@@ -1661,6 +1670,7 @@ module grf_top (
       .rrb_clk_gated(rrb_clk_gated),
       .pf_clk_gated(pf_clk_gated),
       .dp_bank_gated(dp_bank_gated),
+      .mshr_clk_gated(mshr_clk_gated),
       .lq_ev_load(lq_ev_load),
       .sq_ev_store(sq_ev_store),
       .dp_ev_way_read(dp_ev_way_read),
