@@ -181,7 +181,9 @@ error. The list follows the tests of the simulator. Only top-random4-vlt and
 top-reset-vlt are part of ``make test``, because the others add more time
 than its share. All of them run in ``make coverage`` (section 6), and each
 can be run alone with its make target. The variable ``TB_VLT_IN_TEST``
-chooses the ones in ``make test``.
+chooses the ones in ``make test``. A test whose sources set a define other
+than ``TB_NCORES`` (top-rrb-pin7, top-rrb-dr5 and top-rrb-full) needs a
+Verilator build of its own, so its Verilator test fails without running.
 
 The tests ``top-rrb-*`` and ``top-dr19`` run in TSO with the RRB and with the
 prefetcher off, except where they turn it on. ``top-rrb-pin7``,
@@ -343,7 +345,10 @@ option for it needs a hook in the tool make include.
 
 The coverage measured by ``make coverage`` is listed below. The runs of
 top-random4-vlt, top-random-set-vlt, top-fig-lock-vlt and coh_vlt stop with a
-fatal error and leave no data, so the figures come from the other runs.
+fatal error and leave no data, so the figures come from the other runs. The
+run covered the unit tests and the top-level tests of section 3 up to
+top-fig-wayreads; the top-litmus2, top-dr19 and top-rrb tests were not part
+of it.
 
 ============================  ===========  =======================
 Figure                        Goal         Measured
