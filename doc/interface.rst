@@ -427,7 +427,9 @@ driver 0.15 T for clock-to-output and wire (output delay 0.85 T). Any other
 signal gets half the cycle on each side (0.50 T for both the output and the
 input delay). An output that is both a port of ``grf_top`` and read by another
 unit takes the larger output delay of the two, and an output that nothing
-reads is given 0.50 T. Every minimum delay is 0.02 T, and the ``rst_n`` of a
+reads is given 0.50 T. A path from an input straight to an output of a unit
+gets only what the two budgets leave, so a ``grf_top`` input that crosses a
+unit to another without a register has no time left in the first unit. Every minimum delay is 0.02 T, and the ``rst_n`` of a
 unit is the release of the reset synchronizer, so its recovery checks are
 timed only in the top. The budget files of the units are generated from the
 table and from the connections of ``grf_top``, and ``make synth-budgets-check``
