@@ -71,6 +71,9 @@ synth-%:
 	@list=$(or $(wildcard rtl/$*.f),$(wildcard rtl/grf_$*.f)); \
 	if [ -z "$$list" ]; then echo "synth: no file list for $*"; exit 1; fi; \
 	if [ ! -f $(SYNTH_SDC) ]; then echo "synth: no constraints $(SYNTH_SDC)"; exit 1; fi; \
+	if [ "$*" != top ]; then \
+	  python3 syn/unit_budgets.py --out $(SYNTH_UNIT_SDC) --check --ports-only --units $* || exit 1; \
+	fi; \
 	if [ $(words $(SYNTH_CELL_LIBS)) -ne $(words $(SYNTH_CELL_GROUPS)) ]; then \
 	  echo "synth: cell libraries of $(SYNTH_CELL_GROUPS) not all found in $(SYNTH_LIB_DIR)"; exit 1; \
 	fi; \

@@ -369,6 +369,31 @@ def unit_sdc(module, rows, constraints):
     return "\n".join(lines)
 
 
+def check_port_names(arguments):
+    """Quick check that every budget file names exactly the connected ports of
+    its unit. Whether an output is registered is checked only in full."""
+    top = read_top(arguments.top)
+    stale = []
+    for instance in top["instances"]:
+        unit = re.sub(r"^grf_", "", instance["module"])
+        if arguments.units and unit not in arguments.units:
+            continue
+        if not os.path.exists(os.path.join(ROOT, "rtl", f"{unit}.f")):
+            continue
+        path = os.path.join(ROOT, arguments.out, f"{instance['module']}.sdc")
+        if not os.path.exists(path):
+            stale.append(path)
+            continue
+        text = "\n".join(line for line in read(path).splitlines()
+                         if not line.lstrip().startswith("#"))
+        named = {tcl_list(entry)[0] for entry in tcl_list(tcl_block(text, "port_budgets"))}
+        if named != set(instance["pins"]) - {CLOCK_PORT, RESET_PORT}:
+            stale.append(path)
+    if stale:
+        names = " ".join(os.path.relpath(path, ROOT) for path in stale)
+        fail(f"out of date, run make synth-budgets: {names}")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Writes the port budgets of each unit.")
     parser.add_argument("--sdc", default="syn/grf_top.sdc")
@@ -376,7 +401,15 @@ def main():
     parser.add_argument("--out", default="syn/units")
     parser.add_argument("--check", action="store_true",
                         help="compare with the files in --out instead of writing them")
+    parser.add_argument("--units", nargs="*",
+                        help="write or compare only these units (lq, sq, ..)")
+    parser.add_argument("--ports-only", action="store_true",
+                        help="with --check, compare only the port names with grf_top")
     arguments = parser.parse_args()
+
+    if arguments.ports_only:
+        check_port_names(arguments)
+        return
 
     constraints = read_top_constraints(arguments.sdc)
     top = read_top(arguments.top)
@@ -399,6 +432,8 @@ def main():
 
     stale = []
     for module, rows in unit_budgets(constraints, top, unit_info).items():
+        if arguments.units and re.sub(r"^grf_", "", module) not in arguments.units:
+            continue
         path = os.path.join(ROOT, arguments.out, f"{module}.sdc")
         text = unit_sdc(module, rows, constraints)
         if arguments.check:
@@ -409,7 +444,8 @@ def main():
         with open(path, "w") as handle:
             handle.write(text)
     if stale:
-        fail("out of date, run make synth-budgets: " + " ".join(stale))
+        names = " ".join(os.path.relpath(path, ROOT) for path in stale)
+        fail(f"out of date, run make synth-budgets: {names}")
 
 
 if __name__ == "__main__":
