@@ -331,7 +331,8 @@ def unit_sdc(module, rows, constraints):
         "set port_budgets {",
     ]
     for pin, direction, maximum, minimum, reason in rows:
-        lines.append(f"  {{{pin.ljust(width)}{direction.ljust(5)}{maximum:<6.2f}{minimum:<6.2f}{reason}}}")
+        columns = f"{pin.ljust(width)}{direction.ljust(5)}{maximum:<6.2f}{minimum:<6.2f}{reason}"
+        lines.append(f"  {{{columns}}}")
     lines += [
         "}",
         "",
