@@ -44,26 +44,22 @@ synth_name = $(patsubst grf_%,%,$(basename $(notdir $(1))))
 
 # Headings that every summary must hold
 SYNTH_SECTIONS := ^cells ^area ^worst\ slack ^worst\ negative\ slack ^layout\ estimate\ slack \
-                  ^worst\ slack\ reg\ to\ reg ^layout\ estimate\ reg\ to\ reg ^part \
-                  ^Worst\ paths\ of\ the\ block \
+                  ^worst\ slack\ reg\ to\ reg ^part ^Worst\ paths\ of\ the\ block \
                   ^Worst\ paths\ of\ the\ block\ from\ registers
 
 .PHONY: synth synth-budgets synth-budgets-check
 synth: $(foreach list,$(SYNTH_LISTS),synth-$(call synth_name,$(list)))
 	@if [ -z "$(SYNTH_LISTS)" ]; then echo "synth: no file list in rtl/"; exit 1; fi
-	@printf '%-8s %8s %10s %10s %10s %10s %10s %10s\n' block cells registers "area um2" "wns ps" \
-	  "reg-reg" "estimate" "est reg"
+	@printf '%-8s %8s %10s %10s %10s %10s %10s\n' block cells registers "area um2" "wns ps" "reg-reg" "estimate"
 	@for name in $(foreach list,$(SYNTH_LISTS),$(call synth_name,$(list))); do \
 	  awk -v name=$$name ' \
-	    /^cells /                      { cells = $$2 } \
-	    /^registers /                  { registers = $$2 } \
-	    /^area /                       { area = $$2 } \
-	    /^worst negative slack /       { wns = $$4 } \
-	    /^worst slack reg to reg /     { internal = $$6 } \
-	    /^layout estimate slack /      { estimate = $$4 } \
-	    /^layout estimate reg to reg / { estimate_internal = $$6 } \
-	    END { printf "%-8s %8s %10s %10s %10s %10s %10s %10s\n", name, cells, registers, area, wns, \
-	          internal, estimate, estimate_internal }' \
+	    /^cells /                  { cells = $$2 } \
+	    /^registers /              { registers = $$2 } \
+	    /^area /                   { area = $$2 } \
+	    /^worst negative slack /   { wns = $$4 } \
+	    /^worst slack reg to reg / { internal = $$6 } \
+	    /^layout estimate slack /  { estimate = $$4 } \
+	    END { printf "%-8s %8s %10s %10s %10s %10s %10s\n", name, cells, registers, area, wns, internal, estimate }' \
 	    $(SYNTH_DIR)/$$name/summary.txt; \
 	done
 
