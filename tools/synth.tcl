@@ -380,25 +380,14 @@ foreach cell $cells {
 # Layout estimate
 # ----------------------------------------------------------------------------
 
-# The estimate lists the worst paths of each kind, so the worst path between
-# registers is found among them as well.
 set channel [open $out_dir/estimate.txt r]
 set estimate_slack ""
 set estimate_path ""
-set estimate_internal ""
-set estimate_internal_path ""
 foreach line [split [read $channel] "\n"] {
   if {[regexp {^Path from (\S+) to (\S+):.* slack (\S+)$} $line -> start endpoint slack]} {
-    set start [plain_name $start]
-    set endpoint [plain_name $endpoint]
     if {$estimate_slack eq "" || $slack < $estimate_slack} {
       set estimate_slack $slack
-      set estimate_path "$start -> $endpoint"
-    }
-    if {[kind_of $start $endpoint] eq "reg-reg"
-        && ($estimate_internal eq "" || $slack < $estimate_internal)} {
-      set estimate_internal $slack
-      set estimate_internal_path "$start -> $endpoint"
+      set estimate_path "[plain_name $start] -> [plain_name $endpoint]"
     }
   }
 }
@@ -418,36 +407,30 @@ proc line {args} {
 
 line "Synthesis of $top"
 line ""
-line [format "%-26s %s" "file list" $list_file]
-line [format "%-26s %s" "constraints" $sdc_file]
-line [format "%-26s %d" "cells" [llength $cells]]
-line [format "%-26s %d" "registers" [llength $registers]]
-line [format "%-26s %d" "latches" [llength $latches]]
-line [format "%-26s %d" "macros" $macros]
-line [format "%-26s %d of %d kept" "clock gates" $gates_kept $gates_placed]
-line [format "%-26s %.1f um2" "area" $total_area]
+line [format "%-24s %s" "file list" $list_file]
+line [format "%-24s %s" "constraints" $sdc_file]
+line [format "%-24s %d" "cells" [llength $cells]]
+line [format "%-24s %d" "registers" [llength $registers]]
+line [format "%-24s %d" "latches" [llength $latches]]
+line [format "%-24s %d" "macros" $macros]
+line [format "%-24s %d of %d kept" "clock gates" $gates_kept $gates_placed]
+line [format "%-24s %.1f um2" "area" $total_area]
 if {$worst_slack >= 1e29} {
   fail "no path is timed"
-  line [format "%-26s %s" "worst slack" "none"]
+  line [format "%-24s %s" "worst slack" "none"]
 } else {
-  line [format "%-26s %.1f ps" "worst slack" $worst_slack]
+  line [format "%-24s %.1f ps" "worst slack" $worst_slack]
 }
-line [format "%-26s %.1f ps" "worst negative slack" [expr {min(0.0, $worst_slack)}]]
+line [format "%-24s %.1f ps" "worst negative slack" [expr {min(0.0, $worst_slack)}]]
 if {$estimate_slack ne ""} {
-  line [format "%-26s %.1f ps (%s)" "layout estimate slack" $estimate_slack $estimate_path]
+  line [format "%-24s %.1f ps (%s)" "layout estimate slack" $estimate_slack $estimate_path]
 } else {
-  line [format "%-26s %s" "layout estimate slack" "none"]
+  line [format "%-24s %s" "layout estimate slack" "none"]
 }
 if {$worst_internal ne ""} {
-  line [format "%-26s %.1f ps" "worst slack reg to reg" $worst_internal]
+  line [format "%-24s %.1f ps" "worst slack reg to reg" $worst_internal]
 } else {
-  line [format "%-26s %s" "worst slack reg to reg" "none"]
-}
-if {$estimate_internal ne ""} {
-  line [format "%-26s %.1f ps (%s)" "layout estimate reg to reg" $estimate_internal \
-    $estimate_internal_path]
-} else {
-  line [format "%-26s %s" "layout estimate reg to reg" "none"]
+  line [format "%-24s %s" "worst slack reg to reg" "none"]
 }
 line ""
 line "Slack is timed on the netlist with an ideal clock and wires by fan-out,"
@@ -461,14 +444,14 @@ set part_names [lsort -command {apply {{a b} {
   expr {[dict get $area_by_part $b] > [dict get $area_by_part $a] ? 1 : -1}
 }}} [dict keys $area_by_part]]
 
-line [format "%-28s %-26s %8s %10s %10s" "part" "module" "cells" "area" "slack"]
+line [format "%-28s %-24s %8s %10s %10s" "part" "module" "cells" "area" "slack"]
 foreach part $part_names {
   set module [module_of $part]
   set wns "-"
   if {[dict exists $worst_by_part $part]} {
     set wns [format "%.1f" [dict get $worst_by_part $part]]
   }
-  line [format "%-28s %-26s %8d %10.1f %10s" $part $module \
+  line [format "%-28s %-24s %8d %10.1f %10s" $part $module \
     [dict get $count_by_part $part] [dict get $area_by_part $part] $wns]
 }
 line ""
