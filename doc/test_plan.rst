@@ -284,6 +284,70 @@ The parked-answer bound is not measured at the ports, because the time from a
 snoop to its response includes the wait for older stores. Only the unit's own
 PARK_WORST counter is read.
 
+5.1 Lock hand-off program
+-------------------------
+
+The squash figures come from one program, run first in plain TSO and then in
+TSO with the RRB, with the same seed (42) and the same four units. Every unit
+runs 640 rounds of the loop below on one lock line, one counter line, four
+shared lines and a line of its own. The ten lines are distinct. Each run
+draws its own lines, because the trace gives every location one initial
+value, and hands them out by the same rank of physical line address, so both
+runs see the same order of lines under the address rule.
+
+1. Test: load the lock and spin back to step 1 while its low bit is set.
+2. Set: AMO swap with aq (rl clear) of an odd value into the lock. If the old
+   value is odd, the lock was taken in between and the unit goes back to
+   step 1.
+3. Critical section: load the counter, add one and store it, store to shared
+   line r mod 4, load shared lines r+1 and r+2 mod 4, and store to the unit's
+   own line.
+4. Release: a plain store of an even value to the lock, with no fence.
+5. After the release, load shared lines r+3 and r mod 4.
+
+Every lock value is written once. The swap takes its value from a register
+that steps by two on every attempt from an odd start of its own for each
+unit, and each release stores an even value of its own. At the end the
+counter must equal 2,560, the number of critical sections. The figure is
+SNP_SQUASH summed over the four units, read over APB after each mode's run.
+The round count is set so that plain TSO shows at least 50 snoop squashes.
+At 80 rounds it showed 7, so the count was raised to 640. The rule that both
+runs order their lines alike was added at the same time. The loop itself has
+not changed since it was first written down.
+
+5.2 Squash classes of the lock hand-off
+---------------------------------------
+
+Every snoop squash of the 640-round run (``make test-top-fig-lock``, seed 42)
+was classified by the state of the squashed load when its line was lost. The
+state was read by a monitor on the LQ's squash marks that was bound for this
+run only and is not part of the testbench. Every squashed load was a load of
+the lock line, the test load of the next round, which the core issues before
+the loads of the round ahead of it have completed. The classes are listed
+below.
+
+=====  ======================================================  ==========  ==========
+Class  State of the squashed lock load                         Plain TSO   TSO, RRB
+=====  ======================================================  ==========  ==========
+A1     older load of the counter not yet performed                     32          30
+A2     older load of a shared line not yet performed                   27          29
+A3     older load of the lock line not yet performed                    2           1
+B      every older load performed and no fence holding it,             13          10
+       but not yet complete
+C      every older load performed, held by a fence or AMO               1           0
+       behind an older incomplete store
+Total                                                                  75          70
+=====  ======================================================  ==========  ==========
+
+Only class C is the case of the request reorder buffer: such a load makes an
+entry and a snoop to its line parks in it. In classes A1 to A3 no entry can
+be made, because an entry needs every older load to have performed (Memory
+Model and Request Reordering, section 3.1), and the TSO load-load rule
+squashes the load. In class B the load needed no entry and was squashed by
+the same rule before it completed. Under the current rules the RRB and the SB
+cannot act on classes A and B, so the ratio of 70 to 75 misses the target of
+one half for this program.
+
 6 Status
 ========
 
