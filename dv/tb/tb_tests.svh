@@ -858,6 +858,12 @@ class tb_tests extends tb_tests_rrb;
     int              rounds;
     int              rank       [];
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 640;
+
+    // Both runs are in TSO modes, where a control dependency orders nothing
+    // that program order does not. Every spin load feeds a branch, so the
+    // lists would grow with every round and the trace to gigabytes.
+    trace.keep_ctrl = 1'b0;
+
     rank = new[6 + ncores];
     foreach (rank[k]) rank[k] = k;
     rank.shuffle();

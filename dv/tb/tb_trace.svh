@@ -106,6 +106,7 @@ class tb_trace;
   int          mark;
   bit          initialised[bit             [43:0]];
   string       model                                = "tso";
+  bit          keep_ctrl                            = 1'b1;
 
   function new(int ncores);
     this.ncores = ncores;
@@ -169,7 +170,7 @@ class tb_trace;
     endcase
     foreach (addr_taint[i]) ev.addr_dep.push_back(addr_taint[i].trace_po);
     foreach (data_taint[i]) ev.data_dep.push_back(data_taint[i].trace_po);
-    foreach (ctrl_taint[i]) ev.ctrl_dep.push_back(ctrl_taint[i].trace_po);
+    if (keep_ctrl) foreach (ctrl_taint[i]) ev.ctrl_dep.push_back(ctrl_taint[i].trace_po);
     events.push_back(ev);
   endfunction
 
