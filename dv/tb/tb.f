@@ -16,6 +16,7 @@ dv/sva/grf_pf_sva.sv
 dv/sva/grf_regs_sva.sv
 dv/tb/tb_grf_if.sv
 dv/tb/tb_rrb_probe.sv
+dv/tb/tb_fig_probe.sv
 dv/tb/tb_grf_pkg.sv
 dv/tb/tb_grf_port_check.sv
 dv/tb/tb_grf_top.sv

@@ -228,3 +228,49 @@ test-top-rrb-p6:
 
 test-top-rrb-load-past:
 	$(call tb_run,rrb-load-past,$(TB_SOURCES),73,tso,+test=load_past_store)
+
+# ============================================================================
+# Throughput, load-to-use and idle clock gating at the top level
+# ============================================================================
+
+TB_TESTS_FIG := top-fig-throughput top-fig-latency top-clock-gate
+
+TB_TESTS += $(TB_TESTS_FIG)
+TESTS    += $(TB_TESTS_FIG)
+
+.PHONY: $(addprefix test-,$(TB_TESTS_FIG))
+
+test-top-fig-throughput:
+	$(call tb_run,fig-throughput,$(TB_SOURCES),44,tso,+test=fig_throughput)
+
+test-top-fig-latency:
+	$(call tb_run,fig-latency,$(TB_SOURCES),45,tso,+test=fig_latency)
+
+# The same program and seed with gating on, with ENABLE bit 3 clear and with
+# POWER bit 0 set. Port events and traces must be identical in all three.
+TB_GATE_RUNS := on enable_off force_on
+
+# $(call tb_gate_run,RUN): every run and comparison is made; a failure is
+# recorded and reported at the end
+define tb_gate_run
+	$(call sim_run,tb_grf_top,$(TB_SOURCES),46) +test=clock_gate +gating=$(1) +log \
+	  +trace=$(TB_BUILD)/clock-gate-$(1).trace > $(TB_BUILD)/clock-gate-$(1).log 2>&1 \
+	  || echo "run $(1) failed" >> $(TB_BUILD)/clock-gate.failed
+	grep -v '^log ' $(TB_BUILD)/clock-gate-$(1).log
+	grep -E '^log (core|home) ' $(TB_BUILD)/clock-gate-$(1).log > $(TB_BUILD)/clock-gate-$(1).ports
+	$(call tb_check,clock-gate-$(1),tso) || echo "trace $(1) failed" >> $(TB_BUILD)/clock-gate.failed
+
+endef
+
+TB_GATE_SAME = cmp $(TB_BUILD)/clock-gate-on.$(2) $(TB_BUILD)/clock-gate-$(1).$(2) \
+               || echo "$(2) of $(1) differ" >> $(TB_BUILD)/clock-gate.failed
+
+test-top-clock-gate:
+	@mkdir -p $(TB_BUILD)
+	rm -f $(TB_BUILD)/clock-gate.failed
+	$(foreach run,$(TB_GATE_RUNS),$(call tb_gate_run,$(run)))
+	$(call TB_GATE_SAME,enable_off,ports)
+	$(call TB_GATE_SAME,force_on,ports)
+	$(call TB_GATE_SAME,enable_off,trace)
+	$(call TB_GATE_SAME,force_on,trace)
+	@if [ -e $(TB_BUILD)/clock-gate.failed ]; then cat $(TB_BUILD)/clock-gate.failed; exit 1; fi

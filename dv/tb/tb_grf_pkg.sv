@@ -27,6 +27,7 @@ package tb_grf_pkg;
   `include "tb_gen.svh"
   `include "tb_env.svh"
   `include "tb_tests_rrb.svh"
+  `include "tb_tests_fig.svh"
   `include "tb_tests.svh"
 
 endpackage
