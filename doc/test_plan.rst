@@ -40,6 +40,11 @@ AXI device    One device for each instance with random ready and latency and
 APB master    Register reads and writes with setup and access phases.
 ============  ================================================================
 
+The measurement tests watch the core port and a few unit-to-unit signals
+through ``tb_fig_probe``, also bound into every ``grf_top``: the load pipes'
+s0 selection and s3 results, the address arrivals and commits of the queues,
+and the clock-gate status signals of section 4.17 of the microarchitecture.
+
 Directed tests of the RRB also watch a few unit-to-unit signals of the
 microarchitecture (section 4) through ``tb_rrb_probe``, which is bound into
 every ``grf_top``: load hits and their ways, entries made, snoops and
@@ -143,6 +148,13 @@ top-directed-wmo          2      The same in RVWMO
 top-fig-store             2      Store stream and store hits (section 5)
 top-fig-lock              4      Lock hand-off in TSO and in TSO with the RRB (section 5)
 top-fig-wayreads          2      Strided, pointer-chasing and random loads (section 5)
+top-fig-throughput        2      Two loads and a store issued every cycle to lines in the cache
+                                 (section 5.1)
+top-fig-latency           2      Load-to-use of predicted hits: a dependent chain, then loads two
+                                 a cycle on different banks and on random banks (section 5.2)
+top-clock-gate            2      Idle clock gating: the cycle each gate closes, the latency of the
+                                 first access after it, and the same port events and trace with
+                                 gating on, disabled and forced on (section 5.3)
 top-litmus2-tso           2      Every litmus test of at most two threads, 20 iterations, TSO
 top-litmus2-rrb           2      The same in TSO with the RRB
 top-litmus2-rvwmo         2      The same in RVWMO
@@ -278,11 +290,104 @@ snoop_squashes_rrb                  SNP_SQUASH summed over four units, lock hand
 park_worst                          Largest PARK_WORST of any unit                            <= 8
 way_reads_per_load                  WAY_READS over LOADS after a warm-up, over strided,       <= 1.25
                                     pointer-chasing and random loads within 32 KiB
+loads_completed_per_cycle           Load completions at the core port per cycle in the        >= 1.90
+                                    window of section 5.1
+stores_completed_per_cycle          Store-type completions at the core port per cycle in      >= 0.95
+                                    the same window
+stores_committed_per_cycle          STORES over CYCLES in the same window                     >= 0.95
+load_to_use_min                     Fewest cycles of a predicted hit from its issue cycle to  = 4
+                                    the cycle of its data, both counted (section 5.2)
+load_to_use_PHASE_share_4           Share of the predicted hits that entered s0 in their      1.0
+                                    issue cycle with a load-to-use of exactly 4, in each
+                                    phase
+load_to_use_PHASE_waited_share      Share of the predicted hits that waited in the LQ for a   reported
+                                    pipe
+gate_directed_GATE_idle_min, _max   Idle cycles before the gate's status rose, directed       = 16
+                                    accesses (section 5.3)
+load_latency_bankN_added,           Cycles added to an access made after every gate closed,   = 0
+store_completion_added,             over the same access with every clock forced on
+store_fence_load_added
+gate_directed_GATE_closures         Closures in the runs with gating disabled or forced on    = 0
 ==================================  ========================================================  ==========
 
 The parked-answer bound is not measured at the ports, because the time from a
 snoop to its response includes the wait for older stores. Only the unit's own
 PARK_WORST counter is read.
+
+5.1 Throughput
+--------------
+
+The interface takes two loads and one store-type op per cycle, and the unit
+must sustain that rate on hits. The test first loads 16 lines and takes
+ownership of 4 more, then runs 3,000 groups of two loads and a store with a
+core that allocates, issues and retires at full rate within the free counts.
+The two loads of a group read banks 0 to 5 of the loaded lines and the store
+writes bank 6 or 7 of an owned line, so no access or drain waits for a bank.
+The window opens 300 cycles after the first group and lasts 2,000 cycles,
+and it must close while groups are still allocated. A loss of 5 % of the
+peak is allowed, so the targets are 1.90 loads and 0.95 stores per cycle.
+The issue and data rates at the port are printed as well.
+
+5.2 Load-to-use
+---------------
+
+A load issued in cycle t (``core_ld_issue_valid``) enters s0 in cycle t when
+no replay takes its pipe, and a predicted hit has its data on
+``lsu_ld_data`` in s3, cycle t + 3. The load-to-use time counts the cycles
+from t to the cycle of the data, both included, so a predicted hit takes
+exactly 4. A load is a predicted hit when its first result in s3 after its
+issue is done with a hit (``dp_ld_res_kind_s3``, ``dp_ld_res_hit_s3``). A
+load that the LQ did not select in its issue cycle (``lq_ld_valid_s0``,
+``lq_ld_idx_s0``) has waited for a pipe. Its time is printed in the
+histogram but is not part of the share, because the wait comes from the
+load rate and not from the pipe.
+
+The test runs three phases over 32 lines present in the cache. In the first,
+each load takes its address from the data of the previous one, so that only
+one load is in flight. In the second, 2,000 independent loads go two a cycle
+to different banks, and in the third to random dwords.
+
+5.3 Idle clock gating
+---------------------
+
+The specification does not say what makes a domain idle. The test reads the
+requirement that the queue CAMs lose their enables after GRF_IDLE_GATE_CYCLES
+idle cycles as follows. A CAM needs its clock only when an address is
+written into it, so a queue is busy only in those cycles. A domain is idle in
+every other cycle, and its status signal must rise in the first cycle after
+exactly 16 idle cycles. The cycles in which each domain is taken as busy are
+listed below.
+
+========  =================================================================
+Domain    Busy in the cycle
+========  =================================================================
+LQ        after a load issues at the port (its address is written)
+SQ        in which a store's address arrives (``sq_st_issued_valid``)
+SB        of a commit (``sq_cmt_valid`` with ``sb_cmt_ready``)
+RRB       in which an entry is made or updated by a drain or a load
+PF        of a training event from a load pipe, a prefetch probe offered, or
+          a probe's result (``dp_pf_issued``, ``dp_pf_dropped``)
+Bank n    in which a load in s1 reads the bank or a drain in d1 writes it
+========  =================================================================
+
+A fill or a snoop also uses the banks, in stages that the ports do not show,
+so a bank closure less than 8 cycles after a fill beat or a snoop arrived is
+counted apart and has no target. The first closure after reset is counted
+apart as well. The test also counts the cycles in which a queue's gate is
+closed while the queue holds entries, which this reading allows.
+
+After a warm-up the test waits until every gate has closed and reads
+POWER_STAT, which must match the status signals. It then makes one load to
+each bank, a store, a store with a fence and a load, and an RRB entry in TSO
+with the RRB, each after every gate has closed again. The same accesses are
+repeated with POWER bit 0 set, and each must take as many cycles as before.
+A phase of misses that wait 60 cycles for their fills and eight random
+bursts separated by idle gaps follow.
+
+The test runs three times with the same seed: with gating on, with ENABLE
+bit 3 clear, and with POWER bit 0 set. In the last two no gate may close.
+The port events of the three runs (``+log``) and their traces must be
+identical, cycle for cycle.
 
 6 Status
 ========
