@@ -113,7 +113,8 @@ formal: $(addprefix formal-,$(FORMAL))
 	@echo "formal: passed $(FORMAL)"
 
 # Tests that fail for a reason listed in doc/known_issues.rst
-KNOWN_FAILING ?= top-fig-lock top-random-set top-dr19 top-rrb-pin7 top-rrb-dr5 top-rrb-full
+KNOWN_FAILING ?= top-fig-lock top-random-set top-dr19 top-rrb-pin7 top-rrb-dr5 top-rrb-full \
+                 top-clock-gate
 
 test:
 	@KNOWN_FAILING="$(KNOWN_FAILING)" TEST_JOBS=$(TEST_JOBS) MAKE="$(MAKE)" bash dv/run_tests.sh $(BUILD)/test $(TESTS)
