@@ -306,7 +306,8 @@ gate_directed_GATE_idle_min, _max   Idle cycles before the gate's status rose, d
                                     accesses (section 5.3)
 load_latency_bankN_added,           Cycles added to an access made after every gate closed,   = 0
 store_completion_added,             over the same access with every clock forced on
-store_fence_load_added
+store_fence_load_added,
+rrb_entry_run_added
 gate_directed_GATE_closures         Closures in the runs with gating disabled or forced on    = 0
 ==================================  ========================================================  ==========
 
@@ -379,8 +380,9 @@ closed while the queue holds entries, which this reading allows.
 After a warm-up the test waits until every gate has closed and reads
 POWER_STAT, which must match the status signals. It then makes one load to
 each bank, a store, a store with a fence and a load, and an RRB entry in TSO
-with the RRB, each after every gate has closed again. The same accesses are
-repeated with POWER bit 0 set, and each must take as many cycles as before.
+with the RRB, each made only once every gate has closed again. The same
+accesses are repeated with POWER bit 0 set, and each must take as many cycles
+as before.
 A phase of misses that wait 60 cycles for their fills and eight random
 bursts separated by idle gaps follow.
 

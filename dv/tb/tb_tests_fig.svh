@@ -19,6 +19,7 @@ class tb_tests_fig extends tb_tests_rrb;
 
   tb_gating_e gating;
   bit [31:0]  power_base;
+  bit         forced_now;
 
   function new(int ncores, longint unsigned seed);
     super.new(ncores, seed);
@@ -346,6 +347,11 @@ class tb_tests_fig extends tb_tests_rrb;
   task gate_access(tb_program prog, string what, output int load_latency, output bit predicted,
                    output int store_latency, output int duration);
     longint start;
+    if (gating == TB_GATING_ON && power_base == 0 && !forced_now) begin
+      bit [31:0] closed;
+      for (int g = 0; g < tb_fig_probe_pkg::GATES; g++) closed[g] = tb_fig_probe_pkg::view[0].gated[g];
+      if (closed != gate_mask()) fail($sformatf("%s: made with gates %h closed, not all", what, closed));
+    end
     start = cycle;
     start_program(prog, 0);
     wait_finished(what);
@@ -445,6 +451,7 @@ class tb_tests_fig extends tb_tests_rrb;
     // Directed wake-ups: each access after every gate has closed, then the
     // same access with every clock forced on
     for (int forced = 0; forced < 2; forced++) begin
+      forced_now = forced != 0;
       if (forced) apbs[0].write(GRF_REG_POWER, 32'h1);
       wait_cycles(TB_FIG_GATE_SETTLE);
       if (!forced) begin
@@ -481,6 +488,7 @@ class tb_tests_fig extends tb_tests_rrb;
         check_power_stat("after the directed accesses", 1'b1);
       end
       if (forced) apbs[0].write(GRF_REG_POWER, power_base);
+      forced_now = 1'b1;
       home.sweep();
       wait_home_idle("clock gates sweep");
       wait_cycles(TB_FIG_GATE_SETTLE);
@@ -505,6 +513,7 @@ class tb_tests_fig extends tb_tests_rrb;
     fig_target("store_fence_load_added", real'(fenced[0] - fenced[1]), 0.0, "==");
     fig_print("rrb_entry_run_after_gating", real'(entry[0]));
     fig_print("rrb_entry_run_forced_on", real'(entry[1]));
+    fig_target("rrb_entry_run_added", real'(entry[0] - entry[1]), 0.0, "==");
 
     // Misses that wait longer than the idle time, so that gates can close
     // while loads and stores wait for their fills
