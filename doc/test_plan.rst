@@ -382,9 +382,11 @@ POWER_STAT, which must match the status signals. It then makes one load to
 each bank, a store, a store with a fence and a load, and an RRB entry in TSO
 with the RRB, each made only once every gate has closed again. The same
 accesses are repeated with POWER bit 0 set, and each must take as many cycles
-as before.
-A phase of misses that wait 60 cycles for their fills and eight random
-bursts separated by idle gaps follow.
+as before. A phase of misses that wait 60 cycles for their fills and eight
+random bursts separated by idle gaps follow. Their closures are printed
+without a target, because allocations without an issue, replays and fills
+also use the LQ and the banks in cycles that the reading above does not
+count.
 
 The test runs three times with the same seed: with gating on, with ENABLE
 bit 3 clear, and with POWER bit 0 set. In the last two no gate may close.
