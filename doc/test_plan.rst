@@ -295,6 +295,7 @@ loads_completed_per_cycle           Load completions at the core port per cycle 
 stores_completed_per_cycle          Store-type completions at the core port per cycle in      >= 0.95
                                     the same window
 stores_committed_per_cycle          STORES over CYCLES in the same window                     >= 0.95
+sb_drains_per_cycle                 STORES_DRAINED over CYCLES in the same window             reported
 load_to_use_min                     Fewest cycles of a predicted hit from its issue cycle to  = 4
                                     the cycle of its data, both counted (section 5.2)
 load_to_use_PHASE_share_4           Share of the predicted hits that entered s0 in their      1.0
