@@ -728,27 +728,61 @@ class tb_tests extends tb_tests_fig;
   // Spin-lock hand-off on every unit. The lock takes odd values when held and
   // even values when free, each value used once, so the checker can follow
   // it; the counter inside the critical section ends at the number of entries.
-  function tb_program lock_program(int rounds, ref int entries_loc);
+  // The lines are drawn afresh for every run, since the trace gives each
+  // location one initial value, and handed out by rank of physical line
+  // address, so that every run has the same order of lines.
+  function tb_program lock_program(int rounds, int rank[], ref int entries_loc);
     tb_program       prog;
     int              lock;
     int              count;
     int              shared[ 4];
     int              own   [];
     longint unsigned token;
+    longint unsigned line  [];
+    line = new[rank.size()];
+    foreach (line[k]) line[k] = gen.fresh_line();
+    line.sort() with (dtlb.translate(item));
     prog  = new("lock hand-off", ncores);
-    lock  = gen.add(prog, "lock", GRF_SIZE_D, gen.fresh_line());
-    count = gen.add(prog, "count", GRF_SIZE_D, gen.fresh_line());
+    lock  = gen.add(prog, "lock", GRF_SIZE_D, line[rank[0]]);
+    count = gen.add(prog, "count", GRF_SIZE_D, line[rank[1]]);
     foreach (shared[k])
-    shared[k] = gen.add(prog, $sformatf("shared%0d", k), GRF_SIZE_D, gen.fresh_line());
+    shared[k] = gen.add(prog, $sformatf("shared%0d", k), GRF_SIZE_D, line[rank[2+k]]);
     own = new[ncores];
-    foreach (own[c]) own[c] = gen.add(prog, $sformatf("own%0d", c), GRF_SIZE_D, gen.fresh_line());
+    foreach (own[c]) own[c] = gen.add(prog, $sformatf("own%0d", c), GRF_SIZE_D, line[rank[6+c]]);
     token = 1;
     for (int c = 0; c < ncores; c++) begin
+      tb_instr instr;
+
+      // Odd swap values, a range of its own for each unit
+      instr       = gen.make(OP_LI, 6, TB_NONE);
+      instr.a_imm = (64'(c + 1) << 40) | 64'd1;
+      prog.code[c].push_back(instr);
+
       for (int r = 0; r < rounds; r++) begin
-        tb_instr instr;
-        int      skip;
-        skip = prog.code[c].size() + 11;
-        instr = gen.atomic(OP_AMO, GRF_AMO_SWAP, 1, lock, 2 * (token++) + 1);
+        int spin;
+        spin = prog.code[c].size();
+
+        // Test
+        prog.code[c].push_back(gen.load(1, lock, 1'b0));
+        instr = gen.make(OP_ALU, 4, TB_NONE);
+        instr.alu = ALU_AND;
+        instr.a_reg = 1;
+        instr.b_imm = 1;
+        prog.code[c].push_back(instr);
+        instr = gen.make(OP_BNE, TB_NONE, TB_NONE);
+        instr.a_reg = 4;
+        instr.b_imm = 0;
+        instr.target = spin;
+        prog.code[c].push_back(instr);
+
+        // Set
+        instr = gen.make(OP_ALU, 6, TB_NONE);
+        instr.alu = ALU_ADD;
+        instr.a_reg = 6;
+        instr.b_imm = 2;
+        prog.code[c].push_back(instr);
+        instr = gen.atomic(OP_AMO, GRF_AMO_SWAP, 1, lock, 0);
+        instr.src_reg = 6;
         instr.aq = 1'b1;
         instr.rl = 1'b0;
         prog.code[c].push_back(instr);
@@ -760,8 +794,10 @@ class tb_tests extends tb_tests_fig;
         instr = gen.make(OP_BNE, TB_NONE, TB_NONE);
         instr.a_reg = 4;
         instr.b_imm = 0;
-        instr.target = skip;
+        instr.target = spin;
         prog.code[c].push_back(instr);
+
+        // Critical section
         prog.code[c].push_back(gen.load(2, count, 1'b0));
         instr = gen.make(OP_ALU, 2, TB_NONE);
         instr.alu = ALU_ADD;
@@ -773,10 +809,13 @@ class tb_tests extends tb_tests_fig;
         prog.code[c].push_back(instr);
         prog.code[c].push_back(gen.store(shared[r%4], gen.unique_value(prog.locs[shared[r%4]])));
         prog.code[c].push_back(gen.load(3, shared[(r+1)%4], 1'b0));
+        prog.code[c].push_back(gen.load(5, shared[(r+2)%4], 1'b0));
         prog.code[c].push_back(gen.store(own[c], 64'(1000 * c + r + 1)));
-        prog.code[c].push_back(gen.fence(4'b0011, 4'b0001));
+
+        // Release, then loads after it
         prog.code[c].push_back(gen.store(lock, 2 * (token++)));
-        for (int k = 0; k < 4; k++) prog.code[c].push_back(gen.load(5, shared[(r+k)%4], 1'b0));
+        prog.code[c].push_back(gen.load(5, shared[(r+3)%4], 1'b0));
+        prog.code[c].push_back(gen.load(5, shared[r%4], 1'b0));
       end
     end
     gen.add_drain(prog);
@@ -785,7 +824,7 @@ class tb_tests extends tb_tests_fig;
     return prog;
   endfunction
 
-  task lock_run(int run_mode, int rounds, output longint unsigned squashes,
+  task lock_run(int run_mode, int rounds, int rank[], output longint unsigned squashes,
                 output longint unsigned worst);
     tb_program       prog;
     int              count;
@@ -793,7 +832,7 @@ class tb_tests extends tb_tests_fig;
     longint unsigned value;
     set_mode_all(run_mode);
     clear_counters();
-    prog = lock_program(rounds, count);
+    prog = lock_program(rounds, rank, count);
     foreach (cores[c]) cores[c].count_stores_to = count;
     foreach (cores[c]) cores[c].counted_stores = 0;
     run_program(prog, "lock hand-off", 8);
@@ -805,6 +844,8 @@ class tb_tests extends tb_tests_fig;
     value = home.mem.read(dtlb.translate(prog.locs[count].va), GRF_SIZE_D);
     if (value != entries)
       fail($sformatf("lock counter ends at %0d after %0d entries", value, entries));
+    if (entries != ncores * rounds)
+      fail($sformatf("%0d critical sections, expected %0d", entries, ncores * rounds));
     $display("tb: lock hand-off in mode %0d: %0d entries, %0d snoop squashes", run_mode, entries,
              squashes);
   endtask
@@ -815,9 +856,13 @@ class tb_tests extends tb_tests_fig;
     longint unsigned worst_tso;
     longint unsigned worst_rrb;
     int              rounds;
-    if (!$value$plusargs("rounds=%d", rounds)) rounds = 12;
-    lock_run(GRF_MODE_TSO, rounds, squash_tso, worst_tso);
-    lock_run(GRF_MODE_TSO_RRB, rounds, squash_rrb, worst_rrb);
+    int              rank       [];
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 640;
+    rank = new[6 + ncores];
+    foreach (rank[k]) rank[k] = k;
+    rank.shuffle();
+    lock_run(GRF_MODE_TSO, rounds, rank, squash_tso, worst_tso);
+    lock_run(GRF_MODE_TSO_RRB, rounds, rank, squash_rrb, worst_rrb);
     mode = GRF_MODE_TSO_RRB;
     print_figure("snoop_squashes_tso", real'(squash_tso));
     print_figure("snoop_squashes_rrb", real'(squash_rrb));

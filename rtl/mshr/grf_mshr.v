@@ -5,6 +5,7 @@
 module grf_mshr (
     clk,
     rst_n,
+    regs_en_clkgate,
     dp_mreq_valid,
     dp_mreq_line,
     dp_mreq_kind,
@@ -67,6 +68,7 @@ module grf_mshr (
     mshr_q_kept,
     mshr_q_has_store,
     mshr_q_store_ssn,
+    mshr_q_park_spent,
     coh_repl_park_valid,
     coh_repl_park_mshr,
     coh_repl_park_ptr,
@@ -77,7 +79,8 @@ module grf_mshr (
     dp_fill_used_valid,
     dp_fill_used_mshr,
     mshr_ev_miss,
-    mshr_ev_full
+    mshr_ev_full,
+    mshr_clk_gated
 );
 
   `include "grf_params.vh"
@@ -89,9 +92,12 @@ module grf_mshr (
   localparam [GRF_BEATS-1:0] ALL_BEATS = {GRF_BEATS{1'b1}};
   localparam integer HOLD_W = 2;
   localparam [HOLD_W-1:0] OFFER_HOLD = 2'd3;
+  localparam integer IDLE_W = 5;
+  localparam [IDLE_W-1:0] IDLE_LIMIT = GRF_IDLE_GATE_CYCLES[IDLE_W-1:0];
 
   input clk;
   input rst_n;
+  input regs_en_clkgate;
 
   // requests
   input [PORTS-1:0] dp_mreq_valid;
@@ -166,6 +172,7 @@ module grf_mshr (
   output mshr_q_kept;
   output mshr_q_has_store;
   output [GRF_SSN_W-1:0] mshr_q_store_ssn;
+  output mshr_q_park_spent;
   input coh_repl_park_valid;
   input [GRF_MSHR_IDX_W-1:0] coh_repl_park_mshr;
   input [GRF_SSN_W-1:0] coh_repl_park_ptr;
@@ -179,6 +186,7 @@ module grf_mshr (
   // events
   output reg [2:0] mshr_ev_miss;
   output reg mshr_ev_full;
+  output mshr_clk_gated;
 
   // --------------------------------------------------------------------------
   // Round-robin pick
@@ -233,6 +241,7 @@ module grf_mshr (
   wire [GRF_MSHR_ENTRIES-1:0] entry_want_req;
   wire [GRF_MSHR_ENTRIES-1:0] entry_want_offer;
   wire [GRF_MSHR_ENTRIES*GRF_BEATS-1:0] entry_arrived;
+  wire [GRF_MSHR_ENTRIES-1:0] entry_park_spent;
   wire [GRF_MSHR_ENTRIES-1:0] entry_want_withdraw;
   wire [GRF_MSHR_ENTRIES-1:0] entry_want_err;
   wire [GRF_MSHR_ENTRIES-1:0] entry_want_compack;
@@ -308,6 +317,36 @@ module grf_mshr (
   end
 
   // --------------------------------------------------------------------------
+  // Clock gate for the entry lines
+  // --------------------------------------------------------------------------
+
+  // Lines and store numbers are written only by an allocation or a merge, and
+  // the request that makes either opens the gate in its own cycle, so gating
+  // adds no latency.
+  reg [IDLE_W-1:0] idle_q;
+  wire clk_lines;
+  wire gate_open = ~regs_en_clkgate | (|dp_mreq_valid) | (idle_q != IDLE_LIMIT);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= {IDLE_W{1'b0}};
+    end else if (|dp_mreq_valid) begin
+      idle_q <= {IDLE_W{1'b0}};
+    end else if (idle_q != IDLE_LIMIT) begin
+      idle_q <= idle_q + 1'b1;
+    end
+  end
+
+  grf_clkgate u_clkgate (
+      .clk        (clk),
+      .enable     (gate_open),
+      .test_enable(1'b0),
+      .clk_gated  (clk_lines)
+  );
+
+  assign mshr_clk_gated = ~gate_open;
+
+  // --------------------------------------------------------------------------
   // Entries
   // --------------------------------------------------------------------------
 
@@ -330,6 +369,7 @@ module grf_mshr (
 
       grf_mshr_entry u_entry (
           .clk           (clk),
+          .clk_gated     (clk_lines),
           .rst_n         (rst_n),
           .alloc         (entry_alloc[e]),
           .alloc_port    (entry_alloc_port[e*PORTS+:PORTS]),
@@ -370,6 +410,7 @@ module grf_mshr (
           .want_req      (entry_want_req[e]),
           .want_offer    (entry_want_offer[e]),
           .arrived       (entry_arrived[e*GRF_BEATS+:GRF_BEATS]),
+          .park_spent    (entry_park_spent[e]),
           .want_withdraw (entry_want_withdraw[e]),
           .want_err      (entry_want_err[e]),
           .want_compack  (entry_want_compack[e]),
@@ -598,9 +639,10 @@ module grf_mshr (
   // Queries and status
   // --------------------------------------------------------------------------
 
-  assign mshr_q_kept      = entry_kept[coh_mshr_q_idx];
-  assign mshr_q_has_store = entry_has_store[coh_mshr_q_idx];
-  assign mshr_q_store_ssn = entry_store_ssn[coh_mshr_q_idx*GRF_SSN_W+:GRF_SSN_W];
+  assign mshr_q_kept       = entry_kept[coh_mshr_q_idx];
+  assign mshr_q_has_store  = entry_has_store[coh_mshr_q_idx];
+  assign mshr_q_store_ssn  = entry_store_ssn[coh_mshr_q_idx*GRF_SSN_W+:GRF_SSN_W];
+  assign mshr_q_park_spent = entry_park_spent[coh_mshr_q_idx];
 
   reg [COUNT_W-1:0] busy_count;
   integer i;
