@@ -304,12 +304,15 @@ load_to_use_PHASE_share_4           Share of the predicted hits that entered s0 
 load_to_use_PHASE_waited_share      Share of the predicted hits that waited in the LQ for a   reported
                                     pipe
 gate_directed_GATE_idle_min, _max   Idle cycles before the gate's status rose, directed       = 16
-                                    accesses (section 5.5)
+                                    accesses, and for the MSHR gate also the random phase
+                                    (section 5.5)
 load_latency_bankN_added,           Cycles added to an access made after every gate closed,   = 0
 store_completion_added,             over the same access with every clock forced on
 store_fence_load_added,
 rrb_entry_run_added
 gate_directed_GATE_closures         Closures in the runs with gating disabled or forced on    = 0
+gate_PHASE_mshr_gated_with_request  Cycles with an MSHR request while ``mshr_clk_gated`` is   = 0
+                                    high
 ==================================  ========================================================  ==========
 
 The parked-answer bound is not measured at the ports, because the time from a
@@ -416,9 +419,10 @@ to different banks, and in the third to random dwords.
 5.5 Idle clock gating
 ---------------------
 
-The specification does not say what makes a domain idle. The test reads the
-requirement that the queue CAMs lose their enables after GRF_IDLE_GATE_CYCLES
-idle cycles as follows. A CAM needs its clock only when an address is
+The microarchitecture defines idle only for the MSHR gate, which a request
+on any port opens in its own cycle (section 4.10). For the other domains the
+test reads the requirement that the queue CAMs lose their enables after
+GRF_IDLE_GATE_CYCLES idle cycles as follows. A CAM needs its clock only when an address is
 written into it, so a queue is busy only in those cycles. A domain is idle in
 every other cycle, and its status signal must rise in the first cycle after
 exactly 16 idle cycles. The cycles in which each domain is taken as busy are
@@ -434,6 +438,7 @@ RRB       in which an entry is made or updated by a drain or a load
 PF        of a training event from a load pipe, a prefetch probe offered, or
           a probe's result (``dp_pf_issued``, ``dp_pf_dropped``)
 Bank n    in which a load in s1 reads the bank or a drain in d1 writes it
+MSHR      in which any port makes a request (``dp_mreq_valid``)
 ========  =================================================================
 
 A fill or a snoop also uses the banks, in stages that the ports do not show,
@@ -443,7 +448,7 @@ apart as well. The test also counts the cycles in which a queue's gate is
 closed while the queue holds entries, which this reading allows.
 
 After a warm-up the test waits until every gate has closed and reads
-POWER_STAT, which must match the status signals. It then makes one load to
+POWER_STAT, whose bits 0 to 13 must match the status signals. It then makes one load to
 each bank, a store, a store with a fence and a load, and an RRB entry in TSO
 with the RRB, each made only once every gate has closed again. The same
 accesses are repeated with POWER bit 0 set, and each must take as many cycles
@@ -451,7 +456,8 @@ as before. A phase of misses that wait 60 cycles for their fills and eight
 random bursts separated by idle gaps follow. Their closures are printed
 without a target, because allocations without an issue, replays and fills
 also use the LQ and the banks in cycles that the reading above does not
-count.
+count. The MSHR gate, whose idle cycles the microarchitecture defines, keeps
+its target of 16 in these phases.
 
 The test runs three times with the same seed: with gating on, with ENABLE
 bit 3 clear, and with POWER bit 0 set. In the last two no gate may close.

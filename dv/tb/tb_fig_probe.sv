@@ -7,7 +7,7 @@ package tb_fig_probe_pkg;
 
   localparam int UNITS   = 8;
   localparam int ENTRIES = 32;
-  localparam int GATES   = 13;  // POWER_STAT bits 0 to 12
+  localparam int GATES   = 14;  // POWER_STAT bits 0 to 13
   localparam int LAT_MAX = 64;
 
   // Gates in POWER_STAT order
@@ -17,6 +17,7 @@ package tb_fig_probe_pkg;
   localparam int GATE_RRB  = 3;
   localparam int GATE_PF   = 4;
   localparam int GATE_BANK = 5;
+  localparam int GATE_MSHR = 13;
 
   typedef struct {
     longint cycles;
@@ -57,6 +58,7 @@ package tb_fig_probe_pkg;
     bit     imprecise      [GATES];  // last use inferred from a fill or snoop
     longint loose_closures [GATES];
     longint gated_held     [GATES];  // cycles gated while the queue holds entries
+    longint gated_used     [GATES];  // cycles gated while used
     longint gated_cycles   [GATES];
   } tb_fig_view_t;
 
@@ -89,6 +91,7 @@ package tb_fig_probe_pkg;
       view[unit].delay_max[g]      = -1;
       view[unit].loose_closures[g] = 0;
       view[unit].gated_held[g]     = 0;
+      view[unit].gated_used[g]     = 0;
       view[unit].gated_cycles[g]   = 0;
     end
   endfunction
@@ -96,6 +99,7 @@ package tb_fig_probe_pkg;
   function automatic string gate_name(int gate);
     string names[GATE_BANK] = '{"lq", "sq", "sb", "rrb", "pf"};
     if (gate < GATE_BANK) return names[gate];
+    if (gate == GATE_MSHR) return "mshr";
     return $sformatf("bank%0d", gate - GATE_BANK);
   endfunction
 
@@ -153,7 +157,9 @@ module tb_fig_probe #(
     input logic                 sb_clk_gated,
     input logic                 rrb_clk_gated,
     input logic                 pf_clk_gated,
-    input logic [    BANKS-1:0] dp_bank_gated
+    input logic [    BANKS-1:0] dp_bank_gated,
+    input logic [          3:0] dp_mreq_valid,
+    input logic                 mshr_clk_gated
 );
 
   import tb_fig_probe_pkg::*;
@@ -215,6 +221,7 @@ module tb_fig_probe #(
       GATE_SB:  return sq_cmt_valid && sb_cmt_ready;
       GATE_RRB: return sb_rrb_valid_d0 && rrb_sb_grant_d0 || lq_rrb_valid && rrb_lq_grant;
       GATE_PF:  return dp_pf_train_valid_s3 != 0 || pf_req_valid || dp_pf_issued || dp_pf_dropped;
+      GATE_MSHR: return dp_mreq_valid != 0;
       default:
       return bank_s1[gate-GATE_BANK] || bank_d1[gate-GATE_BANK] || maint_left > 0;
     endcase
@@ -231,7 +238,7 @@ module tb_fig_probe #(
   endfunction
 
   function automatic bit loose(int gate);
-    return gate >= GATE_BANK && maint_left > 0 && !bank_s1[gate-GATE_BANK] &&
+    return gate >= GATE_BANK && gate < GATE_MSHR && maint_left > 0 && !bank_s1[gate-GATE_BANK] &&
         !bank_d1[gate-GATE_BANK];
   endfunction
 
@@ -242,6 +249,7 @@ module tb_fig_probe #(
       GATE_SB:  return sb_clk_gated;
       GATE_RRB: return rrb_clk_gated;
       GATE_PF:  return pf_clk_gated;
+      GATE_MSHR: return mshr_clk_gated;
       default:  return dp_bank_gated[gate-GATE_BANK];
     endcase
   endfunction
@@ -318,6 +326,7 @@ module tb_fig_probe #(
         if (now_gated) begin
           view[unit].gated_cycles[g]++;
           if (holding(g)) view[unit].gated_held[g]++;
+          if (busy(g)) view[unit].gated_used[g]++;
         end
 
         // The first closure after reset and closures after a fill or snoop
@@ -407,5 +416,7 @@ bind grf_top tb_fig_probe #(
     .sb_clk_gated        (sb_clk_gated),
     .rrb_clk_gated       (rrb_clk_gated),
     .pf_clk_gated        (pf_clk_gated),
-    .dp_bank_gated       (dp_bank_gated)
+    .dp_bank_gated       (dp_bank_gated),
+    .dp_mreq_valid       (dp_mreq_valid),
+    .mshr_clk_gated      (mshr_clk_gated)
 );

@@ -383,10 +383,15 @@ class tb_tests_fig extends tb_tests_rrb;
       if (g < tb_fig_probe_pkg::GATE_PF)
         fig_print($sformatf("gate_%s_%s_gated_with_entries", phase, name),
                   real'(tb_fig_probe_pkg::view[0].gated_held[g]));
+
+      // The MSHR gate opens in the cycle of a request (microarchitecture 4.10)
+      if (g == tb_fig_probe_pkg::GATE_MSHR)
+        fig_target($sformatf("gate_%s_mshr_gated_with_request", phase),
+                   real'(tb_fig_probe_pkg::view[0].gated_used[g]), 0.0, "==");
       if (gating != TB_GATING_ON) begin
         fig_target($sformatf("gate_%s_%s_closures", phase, name),
                    real'(closures + tb_fig_probe_pkg::view[0].loose_closures[g]), 0.0, "==");
-      end else if (exact) begin
+      end else if (exact || g == tb_fig_probe_pkg::GATE_MSHR) begin
         if (closures == 0) begin
           fail($sformatf("gate %s never closed in the %s phase", name, phase));
         end else begin
