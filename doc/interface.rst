@@ -391,6 +391,12 @@ n   Name              Counts
 17  MISS_MAX          largest number of MSHRs in use
 ==  ================  =======================================================
 
+RRB_FULL counts every cycle in which an SB drain or a load wanted an RRB
+entry, or a change to one, and did not get it, for any of the reasons that
+make an operation wait (memory model, section 3.1). The cycle in which a drain
+is made a release-group boundary counts as well. A cycle counts once when both
+requests wait.
+
 8 Port timing
 =============
 

@@ -432,7 +432,6 @@ module grf_top (
   wire [127:0] sb_fwd_data_s2;
   wire sb_rrbq_ok;
   wire sb_ev_drain;
-  wire sb_ev_rrb_full;
   wire sb_clk_gated;
 
   // --------------------------------------------------------------------------
@@ -1031,7 +1030,6 @@ module grf_top (
       .lq_rrbq_line(lq_rrbq_line),
       .sb_rrbq_ok(sb_rrbq_ok),
       .sb_ev_drain(sb_ev_drain),
-      .sb_ev_rrb_full(sb_ev_rrb_full),
       .sb_clk_gated(sb_clk_gated)
   );
 
@@ -1684,7 +1682,7 @@ module grf_top (
       .coh_park_lat_valid(coh_park_lat_valid),
       .coh_park_lat(coh_park_lat),
       .lq_ev_snp_squash(lq_ev_snp_squash),
-      .sb_ev_rrb_full(sb_ev_rrb_full),
+      .sb_ev_rrb_full(rrb_ev_full),
       .mshr_ev_full(mshr_ev_full),
       .dp_pf_issued(dp_pf_issued),
       .dp_pf_used_valid(dp_pf_used_valid)

@@ -130,6 +130,15 @@ module grf_rrb_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) sb_boundary_valid |-> rrb_group_full)
   else $error("grf_rrb: boundary marked while the open group has room");
 
+  // RRB_FULL: every refused request and every boundary, a cycle later
+  logic entry_refused;
+  assign entry_refused = (sb_rrb_valid_d0 && !rrb_sb_grant_d0) ||
+                         (lq_rrb_valid && !sq_flush_valid && !rrb_lq_grant) || sb_boundary_valid;
+
+  a_ev_full :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 rrb_ev_full == $past(entry_refused))
+  else $error("grf_rrb: RRB_FULL event does not match the refusals of the last cycle");
+
   a_sb_before_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
       sq_flush_valid && sb_rrb_valid_d0 |-> !ssn_before(

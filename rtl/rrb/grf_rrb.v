@@ -199,7 +199,6 @@ module grf_rrb (
   wire [1:0] join_flags;
   wire [1:0] grant_ptr_valid;
   wire [2*SSN_W-1:0] grant_ptr;
-  wire refuse_full;
   wire [ENTRIES-1:0] home_take_vec;
   wire [ENTRIES-1:0] repl_accept_vec;
   wire [ENTRIES-1:0] repl_clear_vec;
@@ -314,13 +313,20 @@ module grf_rrb (
   assign rrb_empty = !(|entry_valid);
   assign rrb_full = &entry_valid;
 
+  // Every refusal counts as RRB_FULL, and so does a boundary, since its drain
+  // wanted an entry. A load in a flush cycle is left out because the flush
+  // may remove it.
+  wire sb_refused = sb_rrb_valid_d0 && !rrb_sb_grant_d0;
+  wire lq_refused = lq_rrb_valid && !sq_flush_valid && !rrb_lq_grant;
+  wire entry_refused = sb_refused || lq_refused || sb_boundary_valid;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rrb_ev_park <= 1'b0;
       rrb_ev_full <= 1'b0;
     end else begin
       rrb_ev_park <= dp_park_valid_m1;
-      rrb_ev_full <= refuse_full;
+      rrb_ev_full <= entry_refused;
     end
   end
 
@@ -378,8 +384,7 @@ module grf_rrb (
       .join_vec            (join_vec),
       .join_flags          (join_flags),
       .grant_ptr_valid     (grant_ptr_valid),
-      .grant_ptr           (grant_ptr),
-      .refuse_full         (refuse_full)
+      .grant_ptr           (grant_ptr)
   );
 
   grf_rrb_state u_state (

@@ -52,8 +52,7 @@ module grf_rrb_req (
     join_vec,
     join_flags,
     grant_ptr_valid,
-    grant_ptr,
-    refuse_full
+    grant_ptr
 );
 
   `include "grf_params.vh"
@@ -120,7 +119,6 @@ module grf_rrb_req (
   output [1:0] join_flags;
   output [1:0] grant_ptr_valid;
   output [2*SSN_W-1:0] grant_ptr;
-  output refuse_full;
 
   // --------------------------------------------------------------------------
   // Helpers
@@ -289,9 +287,5 @@ module grf_rrb_req (
   // Pointers that may have become the youngest
   assign grant_ptr_valid = {grant_b && (alloc_b || b_fwd), grant_a && (alloc_a || a_fwd)};
   assign grant_ptr = {req_b_ptr, req_a_ptr};
-
-  // Refused for lack of an entry alone
-  assign refuse_full = (sb_rrb_valid_d0 && open_ok && !a_hit && !free_one) ||
-                       (lq_live && !same_line && open_ok && !b_hit && !b_free);
 
 endmodule

@@ -84,7 +84,6 @@ module grf_sb (
     lq_rrbq_line,
     sb_rrbq_ok,
     sb_ev_drain,
-    sb_ev_rrb_full,
     sb_clk_gated
 );
 
@@ -203,7 +202,6 @@ module grf_sb (
 
   // Events and power
   output sb_ev_drain;
-  output sb_ev_rrb_full;
   output sb_clk_gated;
 
   // --------------------------------------------------------------------------
@@ -236,7 +234,6 @@ module grf_sb (
   wire [ENTRIES*ENTRIES-1:0] entry_greater;
   wire [ENTRIES*ENTRIES-1:0] entry_same;
   wire [ENTRIES*ENTRIES-1:0] entry_fenced;
-  wire rrb_refused;
   wire clk_store;
 
   // --------------------------------------------------------------------------
@@ -414,8 +411,7 @@ module grf_sb (
       .entry_inflight      (entry_inflight),
       .entry_closed        (entry_closed),
       .drain_done_ok       (drain_done_ok),
-      .drain_cancel_lost   (drain_cancel_lost),
-      .rrb_refused         (rrb_refused)
+      .drain_cancel_lost   (drain_cancel_lost)
   );
 
   genvar pipe;
@@ -549,19 +545,15 @@ module grf_sb (
   // --------------------------------------------------------------------------
 
   reg ev_drain_q;
-  reg ev_rrb_full_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ev_drain_q    <= 1'b0;
-      ev_rrb_full_q <= 1'b0;
+      ev_drain_q <= 1'b0;
     end else begin
-      ev_drain_q    <= |drain_done_ok;
-      ev_rrb_full_q <= rrb_refused;
+      ev_drain_q <= |drain_done_ok;
     end
   end
 
-  assign sb_ev_drain    = ev_drain_q;
-  assign sb_ev_rrb_full = ev_rrb_full_q;
+  assign sb_ev_drain = ev_drain_q;
 
 endmodule

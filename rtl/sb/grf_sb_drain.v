@@ -54,8 +54,7 @@ module grf_sb_drain (
     entry_inflight,
     entry_closed,
     drain_done_ok,
-    drain_cancel_lost,
-    rrb_refused
+    drain_cancel_lost
 );
 
   `include "grf_params.vh"
@@ -126,7 +125,6 @@ module grf_sb_drain (
   output [ENTRIES-1:0] entry_closed;
   output [ENTRIES-1:0] drain_done_ok;
   output [ENTRIES-1:0] drain_cancel_lost;
-  output rrb_refused;
 
   function ssn_before;
     input [SSN_W-1:0] earlier;
@@ -181,6 +179,7 @@ module grf_sb_drain (
 
   wire fire;
   wire taken_guess;
+  wire rrb_refused;
   wire [ENTRIES-1:0] fire_vec = fire ? sel_q : {ENTRIES{1'b0}};
   wire [ENTRIES-1:0] base = entry_live & entry_owned & ~inflight_q;
   wire [ENTRIES-1:0] first;

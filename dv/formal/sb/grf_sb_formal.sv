@@ -152,7 +152,6 @@ module grf_sb_formal (
   wire [PIPES*GRF_DATA_W-1:0] sb_fwd_data_s2;
   wire sb_rrbq_ok;
   wire sb_ev_drain;
-  wire sb_ev_rrb_full;
   wire sb_clk_gated;
 
   grf_sb dut (
@@ -237,7 +236,6 @@ module grf_sb_formal (
       .lq_rrbq_line        (lq_rrbq_line),
       .sb_rrbq_ok          (sb_rrbq_ok),
       .sb_ev_drain         (sb_ev_drain),
-      .sb_ev_rrb_full      (sb_ev_rrb_full),
       .sb_clk_gated        (sb_clk_gated)
   );
 

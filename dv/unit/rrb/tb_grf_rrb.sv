@@ -646,6 +646,7 @@ module tb_grf_rrb;
       "boundary",
       "group reopened",
       "refused for lack of an entry",
+      "refused with the group full",
       "all entries in use",
       "pointer clamped by a flush",
       "several released together",

@@ -135,6 +135,7 @@ class rrb_model;
   model_req_t                 req_b;
   bit                         same_line;
   bit                         refuse_full;
+  bit                         refused;
   int                         home_pick;
   bit                         rp_accept;
   int                         repl_pick;
@@ -302,6 +303,10 @@ class rrb_model;
       if (req_a.valid && req_a.hit < 0 && free_slot(-1) < 0) refuse_full = 1;
       if (req_b.valid && req_b.hit < 0 && free_slot(a_slot) < 0) refuse_full = 1;
     end
+
+    // RRB_FULL: any refusal of either port, and a boundary
+    refused = (req_a.valid && !req_a.grant) || (in.lq_valid && !in.flush && !out.lq_grant) ||
+              in.boundary;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -450,6 +455,7 @@ class rrb_model;
     note("boundary", in.boundary);
     note("group reopened", reopen);
     note("refused for lack of an entry", refuse_full);
+    note("refused with the group full", refused && group_count >= GROUP && !in.boundary);
     note("all entries in use", count_valid() == ENTRIES);
     note("release waits past 7 cycles", home_pick >= 0 && entry[home_pick].age > 7);
     foreach (entry[index]) begin
@@ -581,7 +587,7 @@ class rrb_model;
     end
 
     ev_park = in.park_valid;
-    ev_full = refuse_full;
+    ev_full = refused;
     if (cam_write(in)) idle = 0;
     else if (idle < IDLE_CYCLES) idle++;
 

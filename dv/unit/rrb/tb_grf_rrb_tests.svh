@@ -280,18 +280,23 @@ task automatic test_groups();
   expect_that(!seen.lq_grant, "new entry with the group full");
   lq_request(line_at(0, 0), 0, store_at(0));
   step();
+  expect_that(seen.ev_full, "load refused with the group full not counted");
   expect_that(!seen.lq_grant, "merge with the group full");
 
+  // RRB_FULL counts the boundary and the refused load, not the granted one
   boundary(store_at(1));
   lq_request(line_at(0, 2), 2, store_at(1));
   step();
+  expect_that(seen.ev_full, "boundary not counted");
   expect_that(!seen.group_full, "boundary did not open a group");
   expect_that(!seen.lq_grant, "load older than the boundary joined the new group");
   lq_request(line_at(0, 2), 2, store_at(2));
   step();
+  expect_that(seen.ev_full, "load older than the boundary not counted");
   expect_that(seen.lq_grant, "load behind the boundary refused");
   sb_request(line_at(0, 3), 3, store_at(3));
   step();
+  expect_that(!seen.ev_full, "granted load counted");
   expect_that(seen.sb_grant, "second member of the new group refused");
   step();
 
@@ -377,6 +382,7 @@ task automatic test_full();
   expect_that(seen.full && !seen.lq_grant, "load granted with every entry in use");
   sb_request(line_at(2, 6), 6, store_at(9));
   step();
+  expect_that(seen.ev_full, "load refused with every entry in use not counted");
   expect_that(!seen.sb_grant, "drain granted with every entry in use");
   sb_request(line_at(2, 1), 1, store_at(9));
   step();

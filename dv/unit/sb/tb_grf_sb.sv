@@ -147,7 +147,6 @@ module tb_grf_sb;
   logic [15:0] sb_fwd_mask_s2;
   logic [127:0] sb_fwd_data_s2;
   logic sb_ev_drain;
-  logic sb_ev_rrb_full;
   logic sb_clk_gated;
   logic lq_rrbq_valid;
   logic [LINE_W-1:0] lq_rrbq_line;
@@ -235,7 +234,6 @@ module tb_grf_sb;
       .lq_rrbq_line        (lq_rrbq_line),
       .sb_rrbq_ok          (sb_rrbq_ok),
       .sb_ev_drain         (sb_ev_drain),
-      .sb_ev_rrb_full      (sb_ev_rrb_full),
       .sb_clk_gated        (sb_clk_gated)
   );
 
@@ -409,7 +407,6 @@ module tb_grf_sb;
   int n_probe = 0;
   int n_fwd_bytes = 0;
   int n_ev_drain = 0;
-  int n_ev_rrb_full = 0;
   int n_rrb_made = 0;
   int n_gated = 0;
   int n_chain_cancel = 0;

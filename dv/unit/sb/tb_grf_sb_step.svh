@@ -312,7 +312,6 @@ task automatic step();
     if (!rrb_group_full) fail("boundary marked with the group open");
   end
   if (sb_ev_drain) n_ev_drain++;
-  if (sb_ev_rrb_full) n_ev_rrb_full++;
 
   // ---- forwarding in s2
   for (int p = 0; p < 2; p++) begin

@@ -13,8 +13,6 @@ bit measuring = 1'b0;
 bit reset_seen = 1'b0;
 int mark_ev_drain = 0;
 int mark_done_ok = 0;
-int mark_ev_rrb_full = 0;
-int mark_refused = 0;
 
 // Throughput and event bookkeeping beside the model
 always @(posedge clk) begin
@@ -173,13 +171,6 @@ task automatic check_memory(string name);
            n_ev_drain - mark_ev_drain,
            n_done_ok - mark_done_ok
            ));
-    if (n_ev_rrb_full - mark_ev_rrb_full != n_refused - mark_refused)
-      fail($sformatf(
-           "%s: %0d RRB-full events for %0d refusals",
-           name,
-           n_ev_rrb_full - mark_ev_rrb_full,
-           n_refused - mark_refused
-           ));
   end
   $display("[%0d] %s: %0d bytes checked, %0d stores, errors %0d", cycle, name, checked,
            stores.num(), errors);
@@ -188,8 +179,6 @@ task automatic check_memory(string name);
   reset_seen = 0;
   mark_ev_drain = n_ev_drain;
   mark_done_ok = n_done_ok;
-  mark_ev_rrb_full = n_ev_rrb_full;
-  mark_refused = n_refused;
 endtask
 
 task automatic expect_count(string what, int delta, int low, int high);
