@@ -34,6 +34,7 @@ module grf_rrb_formal (
     input dp_rel_ready,
     input dp_snp_res_valid_m3,
     input dp_snp_res_rel_m3,
+    input coh_snp_res_ready,
     input dp_vicq_valid_m1,
     input [7:0] coh_pin_q_set,
     input coh_repl_park_valid,
@@ -137,6 +138,7 @@ module grf_rrb_formal (
       .dp_rel_ready          (dp_rel_ready),
       .dp_snp_res_valid_m3   (dp_snp_res_valid_m3),
       .dp_snp_res_rel_m3     (dp_snp_res_rel_m3),
+      .coh_snp_res_ready     (coh_snp_res_ready),
       .dp_vicq_valid_m1      (dp_vicq_valid_m1),
       .coh_pin_q_set         (coh_pin_q_set[GRF_SET_W-1:0]),
       .rrb_pin_mask          (rrb_pin_mask),
@@ -179,6 +181,7 @@ module grf_rrb_formal (
   reg started = 1'b0;
   reg ready_last = 1'b1;
   reg repl_park_last = 1'b0;
+  reg answer_stalled = 1'b0;
   reg [ENTRIES-1:0] parked_shadow = {ENTRIES{1'b0}};
   reg [SNP_W-1:0] parked_id[0:ENTRIES-1];
   reg [LINE_W-1:0] parked_line[0:ENTRIES-1];
@@ -194,6 +197,8 @@ module grf_rrb_formal (
   wire [ENTRIES*SSN_W-1:0] entry_ptr = dut.entry_ptr;
   wire [ENTRIES-1:0] moved = dut.fwd_a_vec | dut.fwd_b_vec;
   wire handed = rrb_rel_valid && dp_rel_ready;
+  wire answer_offered = dp_snp_res_valid_m3 && dp_snp_res_rel_m3;
+  wire answer_taken = answer_offered && coh_snp_res_ready;
   wire [ENTRIES-1:0] satisfied;
 
   genvar entry;
@@ -226,7 +231,10 @@ module grf_rrb_formal (
     end
 
     // Only handed-out snoops come back as released answers
-    if (dp_snp_res_valid_m3 && dp_snp_res_rel_m3) assume (answers_due != {COUNT_W{1'b0}});
+    if (answer_offered) assume (answers_due != {COUNT_W{1'b0}});
+
+    // A released answer that grf_coh stalls stays in m3 until it is taken
+    if (answer_stalled) assume (answer_offered);
 
     // The SB marks a boundary only with the group full
     if (sb_boundary_valid) assume (rrb_group_full);
@@ -246,6 +254,7 @@ module grf_rrb_formal (
     started        <= 1'b1;
     ready_last     <= !rst_n || dp_rel_ready;
     repl_park_last <= rst_n && coh_repl_park_valid;
+    answer_stalled <= rst_n && answer_offered && !coh_snp_res_ready;
     satisfied_last <= entry_valid & ~entry_rel & satisfied & ~moved & (entry_home | entry_repl);
 
     if (!rst_n) begin
@@ -300,7 +309,7 @@ module grf_rrb_formal (
       // The gated payload is written only with its clock running
       if (payload_write) assert (dut.gate_open);
 
-      answers_due <= answers_due + handed - (dp_snp_res_valid_m3 && dp_snp_res_rel_m3);
+      answers_due <= answers_due + handed - answer_taken;
 
       // Reachable cases, so that the proof is not empty
       cover (handed && rrb_rel_age == 4'd3);
@@ -309,6 +318,7 @@ module grf_rrb_formal (
       cover (&entry_valid && !sb_rrb_valid_d0);
       cover (sb_boundary_valid && !rrb_empty);
       cover (&(entry_valid & entry_home) && sb_ssn_any);
+      cover (answer_stalled && rrb_rel_pending);
     end
   end
 
