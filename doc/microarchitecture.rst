@@ -316,6 +316,15 @@ younger in-order drain is written before an older cancelled one.
 The SB never offers a drain whose line is in ``dp_snp_line_m1`` or
 ``dp_snp_line_m2``.
 
+While ``rrb_group_full`` is high the SB offers no out-of-order drain. The next
+drain that may pass an older incomplete store under the address rule, and
+whose SSN is after ``rrb_max_ptr``, is made the boundary, and
+``sb_boundary_valid`` is asserted in its d0 cycle. A drain that is not after
+``rrb_max_ptr`` waits in order with no pulse, because a boundary must follow
+every pointer of the group it closes. When no drain qualifies, the pulse
+never comes and the group reopens once none of its entries is left and every
+release has been answered.
+
 4.7 RRB queries, parking and release
 ------------------------------------
 
