@@ -267,7 +267,7 @@ module grf_lq (
   // --------------------------------------------------------------------------
 
   wire [IDX_W-1:0] head;
-  wire [IDX_W-1:0] head_next;
+  wire [ENTRIES-1:0] from_head;
   wire [ENTRIES-1:0] entry_valid;
   wire [ENTRIES-1:0] entry_alloc;
   wire [ENTRIES-1:0] entry_retire;
@@ -349,7 +349,6 @@ module grf_lq (
       .core_st_alloc_fence_tso (core_st_alloc_fence_tso),
       .sq_ssn_next             (sq_ssn_next),
       .core_retire_ld          (core_retire_ld),
-      .core_rob_head           (core_rob_head),
       .core_flush_valid        (core_flush_valid),
       .core_flush_rob          (core_flush_rob),
       .sq_flush_valid          (sq_flush_valid),
@@ -363,7 +362,7 @@ module grf_lq (
       .lsu_lq_free             (lsu_lq_free),
       .lsu_lq_tail             (lsu_lq_tail),
       .head                    (head),
-      .head_next               (head_next),
+      .from_head               (from_head),
       .entry_valid             (entry_valid),
       .entry_alloc             (entry_alloc),
       .entry_retire            (entry_retire),
@@ -407,7 +406,7 @@ module grf_lq (
       .clk                 (clk),
       .rst_n               (rst_n),
       .mode_tso            (mode_tso),
-      .head_next           (head_next),
+      .from_head           (from_head),
       .entry_valid         (entry_valid),
       .entry_alloc         (entry_alloc),
       .entry_retire        (entry_retire),
@@ -470,7 +469,7 @@ module grf_lq (
   grf_lq_sel u_sel (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .head                (head),
+      .from_head           (from_head),
       .entry_ready         (entry_ready & ~sqb_mask),
       .entry_remove        (entry_remove),
       .entry_rob           (entry_rob),
@@ -509,7 +508,7 @@ module grf_lq (
       .clk                 (clk),
       .rst_n               (rst_n),
       .head                (head),
-      .head_next           (head_next),
+      .from_head           (from_head),
       .entry_valid         (entry_valid),
       .entry_alloc         (entry_alloc),
       .entry_retire        (entry_retire),

@@ -16,7 +16,6 @@ module grf_lq_alloc (
     core_st_alloc_fence_tso,
     sq_ssn_next,
     core_retire_ld,
-    core_rob_head,
     core_flush_valid,
     core_flush_rob,
     sq_flush_valid,
@@ -30,7 +29,7 @@ module grf_lq_alloc (
     lsu_lq_free,
     lsu_lq_tail,
     head,
-    head_next,
+    from_head,
     entry_valid,
     entry_alloc,
     entry_retire,
@@ -66,7 +65,6 @@ module grf_lq_alloc (
   input [SSN_W-1:0] sq_ssn_next;
 
   input [1:0] core_retire_ld;
-  input [ROB_W-1:0] core_rob_head;
   input core_flush_valid;
   input [ROB_W-1:0] core_flush_rob;
   input sq_flush_valid;
@@ -84,7 +82,7 @@ module grf_lq_alloc (
   output [IDX_W-1:0] lsu_lq_tail;
 
   output [IDX_W-1:0] head;
-  output [IDX_W-1:0] head_next;
+  output [ENTRIES-1:0] from_head;
   output [ENTRIES-1:0] entry_valid;
   output [ENTRIES-1:0] entry_alloc;
   output [ENTRIES-1:0] entry_retire;
@@ -119,44 +117,49 @@ module grf_lq_alloc (
   wire [IDX_W-1:0] head_plus_one = head_q + 1'b1;
   wire [IDX_W-1:0] tail_plus_one = tail_q + 1'b1;
   wire [IDX_W-1:0] tail_minus_one = tail_q - 1'b1;
-  wire [ROB_W-1:0] flush_age = core_flush_rob - core_rob_head;
+
+  // The ROB holds at most half the tag space, so a live tag is at or after
+  // the flush tag exactly when the top bit of their difference is clear. This
+  // keeps core_rob_head off the removal vector.
+  wire [ENTRIES-1:0] remove_first;
 
   genvar entry;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_order
       localparam [IDX_W-1:0] INDEX = entry;
-      wire [ROB_W-1:0] rob_age = entry_rob[entry*ROB_W+:ROB_W] - core_rob_head;
+      localparam integer PREVIOUS = (entry == 0) ? ENTRIES - 1 : entry - 1;
+      wire [ROB_W-1:0] from_flush = entry_rob[entry*ROB_W+:ROB_W] - core_flush_rob;
 
       assign entry_retire[entry] = (core_retire_ld[0] && (INDEX == head_q)) ||
                                    (core_retire_ld[1] && (INDEX == head_plus_one));
       assign entry_remove[entry] = core_flush_valid && valid_q[entry] && !entry_retire[entry] &&
-                                   (rob_age >= flush_age);
+                                   !from_flush[ROB_W-1];
       assign entry_alloc[entry] = (core_ld_alloc_valid[0] && (INDEX == tail_q)) ||
                                   (core_ld_alloc_valid[1] && (INDEX == tail_plus_one));
       assign entry_age[entry*IDX_W+:IDX_W] = INDEX - head_q;
+
+      // Removed entries run from the oldest of them to the tail, so the oldest
+      // is the one whose neighbour below is kept, or the head itself.
+      assign remove_first[entry] = entry_remove[entry] &&
+                                   ((INDEX == head_q) || !entry_remove[PREVIOUS]);
     end
   endgenerate
 
-  // Removed entries are the youngest, so the oldest of them is the new tail.
-  wire [ENTRIES-1:0] remove_older;
-  grf_lq_older u_remove_older (
-      .request(entry_remove),
-      .head   (head_q),
-      .older  (remove_older)
-  );
-
-  wire [ENTRIES-1:0] remove_first = entry_remove & ~remove_older;
   reg [IDX_W-1:0] remove_first_idx;
+  reg [IDX_W-1:0] remove_first_age;
   integer scan;
   always @(*) begin
     remove_first_idx = {IDX_W{1'b0}};
+    remove_first_age = {IDX_W{1'b0}};
     for (scan = 0; scan < ENTRIES; scan = scan + 1) begin
-      if (remove_first[scan]) remove_first_idx = remove_first_idx | scan[IDX_W-1:0];
+      if (remove_first[scan]) begin
+        remove_first_idx = remove_first_idx | scan[IDX_W-1:0];
+        remove_first_age = remove_first_age | entry_age[scan*IDX_W+:IDX_W];
+      end
     end
   end
 
   wire remove_any = |entry_remove;
-  wire [IDX_W-1:0] remove_first_age = remove_first_idx - head_q;
 
   // --------------------------------------------------------------------------
   // Pointers and counts
@@ -167,19 +170,38 @@ module grf_lq_alloc (
                                 {{(CNT_W - 2) {1'b0}}, alloc_count};
   wire [IDX_W-1:0] tail_next = remove_any ? remove_first_idx :
                                tail_q + {{(IDX_W - 2) {1'b0}}, alloc_count};
-  assign head_next = head_q + {{(IDX_W - 2) {1'b0}}, retire_count};
+  wire [IDX_W-1:0] head_next = head_q + {{(IDX_W - 2) {1'b0}}, retire_count};
 
   localparam [CNT_W-1:0] FULL_COUNT = ENTRIES[CNT_W-1:0];
+
+  // The split of the ring at the head is kept as a register, bit e set when
+  // entry e is at or above the head, so that no age scan starts with a
+  // compare against the head.
+  reg  [ENTRIES-1:0] from_head_q;
+  wire [ENTRIES-1:0] from_head_next;
+
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_split
+      localparam [IDX_W-1:0] INDEX = entry;
+      if (entry == ENTRIES - 1) begin : g_top
+        assign from_head_next[entry] = 1'b1;
+      end else begin : g_below
+        assign from_head_next[entry] = (INDEX >= head_next);
+      end
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_q      <= {IDX_W{1'b0}};
+      from_head_q <= {ENTRIES{1'b1}};
       tail_q      <= {IDX_W{1'b0}};
       count_q     <= {CNT_W{1'b0}};
       lsu_lq_free <= FULL_COUNT;
       valid_q     <= {ENTRIES{1'b0}};
     end else begin
       head_q      <= head_next;
+      from_head_q <= from_head_next;
       tail_q      <= tail_next;
       count_q     <= count_next;
       lsu_lq_free <= FULL_COUNT - count_next;
@@ -188,6 +210,7 @@ module grf_lq_alloc (
   end
 
   assign head        = head_q;
+  assign from_head   = from_head_q;
   assign lsu_lq_tail = tail_q;
   assign entry_valid = valid_q;
 
@@ -223,26 +246,41 @@ module grf_lq_alloc (
   reg [SSN_W-1:0] gwr_ssn_q;
   reg grr_valid_q;
   reg [IDX_W-1:0] grr_idx_q;
+  reg flush_ssn_valid_q;
+  reg [SSN_W-1:0] flush_ssn_q;
+
+  // The SQ's flush SSN is taken a cycle late to keep it off the barrier
+  // registers. The core allocates nothing in the flush cycle, so the clamp is
+  // still in place for the first load that can copy the barrier.
+  wire gwr_clamp = flush_ssn_valid_q && ssn_before(flush_ssn_q, gwr_ssn_q);
+  wire [SSN_W-1:0] gwr_ssn = gwr_clamp ? flush_ssn_q : gwr_ssn_q;
 
   wire [IDX_W-1:0] unperf_age = oldest_unperf_idx - head_q;
-  wire gwr_done = !sb_ssn_any || ssn_before(gwr_ssn_q, sb_ssn_oldest);
+  wire gwr_done = !sb_ssn_any || ssn_before(gwr_ssn, sb_ssn_oldest);
   wire [IDX_W-1:0] grr_age = grr_idx_q - head_q;
+  wire [ROB_W-1:0] grr_from_flush = entry_rob[grr_idx_q*ROB_W+:ROB_W] - core_flush_rob;
+  wire grr_removed = core_flush_valid && valid_q[grr_idx_q] && !entry_retire[grr_idx_q] &&
+                     !grr_from_flush[ROB_W-1];
   wire grr_done = !oldest_unperf_any || (unperf_age > grr_age);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gwr_valid_q <= 1'b0;
-      gwr_ssn_q   <= {SSN_W{1'b0}};
-      grr_valid_q <= 1'b0;
-      grr_idx_q   <= {IDX_W{1'b0}};
+      gwr_valid_q       <= 1'b0;
+      gwr_ssn_q         <= {SSN_W{1'b0}};
+      grr_valid_q       <= 1'b0;
+      grr_idx_q         <= {IDX_W{1'b0}};
+      flush_ssn_valid_q <= 1'b0;
+      flush_ssn_q       <= {SSN_W{1'b0}};
     end else begin
+      flush_ssn_valid_q <= sq_flush_valid;
+      flush_ssn_q       <= sq_flush_ssn;
+
       if (wr_new) begin
         gwr_valid_q <= 1'b1;
         gwr_ssn_q   <= wr_new_ssn;
-      end else if (gwr_valid_q && gwr_done) begin
-        gwr_valid_q <= 1'b0;
-      end else if (sq_flush_valid && gwr_valid_q && ssn_before(sq_flush_ssn, gwr_ssn_q)) begin
-        gwr_ssn_q <= sq_flush_ssn;
+      end else begin
+        if (gwr_valid_q && gwr_done) gwr_valid_q <= 1'b0;
+        gwr_ssn_q <= gwr_ssn;
       end
 
       // A flush that removes the latest R-R barrier may leave an older one
@@ -250,7 +288,7 @@ module grf_lq_alloc (
       if (rr_new) begin
         grr_valid_q <= rr_new_has;
         grr_idx_q   <= rr_new_idx;
-      end else if (grr_valid_q && entry_remove[grr_idx_q]) begin
+      end else if (grr_valid_q && grr_removed) begin
         grr_valid_q <= (count_next != {CNT_W{1'b0}});
         grr_idx_q   <= remove_first_idx - 1'b1;
       end else if (grr_valid_q && grr_done) begin
@@ -275,8 +313,8 @@ module grf_lq_alloc (
   wire gwr_live = gwr_valid_q && !gwr_done;
   wire slot0_wr_valid = slot0_new_wr || gwr_live;
   wire slot1_wr_valid = slot1_new_wr || gwr_live;
-  wire [SSN_W-1:0] slot0_wr_ssn = slot0_new_wr ? wr_new_ssn : gwr_ssn_q;
-  wire [SSN_W-1:0] slot1_wr_ssn = slot1_new_wr ? wr_new_ssn : gwr_ssn_q;
+  wire [SSN_W-1:0] slot0_wr_ssn = slot0_new_wr ? wr_new_ssn : gwr_ssn;
+  wire [SSN_W-1:0] slot1_wr_ssn = slot1_new_wr ? wr_new_ssn : gwr_ssn;
 
   wire slot0_new_rr = slot0_after_st && rr_new;
   wire slot1_new_rr = slot1_after_st && rr_new;
@@ -300,6 +338,7 @@ module grf_lq_alloc (
       reg  [SSN_W-1:0] ptr_q;
       reg              wr_valid_q;
       reg  [SSN_W-1:0] wr_ssn_q;
+      reg              wr_ok_q;
       reg              rr_valid_q;
       reg  [IDX_W-1:0] rr_idx_q;
 
@@ -314,6 +353,7 @@ module grf_lq_alloc (
           ptr_q      <= {SSN_W{1'b0}};
           wr_valid_q <= 1'b0;
           wr_ssn_q   <= {SSN_W{1'b0}};
+          wr_ok_q    <= 1'b1;
           rr_valid_q <= 1'b0;
           rr_idx_q   <= {IDX_W{1'b0}};
         end else if (entry_alloc[entry]) begin
@@ -321,17 +361,21 @@ module grf_lq_alloc (
           ptr_q      <= slot0 ? slot0_ptr : slot1_ptr;
           wr_valid_q <= slot0 ? slot0_wr_valid : slot1_wr_valid;
           wr_ssn_q   <= slot0 ? slot0_wr_ssn : slot1_wr_ssn;
+          wr_ok_q    <= slot0 ? !slot0_wr_valid : !slot1_wr_valid;
           rr_valid_q <= slot0 ? slot0_rr_valid : slot1_rr_valid;
           rr_idx_q   <= slot0 ? slot0_rr_idx : slot1_rr_idx;
         end else begin
           if (wr_valid_q && wr_done) wr_valid_q <= 1'b0;
+          wr_ok_q <= !wr_valid_q || wr_done;
           if (rr_valid_q && rr_done) rr_valid_q <= 1'b0;
         end
       end
 
       assign entry_rob[entry*ROB_W+:ROB_W] = rob_q;
       assign entry_ptr[entry*SSN_W+:SSN_W] = ptr_q;
-      assign entry_wr_ok[entry] = !wr_valid_q || wr_done;
+      // The store sequence is seen a cycle late, which only delays the release
+      // and keeps the SB's oldest SSN off the completion and RRB scans.
+      assign entry_wr_ok[entry] = wr_ok_q;
       assign entry_rr_ok[entry] = !rr_valid_q || rr_done;
     end
   endgenerate

@@ -6,7 +6,7 @@ module grf_lq_cpl (
     clk,
     rst_n,
     head,
-    head_next,
+    from_head,
     entry_valid,
     entry_alloc,
     entry_retire,
@@ -93,7 +93,7 @@ module grf_lq_cpl (
   input clk;
   input rst_n;
   input [IDX_W-1:0] head;
-  input [IDX_W-1:0] head_next;
+  input [ENTRIES-1:0] from_head;
 
   input [ENTRIES-1:0] entry_valid;
   input [ENTRIES-1:0] entry_alloc;
@@ -179,11 +179,11 @@ module grf_lq_cpl (
 
   function [IDX_W-1:0] encode;
     input [ENTRIES-1:0] onehot;
-    integer scan;
+    integer position;
     begin
       encode = {IDX_W{1'b0}};
-      for (scan = 0; scan < ENTRIES; scan = scan + 1) begin
-        if (onehot[scan]) encode = encode | scan[IDX_W-1:0];
+      for (position = 0; position < ENTRIES; position = position + 1) begin
+        if (onehot[position]) encode = encode | position[IDX_W-1:0];
       end
     end
   endfunction
@@ -210,8 +210,8 @@ module grf_lq_cpl (
 
   grf_lq_older u_squash_older (
       .request(squash_pool),
-      .head   (head),
-      .older  (squash_older)
+      .from_head(from_head),
+      .older(squash_older)
   );
 
   // A flush cycle raises nothing: marks of surviving loads are raised next
@@ -221,17 +221,33 @@ module grf_lq_cpl (
   wire squash_raise = |squash_pool && !core_flush_valid;
   wire [IDX_W-1:0] squash_idx = encode(squash_first);
 
-  wire sqb_valid_next = squash_raise ||
-                        (sqb_valid_q && !entry_remove[sqb_idx_q] && !entry_retire[sqb_idx_q]);
-  wire [IDX_W-1:0] sqb_idx_next = squash_raise ? squash_idx : sqb_idx_q;
-  wire [ENTRIES-1:0] sqb_onehot_next = sqb_valid_next ? decode(sqb_idx_next) : {ENTRIES{1'b0}};
-  wire [ENTRIES-1:0] sqb_younger_next;
+  reg [ROB_W-1:0] squash_rob;
+  reg squash_snoop;
+  integer scan;
+  always @(*) begin
+    squash_rob   = {ROB_W{1'b0}};
+    squash_snoop = 1'b0;
+    for (scan = 0; scan < ENTRIES; scan = scan + 1) begin
+      if (squash_first[scan]) begin
+        squash_rob   = squash_rob | entry_rob[scan*ROB_W+:ROB_W];
+        squash_snoop = squash_snoop | entry_mark_snp[scan];
+      end
+    end
+  end
+
+  // A new barrier takes the blocked set of its own raise. A kept one is
+  // extended from the present head, so slots freed by retirement, which
+  // are younger from the next cycle on, join it.
+  wire [ENTRIES-1:0] sqb_onehot = decode(sqb_idx_q) & {ENTRIES{sqb_valid_q}};
+  wire [ENTRIES-1:0] sqb_younger;
 
   grf_lq_older u_sqb_older (
-      .request(sqb_onehot_next),
-      .head   (head_next),
-      .older  (sqb_younger_next)
+      .request  (sqb_onehot),
+      .from_head(from_head),
+      .older    (sqb_younger)
   );
+
+  wire sqb_keep = sqb_valid_q && !entry_remove[sqb_idx_q] && !entry_retire[sqb_idx_q];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -242,12 +258,53 @@ module grf_lq_cpl (
       lsu_squash_rob   <= {ROB_W{1'b0}};
       lq_ev_snp_squash <= 1'b0;
     end else begin
-      sqb_valid_q      <= sqb_valid_next;
-      sqb_idx_q        <= sqb_idx_next;
-      sqb_mask         <= sqb_onehot_next | sqb_younger_next;
+      sqb_valid_q <= squash_raise || sqb_keep;
+      if (squash_raise) begin
+        sqb_idx_q <= squash_idx;
+        sqb_mask  <= squash_block;
+      end else if (sqb_keep) begin
+        sqb_mask <= sqb_onehot | sqb_younger;
+      end else begin
+        sqb_mask <= {ENTRIES{1'b0}};
+      end
       lsu_squash_valid <= squash_raise;
-      lsu_squash_rob   <= entry_rob[squash_idx*ROB_W+:ROB_W];
-      lq_ev_snp_squash <= squash_raise && entry_mark_snp[squash_idx];
+      lsu_squash_rob   <= squash_rob;
+      lq_ev_snp_squash <= squash_raise && squash_snoop;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Older store addresses
+  // --------------------------------------------------------------------------
+
+  // A load completes only once every older store-type op has its address, so
+  // a completed load is never found stale by a late store. The check is one
+  // cycle late on purpose: a store leaves the unaddressed set in the cycle its
+  // address reaches the violation check, and the mark set then blocks
+  // completion from the next cycle on.
+  reg [ENTRIES-1:0] addr_known_q;
+  wire [ENTRIES-1:0] addr_known_now;
+  wire [ENTRIES-1:0] atomic_clear_now;
+  wire [ENTRIES-1:0] addr_wait;
+  wire [ENTRIES*LINE_W-1:0] entry_line;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_addr
+      wire [SSN_W-1:0] ptr = entry_ptr[entry*SSN_W+:SSN_W];
+
+      assign addr_known_now[entry] = !sq_noaddr_any || ssn_before(ptr, sq_noaddr_ssn);
+      assign atomic_clear_now[entry] = !sq_atomic_any || ssn_before(ptr, sq_atomic_ssn);
+      assign addr_wait[entry] = !addr_known_q[entry] && (entry_exc[entry*2+:2] == GRF_EXC_NONE);
+      assign entry_line[entry*LINE_W+:LINE_W] = entry_addr[entry*PA_W+GRF_LINE_OFF_W+:LINE_W];
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      addr_known_q <= {ENTRIES{1'b0}};
+    end else begin
+      addr_known_q <= addr_known_now & ~entry_alloc;
     end
   end
 
@@ -260,6 +317,7 @@ module grf_lq_cpl (
   reg [LINE_W-1:0] cand_line_q;
   reg [WAY_W-1:0] cand_way_q;
   reg [SSN_W-1:0] cand_ptr_q;
+  reg [ROB_W-1:0] cand_rob_q;
   reg query_wait_q;
   reg [IDX_W-1:0] query_idx_q;
   reg [IDX_W-1:0] query_wait_idx_q;
@@ -270,24 +328,45 @@ module grf_lq_cpl (
   wire [ENTRIES-1:0] query_onehot = decode(query_idx_q) & {ENTRIES{lq_rrbq_valid}};
   wire [ENTRIES-1:0] wait_onehot = decode(query_wait_idx_q) & {ENTRIES{query_wait_q}};
   wire [ENTRIES-1:0] busy = cand_onehot | query_onehot | wait_onehot;
-  wire [ENTRIES-1:0] rrb_pool = entry_rrb_elig & ~sqb_mask & ~busy & {ENTRIES{rrb_mode}};
+  wire [ENTRIES-1:0] rrb_pool = entry_rrb_elig & ~sqb_mask & ~busy;
   wire [ENTRIES-1:0] rrb_older;
 
   grf_lq_older u_rrb_older (
       .request(rrb_pool),
-      .head   (head),
-      .older  (rrb_older)
+      .from_head(from_head),
+      .older(rrb_older)
   );
 
   // Loads ahead in the queue have smaller pointers, so checking the oldest
   // candidate against the SQ's oldest unaddressed and atomic ops keeps order.
-  wire [IDX_W-1:0] rrb_idx = encode(rrb_pool & ~rrb_older);
-  wire [SSN_W-1:0] rrb_ptr = entry_ptr[rrb_idx*SSN_W+:SSN_W];
-  wire noaddr_ok = !sq_noaddr_any || ssn_before(rrb_ptr, sq_noaddr_ssn);
-  wire atomic_ok = !sq_atomic_any || ssn_before(rrb_ptr, sq_atomic_ssn);
-  wire rrb_order = |rrb_pool && noaddr_ok && atomic_ok && !core_flush_valid;
-  wire cand_next = rrb_order && addr_ok_q[rrb_idx];
-  wire query_next = rrb_order && !addr_ok_q[rrb_idx];
+  // Each entry is checked against them beside the scan, not after it.
+  wire [ENTRIES-1:0] rrb_first = rrb_pool & ~rrb_older;
+  wire rrb_order = |(rrb_first & addr_known_now & atomic_clear_now) && rrb_mode && !core_flush_valid;
+  wire rrb_addr_ok = |(rrb_first & addr_ok_q);
+  wire cand_next = rrb_order && rrb_addr_ok;
+  wire query_next = rrb_order && !rrb_addr_ok;
+
+  reg [IDX_W-1:0] rrb_idx;
+  reg [LINE_W-1:0] rrb_line;
+  reg [WAY_W-1:0] rrb_way;
+  reg [SSN_W-1:0] rrb_ptr;
+  reg [ROB_W-1:0] rrb_rob;
+  always @(*) begin
+    rrb_idx  = {IDX_W{1'b0}};
+    rrb_line = {LINE_W{1'b0}};
+    rrb_way  = {WAY_W{1'b0}};
+    rrb_ptr  = {SSN_W{1'b0}};
+    rrb_rob  = {ROB_W{1'b0}};
+    for (scan = 0; scan < ENTRIES; scan = scan + 1) begin
+      if (rrb_first[scan]) begin
+        rrb_idx  = rrb_idx | scan[IDX_W-1:0];
+        rrb_line = rrb_line | entry_line[scan*LINE_W+:LINE_W];
+        rrb_way  = rrb_way | entry_way[scan*WAY_W+:WAY_W];
+        rrb_ptr  = rrb_ptr | entry_ptr[scan*SSN_W+:SSN_W];
+        rrb_rob  = rrb_rob | entry_rob[scan*ROB_W+:ROB_W];
+      end
+    end
+  end
 
   // A snoop or eviction already past the RRB match would not see the new
   // entry, so the request waits while one is in flight to the same line.
@@ -314,6 +393,7 @@ module grf_lq_cpl (
       cand_line_q      <= {LINE_W{1'b0}};
       cand_way_q       <= {WAY_W{1'b0}};
       cand_ptr_q       <= {SSN_W{1'b0}};
+      cand_rob_q       <= {ROB_W{1'b0}};
       lq_rrbq_valid    <= 1'b0;
       query_idx_q      <= {IDX_W{1'b0}};
       lq_rrbq_line     <= {LINE_W{1'b0}};
@@ -325,15 +405,16 @@ module grf_lq_cpl (
       cand_valid_q <= cand_next;
       if (cand_next) begin
         cand_idx_q  <= rrb_idx;
-        cand_line_q <= entry_addr[rrb_idx*PA_W+GRF_LINE_OFF_W+:LINE_W];
-        cand_way_q  <= entry_way[rrb_idx*WAY_W+:WAY_W];
+        cand_line_q <= rrb_line;
+        cand_way_q  <= rrb_way;
         cand_ptr_q  <= rrb_ptr;
+        cand_rob_q  <= rrb_rob;
       end
 
       lq_rrbq_valid <= query_next;
       if (query_next) begin
         query_idx_q  <= rrb_idx;
-        lq_rrbq_line <= entry_addr[rrb_idx*PA_W+GRF_LINE_OFF_W+:LINE_W];
+        lq_rrbq_line <= rrb_line;
         lq_rrbq_ptr  <= rrb_ptr;
       end
       query_wait_q <= lq_rrbq_valid && !core_flush_valid;
@@ -344,61 +425,58 @@ module grf_lq_cpl (
   end
 
   // --------------------------------------------------------------------------
-  // Older store addresses
-  // --------------------------------------------------------------------------
-
-  // A load completes only once every older store-type op has its address, so
-  // a completed load is never found stale by a late store. The check is one
-  // cycle late on purpose: a store leaves the unaddressed set in the cycle its
-  // address reaches the violation check, and the mark set then blocks
-  // completion from the next cycle on.
-  reg  [ENTRIES-1:0] addr_known_q;
-  wire [ENTRIES-1:0] addr_known_next;
-  wire [ENTRIES-1:0] addr_wait;
-
-  genvar entry;
-  generate
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_addr
-      wire [SSN_W-1:0] ptr = entry_ptr[entry*SSN_W+:SSN_W];
-
-      assign addr_known_next[entry] = !sq_noaddr_any || ssn_before(ptr, sq_noaddr_ssn);
-      assign addr_wait[entry] = !addr_known_q[entry] && (entry_exc[entry*2+:2] == GRF_EXC_NONE);
-    end
-  endgenerate
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      addr_known_q <= {ENTRIES{1'b0}};
-    end else begin
-      addr_known_q <= addr_known_next & ~entry_alloc;
-    end
-  end
-
-  // --------------------------------------------------------------------------
   // Completion
   // --------------------------------------------------------------------------
 
-  wire [ENTRIES-1:0] cpl_pool = entry_cpl_ready & ~addr_wait & ~squash_block & ~sqb_mask &
-                                ~cand_onehot & {ENTRIES{!core_flush_valid}};
-  wire [ENTRIES-1:0] cpl_first;
-  wire [ENTRIES-1:0] cpl_second_pick;
+  // Raised marks take part in the pick as blockers: a load is completed only
+  // when no mark is at or ahead of it, which saves a second scan in series.
+  // Marked loads are never ready to complete, so the two sets are disjoint.
+  wire [ENTRIES-1:0] cpl_ready = entry_cpl_ready & ~addr_wait & ~sqb_mask & ~cand_onehot;
+  wire [ENTRIES-1:0] cpl_pick_first;
+  wire [ENTRIES-1:0] cpl_pick_second;
 
   grf_lq_pick2 u_cpl_pick (
-      .request(cpl_pool),
-      .head   (head),
-      .first  (cpl_first),
-      .second (cpl_second_pick)
+      .request(cpl_ready | squash_pool),
+      .from_head(from_head),
+      .first(cpl_pick_first),
+      .second(cpl_pick_second)
   );
 
-  // The RRB path takes the second completion slot while it asks.
-  wire [ENTRIES-1:0] cpl_second = lq_rrb_valid ? {ENTRIES{1'b0}} : cpl_second_pick;
+  // The flush is applied after the pick, and the RRB path takes the second
+  // completion slot while it asks.
+  wire first_open = !core_flush_valid && !(|(cpl_pick_first & squash_pool));
+  wire [ENTRIES-1:0] cpl_first = cpl_pick_first & {ENTRIES{first_open}};
+  wire [ENTRIES-1:0] cpl_second = cpl_pick_second & ~squash_pool &
+                                  {ENTRIES{first_open && !lq_rrb_valid}};
   wire [ENTRIES-1:0] rrb_onehot = rrb_done ? decode(cand_idx_q) : {ENTRIES{1'b0}};
 
   wire first_valid = |cpl_first;
-  wire [IDX_W-1:0] first_idx = encode(cpl_first);
-  wire other_valid = |cpl_second || rrb_done;
-  wire [IDX_W-1:0] other_idx = rrb_done ? cand_idx_q : encode(cpl_second);
-  wire [1:0] other_exc = rrb_done ? GRF_EXC_NONE : entry_exc[other_idx*2+:2];
+  wire second_valid = |cpl_second;
+  wire other_valid = second_valid || rrb_done;
+
+  reg [ROB_W-1:0] first_rob;
+  reg [1:0] first_exc;
+  reg [ROB_W-1:0] second_rob;
+  reg [1:0] second_exc;
+  always @(*) begin
+    first_rob  = {ROB_W{1'b0}};
+    first_exc  = 2'b00;
+    second_rob = {ROB_W{1'b0}};
+    second_exc = 2'b00;
+    for (scan = 0; scan < ENTRIES; scan = scan + 1) begin
+      if (cpl_pick_first[scan]) begin
+        first_rob = first_rob | entry_rob[scan*ROB_W+:ROB_W];
+        first_exc = first_exc | entry_exc[scan*2+:2];
+      end
+      if (cpl_pick_second[scan]) begin
+        second_rob = second_rob | entry_rob[scan*ROB_W+:ROB_W];
+        second_exc = second_exc | entry_exc[scan*2+:2];
+      end
+    end
+  end
+
+  wire [ROB_W-1:0] other_rob = rrb_done ? cand_rob_q : second_rob;
+  wire [1:0] other_exc = rrb_done ? GRF_EXC_NONE : second_exc;
 
   assign cpl_set = cpl_first | cpl_second | rrb_onehot;
 
@@ -411,11 +489,11 @@ module grf_lq_cpl (
     end else begin
       if (first_valid) begin
         lsu_ld_cpl_valid <= {other_valid, 1'b1};
-        lsu_ld_cpl_rob   <= {entry_rob[other_idx*ROB_W+:ROB_W], entry_rob[first_idx*ROB_W+:ROB_W]};
-        lsu_ld_cpl_exc   <= {other_exc, entry_exc[first_idx*2+:2]};
+        lsu_ld_cpl_rob   <= {other_rob, first_rob};
+        lsu_ld_cpl_exc   <= {other_exc, first_exc};
       end else begin
         lsu_ld_cpl_valid <= {1'b0, other_valid};
-        lsu_ld_cpl_rob   <= {{ROB_W{1'b0}}, entry_rob[other_idx*ROB_W+:ROB_W]};
+        lsu_ld_cpl_rob   <= {{ROB_W{1'b0}}, other_rob};
         lsu_ld_cpl_exc   <= {2'b00, other_exc};
       end
       lq_ev_load <= {1'b0, first_valid} + {1'b0, other_valid};
@@ -472,7 +550,9 @@ module grf_lq_cpl (
     end
   end
 
-  wire dev_live = dev_finish && !dev_killed_q && !entry_remove[dev_idx_q];
+  // A finish in the cycle of a flush that removes the load is overridden by
+  // the removal in the entry state.
+  wire dev_live = dev_finish && !dev_killed_q;
 
   assign dev_done = decode(dev_idx_q) & {ENTRIES{dev_live}};
   assign dev_done_exc = atom_dev_done_exc;

@@ -4,7 +4,7 @@
 
 module grf_lq_pick2 (
     request,
-    head,
+    from_head,
     first,
     second
 );
@@ -16,28 +16,13 @@ module grf_lq_pick2 (
   localparam integer IDX_W = GRF_LQ_IDX_W;
 
   input [ENTRIES-1:0] request;
-  input [IDX_W-1:0] head;
+  input [ENTRIES-1:0] from_head;
   output [ENTRIES-1:0] first;
   output [ENTRIES-1:0] second;
 
   // --------------------------------------------------------------------------
   // Split at the head
   // --------------------------------------------------------------------------
-
-  wire [ENTRIES-1:0] from_head;
-
-  genvar entry;
-  genvar level;
-  generate
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_split
-      localparam [IDX_W-1:0] INDEX = entry;
-      if (entry == (1 << IDX_W) - 1) begin : g_top
-        assign from_head[entry] = 1'b1;
-      end else begin : g_below
-        assign from_head[entry] = (INDEX >= head);
-      end
-    end
-  endgenerate
 
   wire [ENTRIES-1:0] upper = request & from_head;
   wire [ENTRIES-2:0] lower = request[ENTRIES-2:0] & ~from_head[ENTRIES-2:0];
@@ -56,6 +41,7 @@ module grf_lq_pick2 (
   assign lower_one[0] = {lower, 1'b0};
   assign lower_two[0] = {ENTRIES{1'b0}};
 
+  genvar level;
   generate
     for (level = 0; level < IDX_W; level = level + 1) begin : g_level
       localparam integer DISTANCE = 1 << level;

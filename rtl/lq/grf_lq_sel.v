@@ -5,7 +5,7 @@
 module grf_lq_sel (
     clk,
     rst_n,
-    head,
+    from_head,
     entry_ready,
     entry_remove,
     entry_rob,
@@ -53,7 +53,7 @@ module grf_lq_sel (
 
   input clk;
   input rst_n;
-  input [IDX_W-1:0] head;
+  input [ENTRIES-1:0] from_head;
   input [ENTRIES-1:0] entry_ready;
   input [ENTRIES-1:0] entry_remove;
   input [ENTRIES*ROB_W-1:0] entry_rob;
@@ -100,9 +100,9 @@ module grf_lq_sel (
 
   grf_lq_pick2 u_pick (
       .request(entry_ready),
-      .head   (head),
-      .first  (replay_first),
-      .second (replay_second)
+      .from_head(from_head),
+      .first(replay_first),
+      .second(replay_second)
   );
 
   wire first_valid = |replay_first;
@@ -166,20 +166,41 @@ module grf_lq_sel (
     end
   end
 
+  // Entry fields of both issue ports are read ahead of the pipe assignment,
+  // which then only chooses between them.
+  wire [ROB_W-1:0] port_rob[0:1];
+  wire [SSN_W-1:0] port_ptr[0:1];
+  wire [1:0] port_oldest;
+  wire [1:0] replay_oldest;
+
+  genvar port;
+  generate
+    for (port = 0; port < 2; port = port + 1) begin : g_port
+      wire [IDX_W-1:0] issue_idx = core_ld_issue_lq_idx[port*IDX_W+:IDX_W];
+
+      assign port_rob[port] = entry_rob[issue_idx*ROB_W+:ROB_W];
+      assign port_ptr[port] = entry_ptr[issue_idx*SSN_W+:SSN_W];
+      assign port_oldest[port] = (issue_idx == oldest_unperf_idx);
+      assign replay_oldest[port] = (replay_idx[port] == oldest_unperf_idx);
+    end
+  endgenerate
+
+  wire oldest_open = oldest_unperf_any && !sb_ssn_any;
+
   genvar pipe;
   generate
     for (pipe = 0; pipe < 2; pipe = pipe + 1) begin : g_pipe
       wire take_new = (pipe == 0) ? pipe0_new : pipe1_new;
       wire new_port = (pipe == 0) ? new_first_port : pipe1_port;
       wire [IDX_W-1:0] new_idx = core_ld_issue_lq_idx[new_port*IDX_W+:IDX_W];
-      wire [IDX_W-1:0] idx = take_new ? new_idx : replay_idx[pipe];
+      wire [ROB_W-1:0] new_rob = new_port ? port_rob[1] : port_rob[0];
+      wire [SSN_W-1:0] new_ptr = new_port ? port_ptr[1] : port_ptr[0];
+      wire new_oldest = new_port ? port_oldest[1] : port_oldest[0];
 
       assign lq_ld_valid_s0[pipe] = pipe_replay[pipe] || take_new;
-      assign lq_ld_idx_s0[pipe*IDX_W+:IDX_W] = idx;
-      assign lq_ld_rob_s0[pipe*ROB_W+:ROB_W] = take_new ? entry_rob[new_idx*ROB_W+:ROB_W] :
-                                                          replay_rob[pipe];
-      assign lq_ld_ptr_s0[pipe*SSN_W+:SSN_W] = take_new ? entry_ptr[new_idx*SSN_W+:SSN_W] :
-                                                          replay_ptr[pipe];
+      assign lq_ld_idx_s0[pipe*IDX_W+:IDX_W] = take_new ? new_idx : replay_idx[pipe];
+      assign lq_ld_rob_s0[pipe*ROB_W+:ROB_W] = take_new ? new_rob : replay_rob[pipe];
+      assign lq_ld_ptr_s0[pipe*SSN_W+:SSN_W] = take_new ? new_ptr : replay_ptr[pipe];
       assign lq_ld_addr_s0[pipe*PA_W+:PA_W] = take_new ? core_ld_issue_addr[new_port*PA_W+:PA_W] :
                                                          replay_addr[pipe];
       assign lq_ld_size_s0[pipe*2+:2] = take_new ? core_ld_issue_size[new_port*2+:2] :
@@ -187,8 +208,8 @@ module grf_lq_sel (
       assign lq_ld_signed_s0[pipe] = take_new ? core_ld_issue_signed[new_port] : replay_signed[pipe];
       assign lq_ld_way_known_s0[pipe] = !take_new && replay_way_known[pipe];
       assign lq_ld_way_s0[pipe*WAY_W+:WAY_W] = take_new ? {WAY_W{1'b0}} : replay_way[pipe];
-      assign lq_ld_oldest_s0[pipe] = lq_ld_valid_s0[pipe] && oldest_unperf_any &&
-                                     (idx == oldest_unperf_idx) && !sb_ssn_any;
+      assign lq_ld_oldest_s0[pipe] = oldest_open && (take_new ? new_oldest :
+                                                     (pipe_replay[pipe] && replay_oldest[pipe]));
     end
   endgenerate
 
@@ -222,8 +243,9 @@ module grf_lq_sel (
         end
       end
 
+      // A removal in the result cycle itself is left to the entry state,
+      // where it takes priority.
       assign result_ok[pipe] = dp_ld_res_valid_s3[pipe] && shadow_valid_q[pipe][STAGES] &&
-                               !entry_remove[shadow_idx_q[pipe][STAGES]] &&
                                (dp_ld_res_idx_s3[pipe*IDX_W+:IDX_W] == shadow_idx_q[pipe][STAGES]);
     end
   endgenerate

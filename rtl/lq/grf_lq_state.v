@@ -6,7 +6,7 @@ module grf_lq_state (
     clk,
     rst_n,
     mode_tso,
-    head_next,
+    from_head,
     entry_valid,
     entry_alloc,
     entry_retire,
@@ -98,7 +98,7 @@ module grf_lq_state (
   input clk;
   input rst_n;
   input mode_tso;
-  input [IDX_W-1:0] head_next;
+  input [ENTRIES-1:0] from_head;
 
   input [ENTRIES-1:0] entry_valid;
   input [ENTRIES-1:0] entry_alloc;
@@ -241,9 +241,8 @@ module grf_lq_state (
   reg [ENTRIES-1:0] older_perf_q;
   reg [ENTRIES-1:0] older_unissued_q;
 
-  wire [ENTRIES-1:0] state_free_next;
-  wire [ENTRIES-1:0] state_perf_next;
-  wire [ENTRIES-1:0] state_unissued_next;
+  wire [ENTRIES-1:0] unperf_base;
+  wire [ENTRIES-1:0] unissued_base;
 
   // --------------------------------------------------------------------------
   // Entries
@@ -255,6 +254,8 @@ module grf_lq_state (
       localparam [IDX_W-1:0] INDEX = entry;
 
       reg [2:0] state_q;
+      reg [2:0] state_base;
+      reg [2:0] state_run;
       reg [2:0] state_next;
       reg [1:0] exc_q;
       reg [1:0] exc_next;
@@ -338,7 +339,7 @@ module grf_lq_state (
       // ----------------------------------------------------------------------
 
       always @(*) begin
-        state_next        = state_q;
+        state_base        = state_q;
         exc_next          = exc_q;
         wake_next         = wake_q;
         tag_next          = tag_q;
@@ -353,7 +354,7 @@ module grf_lq_state (
         pipe_snoop_next   = pipe_snoop_q;
 
         if (entry_alloc[entry]) begin
-          state_next     = ST_ALLOC;
+          state_base     = ST_ALLOC;
           exc_next       = GRF_EXC_NONE;
           way_known_next = 1'b0;
           hit_next       = 1'b0;
@@ -362,25 +363,19 @@ module grf_lq_state (
           pipe_lost_next = 1'b0;
         end
 
-        if (entry_remove[entry] || entry_retire[entry]) begin
-          state_next = ST_FREE;
-        end else if (issue_hit && ((state_q == ST_ALLOC) || entry_alloc[entry])) begin
+        if (issue_hit && ((state_q == ST_ALLOC) || entry_alloc[entry])) begin
           if (issue_mis) begin
-            state_next = ST_PERF;
+            state_base = ST_PERF;
             exc_next   = GRF_EXC_MISALIGN;
           end else if (issue_dev) begin
-            state_next = ST_DEV;
+            state_base = ST_DEV;
           end else if (issue_direct) begin
-            state_next = ST_PIPE;
+            state_base = ST_PIPE;
           end else begin
-            state_next = ST_READY;
+            state_base = ST_READY;
           end
         end else begin
           case (state_q)
-            ST_READY: begin
-              if (sel_pick[entry]) state_next = ST_PIPE;
-            end
-
             ST_PIPE: begin
               if (store_match) begin
                 pipe_vio_next = 1'b1;
@@ -398,18 +393,18 @@ module grf_lq_state (
                 pipe_lost_next = 1'b0;
                 case (res_kind)
                   GRF_LDRES_DONE: begin
-                    state_next   = ST_PERF;
+                    state_base   = ST_PERF;
                     hit_next     = res_line_hit;
                     way_next     = res_way;
                     fwd_next     = res_fwd;
                     fwd_ssn_next = res_fwd_ssn;
                   end
                   GRF_LDRES_FAULT: begin
-                    state_next = ST_PERF;
+                    state_base = ST_PERF;
                     exc_next   = (res_exc == GRF_EXC_NONE) ? GRF_EXC_ACCESS : res_exc;
                   end
                   default: begin
-                    state_next = ST_READY;
+                    state_base = ST_READY;
                     if (res_cause != GRF_RPL_BANK) way_known_next = 1'b0;
                     case (res_cause)
                       GRF_RPL_WAY: begin
@@ -418,30 +413,30 @@ module grf_lq_state (
                       end
                       GRF_RPL_PARTIAL: begin
                         if (!leave_recent[res_sq]) begin
-                          state_next = ST_WAIT;
+                          state_base = ST_WAIT;
                           wake_next  = WAKE_LEAVE;
                           tag_next   = res_sq;
                         end
                       end
                       GRF_RPL_STDATA: begin
                         if (!stdata_recent[res_sq]) begin
-                          state_next = ST_WAIT;
+                          state_base = ST_WAIT;
                           wake_next  = WAKE_DATA;
                           tag_next   = res_sq;
                         end
                       end
                       GRF_RPL_MSHR_FULL: begin
                         if (!free_recent) begin
-                          state_next = ST_WAIT;
+                          state_base = ST_WAIT;
                           wake_next  = WAKE_FREE;
                         end
                       end
                       GRF_RPL_FILL: begin
                         if (err_now[res_mshr]) begin
-                          state_next = ST_PERF;
+                          state_base = ST_PERF;
                           exc_next   = GRF_EXC_ACCESS;
                         end else if (!fill_recent[res_mshr]) begin
-                          state_next = ST_WAIT;
+                          state_base = ST_WAIT;
                           wake_next  = WAKE_FILL;
                           tag_next   = {{(TAG_W - MSHR_W) {1'b0}}, res_mshr};
                         end
@@ -455,19 +450,19 @@ module grf_lq_state (
 
             ST_WAIT: begin
               case (wake_q)
-                WAKE_LEAVE: if (leave_now[tag_q[SQ_W-1:0]]) state_next = ST_READY;
+                WAKE_LEAVE: if (leave_now[tag_q[SQ_W-1:0]]) state_base = ST_READY;
                 WAKE_DATA: begin
                   if (stdata_now[tag_q[SQ_W-1:0]] || leave_now[tag_q[SQ_W-1:0]]) begin
-                    state_next = ST_READY;
+                    state_base = ST_READY;
                   end
                 end
-                WAKE_FREE:  if (mshr_free_valid) state_next = ST_READY;
+                WAKE_FREE:  if (mshr_free_valid) state_base = ST_READY;
                 default: begin
                   if (err_now[tag_q[MSHR_W-1:0]]) begin
-                    state_next = ST_PERF;
+                    state_base = ST_PERF;
                     exc_next   = GRF_EXC_ACCESS;
                   end else if (fill_now[tag_q[MSHR_W-1:0]]) begin
-                    state_next = ST_READY;
+                    state_base = ST_READY;
                   end
                 end
               endcase
@@ -475,18 +470,27 @@ module grf_lq_state (
 
             ST_DEV: begin
               if (dev_done[entry]) begin
-                state_next = ST_PERF;
+                state_base = ST_PERF;
                 exc_next   = dev_done_exc;
               end
-            end
-
-            ST_PERF: begin
-              if (cpl_set[entry]) state_next = ST_CPL;
             end
 
             default: ;
           endcase
         end
+      end
+
+      // Moves into the pipe and into completion change neither the issued nor
+      // the performed view, so they are added after the scans take the state.
+      always @(*) begin
+        state_run = state_base;
+        if ((state_q == ST_READY) && sel_pick[entry]) state_run = ST_PIPE;
+        if ((state_q == ST_PERF) && cpl_set[entry]) state_run = ST_CPL;
+      end
+
+      always @(*) begin
+        state_next = state_run;
+        if (entry_remove[entry] || entry_retire[entry]) state_next = ST_FREE;
       end
 
       // ----------------------------------------------------------------------
@@ -545,9 +549,9 @@ module grf_lq_state (
       wire order_ok = mode_tso ? (older_perf && entry_wr_ok[entry]) :
                                  (!order_block && entry_rr_ok[entry] && entry_wr_ok[entry]);
 
-      assign state_free_next[entry] = (state_next == ST_FREE);
-      assign state_perf_next[entry] = (state_next == ST_PERF) || (state_next == ST_CPL);
-      assign state_unissued_next[entry] = (state_next == ST_ALLOC);
+      assign unperf_base[entry] = (state_base != ST_FREE) && (state_base != ST_PERF) &&
+                                 (state_base != ST_CPL);
+      assign unissued_base[entry] = (state_base == ST_ALLOC);
 
       assign entry_issued[entry] = (state_q != ST_FREE) && (state_q != ST_ALLOC);
       assign entry_unperf[entry] = (state_q != ST_FREE) && (state_q != ST_PERF) && (state_q != ST_CPL);
@@ -574,23 +578,27 @@ module grf_lq_state (
   // Order scans
   // --------------------------------------------------------------------------
 
-  wire [ENTRIES-1:0] unperf_next = ~state_free_next & ~state_perf_next;
-  wire [ENTRIES-1:0] older_unperf_next;
-  wire [ENTRIES-1:0] older_unissued_next;
+  // The scans run on the next state before retirement and flush, from the
+  // present head. A retiring load has performed and a removed one is younger
+  // than every load that stays, so neither changes the view of a survivor.
+  // Only the oldest unperformed load can be a removed one, and then no
+  // survivor is unperformed.
+  wire [ENTRIES-1:0] older_unperf_base;
+  wire [ENTRIES-1:0] older_unissued_base;
 
   grf_lq_older u_older_unperf (
-      .request(unperf_next),
-      .head   (head_next),
-      .older  (older_unperf_next)
+      .request(unperf_base),
+      .from_head(from_head),
+      .older(older_unperf_base)
   );
 
   grf_lq_older u_older_unissued (
-      .request(state_unissued_next),
-      .head   (head_next),
-      .older  (older_unissued_next)
+      .request(unissued_base),
+      .from_head(from_head),
+      .older(older_unissued_base)
   );
 
-  wire [ENTRIES-1:0] oldest_unperf = unperf_next & ~older_unperf_next;
+  wire [ENTRIES-1:0] oldest_unperf = unperf_base & ~older_unperf_base;
   reg [IDX_W-1:0] oldest_unperf_enc;
   integer scan;
   always @(*) begin
@@ -607,9 +615,9 @@ module grf_lq_state (
       oldest_unperf_any <= 1'b0;
       oldest_unperf_idx <= {IDX_W{1'b0}};
     end else begin
-      older_perf_q      <= ~older_unperf_next;
-      older_unissued_q  <= older_unissued_next;
-      oldest_unperf_any <= |unperf_next;
+      older_perf_q      <= ~older_unperf_base;
+      older_unissued_q  <= older_unissued_base;
+      oldest_unperf_any <= |(oldest_unperf & ~entry_remove);
       oldest_unperf_idx <= oldest_unperf_enc;
     end
   end
