@@ -402,7 +402,7 @@ bind grf_sq grf_sq_sva u_grf_sq_sva (
     .sq_cpl_atom_ready   (sq_cpl_atom_ready),
     .head                (head),
     .tail                (tail),
-    .commit_ptr          (commit_ptr),
+    .commit_ptr          (u_ptr.commit_ptr),
     .count               (count),
     .entry_valid         (entry_valid),
     .entry_committed     (entry_committed),

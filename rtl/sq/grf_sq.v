@@ -137,10 +137,6 @@ module grf_sq (
   localparam integer XW = GRF_DATA_W;
   localparam integer P = GRF_LD_PORTS;
   localparam integer BYTES = GRF_DW_BYTES;
-  localparam integer LAST = N - 1;
-  localparam [IW-1:0] LAST_INDEX = LAST[IW-1:0];
-  localparam [CW-1:0] ENTRY_COUNT = N[CW-1:0];
-  localparam [SW:0] SSN_WINDOW = GRF_SSN_WINDOW[SW:0];
 
   // --------------------------------------------------------------------------
   // Ports
@@ -281,69 +277,6 @@ module grf_sq (
   output sq_pwr_gated;
 
   // --------------------------------------------------------------------------
-  // Index functions
-  // --------------------------------------------------------------------------
-
-  function [IW-1:0] next_index;
-    input [IW-1:0] index;
-    begin
-      next_index = (index == LAST_INDEX) ? {IW{1'b0}} : index + 1'b1;
-    end
-  endfunction
-
-  function [IW-1:0] encode;
-    input [N-1:0] onehot;
-    integer position;
-    begin
-      encode = {IW{1'b0}};
-      for (position = 0; position < N; position = position + 1) begin
-        if (onehot[position]) begin
-          encode = encode | position[IW-1:0];
-        end
-      end
-    end
-  endfunction
-
-  function [SW-1:0] select_ssn;
-    input [N-1:0] onehot;
-    input [N*SW-1:0] values;
-    integer position;
-    begin
-      select_ssn = {SW{1'b0}};
-      for (position = 0; position < N; position = position + 1) begin
-        select_ssn = select_ssn | ({SW{onehot[position]}} & values[position*SW+:SW]);
-      end
-    end
-  endfunction
-
-  // --------------------------------------------------------------------------
-  // Queue pointers
-  // --------------------------------------------------------------------------
-
-  reg  [IW-1:0] head;
-  reg  [IW-1:0] tail;
-  reg  [IW-1:0] commit_ptr;
-  reg  [CW-1:0] count;
-  reg  [SW-1:0] ssn_next;
-  reg  [CW-1:0] free_q;
-
-  wire [ N-1:0] head_onehot;
-  wire [ N-1:0] tail_onehot;
-  wire [ N-1:0] commit_onehot;
-  wire [ N-1:0] from_head;
-
-  genvar entry;
-  generate
-    for (entry = 0; entry < N; entry = entry + 1) begin : g_pointer
-      localparam [IW-1:0] INDEX = entry;
-      assign head_onehot[entry]   = (head == INDEX);
-      assign tail_onehot[entry]   = (tail == INDEX);
-      assign commit_onehot[entry] = (commit_ptr == INDEX);
-      assign from_head[entry]     = (INDEX >= head);
-    end
-  endgenerate
-
-  // --------------------------------------------------------------------------
   // Entry state, flattened
   // --------------------------------------------------------------------------
 
@@ -376,6 +309,7 @@ module grf_sq (
   wire [   N*DW-1:0] entry_dw_addr;
   wire [   N*LW-1:0] entry_line;
 
+  genvar entry;
   generate
     for (entry = 0; entry < N; entry = entry + 1) begin : g_decode
       wire [2:0] op_type = entry_type[entry*3+:3];
@@ -390,90 +324,139 @@ module grf_sq (
   endgenerate
 
   // Plain cacheable stores with an address, the only entries that hold hints
-  wire [N-1:0] plain_store = entry_valid & entry_addr_valid & is_store & ~entry_device & no_exc;
+  wire [ N-1:0] plain_store = entry_valid & entry_addr_valid & is_store & ~entry_device & no_exc;
+
+  // --------------------------------------------------------------------------
+  // Queue pointers and flush
+  // --------------------------------------------------------------------------
+
+  wire [IW-1:0] head;
+  wire [IW-1:0] tail;
+  wire [CW-1:0] count;
+  wire [SW-1:0] ssn_next;
+  wire [CW-1:0] free_count;
+  wire [ N-1:0] head_onehot;
+  wire [ N-1:0] tail_onehot;
+  wire [ N-1:0] from_head;
+  wire [ N-1:0] retire_onehot;
+  wire [ N-1:0] flush_remove;
+  wire [ N-1:0] flush_orphan;
+  wire          alloc_fire;
+  wire          leave_fire;
+
+  grf_sq_ptr u_ptr (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_fire      (alloc_fire),
+      .leave_fire      (leave_fire),
+      .core_retire_st  (core_retire_st),
+      .core_flush_valid(core_flush_valid),
+      .core_flush_rob  (core_flush_rob),
+      .sb_ssn_oldest   (sb_ssn_oldest),
+      .sb_ssn_any      (sb_ssn_any),
+      .entry_valid     (entry_valid),
+      .entry_committed (entry_committed),
+      .entry_taken     (entry_taken),
+      .entry_rob       (entry_rob),
+      .entry_ssn       (entry_ssn),
+      .head            (head),
+      .tail            (tail),
+      .count           (count),
+      .ssn_next        (ssn_next),
+      .free_count      (free_count),
+      .head_onehot     (head_onehot),
+      .tail_onehot     (tail_onehot),
+      .from_head       (from_head),
+      .retire_onehot   (retire_onehot),
+      .flush_remove    (flush_remove),
+      .flush_orphan    (flush_orphan),
+      .sq_flush_valid  (sq_flush_valid),
+      .sq_flush_ssn    (sq_flush_ssn)
+  );
+
+  assign lsu_sq_free  = free_count;
+  assign lsu_sq_tail  = tail;
+  assign lsu_ssn_next = ssn_next;
+  assign sq_ssn_next  = ssn_next;
 
   // --------------------------------------------------------------------------
   // Head entry
   // --------------------------------------------------------------------------
 
-  reg head_valid;
-  reg head_committed;
-  reg head_addr_valid;
-  reg head_no_exc;
-  reg head_taken;
-  reg head_done;
-  reg head_store;
-  reg head_atomic;
-  reg head_fence;
-  reg head_marker;
-  reg head_device;
-  reg [2:0] head_type;
-  reg [RW-1:0] head_rob;
-  reg [SW-1:0] head_ssn;
-  reg [3:0] head_amo_op;
-  reg head_aq;
-  reg head_rl;
-  reg [AW-1:0] head_addr;
-  reg [1:0] head_size;
-  reg [BYTES-1:0] head_mask;
-  reg [XW-1:0] head_data;
+  wire head_valid;
+  wire head_committed;
+  wire head_addr_valid;
+  wire head_no_exc;
+  wire head_taken;
+  wire head_done;
+  wire head_store;
+  wire head_atomic;
+  wire head_fence;
+  wire head_marker;
+  wire head_device;
+  wire [2:0] head_type;
+  wire [RW-1:0] head_rob;
+  wire [SW-1:0] head_ssn;
+  wire [3:0] head_amo_op;
+  wire head_aq;
+  wire head_rl;
+  wire [AW-1:0] head_addr;
+  wire [1:0] head_size;
+  wire [BYTES-1:0] head_mask;
+  wire [XW-1:0] head_data;
 
-  integer slot;
-  always @(*) begin
-    head_valid      = 1'b0;
-    head_committed  = 1'b0;
-    head_addr_valid = 1'b0;
-    head_no_exc     = 1'b0;
-    head_taken      = 1'b0;
-    head_done       = 1'b0;
-    head_store      = 1'b0;
-    head_atomic     = 1'b0;
-    head_fence      = 1'b0;
-    head_marker     = 1'b0;
-    head_device     = 1'b0;
-    head_type       = 3'd0;
-    head_rob        = {RW{1'b0}};
-    head_ssn        = {SW{1'b0}};
-    head_amo_op     = 4'd0;
-    head_aq         = 1'b0;
-    head_rl         = 1'b0;
-    head_addr       = {AW{1'b0}};
-    head_size       = 2'd0;
-    head_mask       = {BYTES{1'b0}};
-    head_data       = {XW{1'b0}};
-    for (slot = 0; slot < N; slot = slot + 1) begin
-      if (head_onehot[slot]) begin
-        head_valid      = head_valid | entry_valid[slot];
-        head_committed  = head_committed | entry_committed[slot];
-        head_addr_valid = head_addr_valid | entry_addr_valid[slot];
-        head_no_exc     = head_no_exc | no_exc[slot];
-        head_taken      = head_taken | entry_taken[slot];
-        head_done       = head_done | entry_done[slot];
-        head_store      = head_store | is_store[slot];
-        head_atomic     = head_atomic | is_atomic[slot];
-        head_fence      = head_fence | is_fence[slot];
-        head_marker     = head_marker | entry_marker[slot];
-        head_device     = head_device | entry_device[slot];
-        head_type       = head_type | entry_type[slot*3+:3];
-        head_rob        = head_rob | entry_rob[slot*RW+:RW];
-        head_ssn        = head_ssn | entry_ssn[slot*SW+:SW];
-        head_amo_op     = head_amo_op | entry_amo_op[slot*4+:4];
-        head_aq         = head_aq | entry_aq[slot];
-        head_rl         = head_rl | entry_rl[slot];
-        head_addr       = head_addr | entry_addr[slot*AW+:AW];
-        head_size       = head_size | entry_size[slot*2+:2];
-        head_mask       = head_mask | entry_mask[slot*BYTES+:BYTES];
-        head_data       = head_data | entry_data[slot*XW+:XW];
-      end
-    end
-  end
+  grf_sq_head u_head (
+      .head_onehot     (head_onehot),
+      .entry_valid     (entry_valid),
+      .entry_committed (entry_committed),
+      .entry_addr_valid(entry_addr_valid),
+      .entry_no_exc    (no_exc),
+      .entry_taken     (entry_taken),
+      .entry_done      (entry_done),
+      .entry_store     (is_store),
+      .entry_atomic    (is_atomic),
+      .entry_fence     (is_fence),
+      .entry_marker    (entry_marker),
+      .entry_device    (entry_device),
+      .entry_type      (entry_type),
+      .entry_rob       (entry_rob),
+      .entry_ssn       (entry_ssn),
+      .entry_amo_op    (entry_amo_op),
+      .entry_aq        (entry_aq),
+      .entry_rl        (entry_rl),
+      .entry_addr      (entry_addr),
+      .entry_size      (entry_size),
+      .entry_mask      (entry_mask),
+      .entry_data      (entry_data),
+      .head_valid      (head_valid),
+      .head_committed  (head_committed),
+      .head_addr_valid (head_addr_valid),
+      .head_no_exc     (head_no_exc),
+      .head_taken      (head_taken),
+      .head_done       (head_done),
+      .head_store      (head_store),
+      .head_atomic     (head_atomic),
+      .head_fence      (head_fence),
+      .head_marker     (head_marker),
+      .head_device     (head_device),
+      .head_type       (head_type),
+      .head_rob        (head_rob),
+      .head_ssn        (head_ssn),
+      .head_amo_op     (head_amo_op),
+      .head_aq         (head_aq),
+      .head_rl         (head_rl),
+      .head_addr       (head_addr),
+      .head_size       (head_size),
+      .head_mask       (head_mask),
+      .head_data       (head_data)
+  );
 
   // --------------------------------------------------------------------------
   // Allocation
   // --------------------------------------------------------------------------
 
   // The core allocates nothing in a flush cycle; the flush wins if it does
-  wire alloc_fire = core_st_alloc_valid & ~core_flush_valid;
+  assign alloc_fire = core_st_alloc_valid & ~core_flush_valid;
   wire alloc_fence = (core_st_alloc_type == GRF_SOP_FENCE);
   wire alloc_marker = alloc_fence & (core_st_alloc_fence_tso |
       (core_st_alloc_fence_pred[GRF_FENCE_W] & core_st_alloc_fence_succ[GRF_FENCE_W]));
@@ -493,6 +476,7 @@ module grf_sq (
     end
   endgenerate
 
+  integer slot;
   reg [   2:0] issue_type;
   reg [  RW-1:0] issue_rob;
   reg [  SW-1:0] issue_ssn;
@@ -536,49 +520,6 @@ module grf_sq (
   wire issue_lookup = issue_fire & issue_cacheable;
 
   // --------------------------------------------------------------------------
-  // Retire
-  // --------------------------------------------------------------------------
-
-  wire [N-1:0] retire_onehot = {N{core_retire_st}} & commit_onehot;
-
-  // --------------------------------------------------------------------------
-  // Flush
-  // --------------------------------------------------------------------------
-
-  // Unretired tags lie within half the tag space of the ROB head, so an entry
-  // is at or after the flush tag exactly when its distance from that tag has a
-  // clear top bit; this keeps core_rob_head off the path to sq_flush_ssn.
-  //
-  // A flush never takes an AMO, LR or SC that grf_atom has already accepted:
-  // it is kept as committed, so that it leaves on atom_done and the queue stays
-  // in step with grf_atom.
-  wire [N-1:0] flush_cover;
-  wire [N-1:0] flush_remove;
-  wire [N-1:0] flush_orphan;
-  wire [N-1:0] flush_first;
-
-  generate
-    for (entry = 0; entry < N; entry = entry + 1) begin : g_flush
-      localparam integer PREVIOUS = (entry == 0) ? N - 1 : entry - 1;
-      wire [RW-1:0] from_flush = entry_rob[entry*RW+:RW] - core_flush_rob;
-      assign flush_cover[entry] = core_flush_valid & entry_valid[entry] &
-          ~entry_committed[entry] & ~retire_onehot[entry] & ~from_flush[RW-1];
-      assign flush_remove[entry] = flush_cover[entry] & ~entry_taken[entry];
-      assign flush_orphan[entry] = flush_cover[entry] & entry_taken[entry];
-      assign flush_first[entry] = flush_remove[entry] &
-          (head_onehot[entry] | ~flush_remove[PREVIOUS]);
-    end
-  endgenerate
-
-  wire          flush_any = |flush_remove;
-  wire          flush_orphan_any = |flush_orphan;
-  wire [IW-1:0] flush_tail = encode(flush_first);
-  wire [SW-1:0] flush_first_ssn = select_ssn(flush_first, entry_ssn);
-
-  assign sq_flush_valid = flush_any;
-  assign sq_flush_ssn   = (flush_any ? flush_first_ssn : ssn_next) - 1'b1;
-
-  // --------------------------------------------------------------------------
   // Commit into the SB, atomics and leaving
   // --------------------------------------------------------------------------
 
@@ -611,7 +552,7 @@ module grf_sq (
   wire leave_quiet = head_valid & head_committed &
       ((head_fence & ~head_marker) | (~head_fence & ~head_no_exc));
   wire leave_atom = head_valid & head_taken & head_committed & (head_done | done_at_head);
-  wire leave_fire = leave_commit | leave_quiet | leave_atom;
+  assign leave_fire = leave_commit | leave_quiet | leave_atom;
   wire [N-1:0] leave_onehot = {N{leave_fire}} & head_onehot;
 
   assign sq_atom_valid  = atom_offer;
@@ -631,143 +572,42 @@ module grf_sq (
   // Entries
   // --------------------------------------------------------------------------
 
-  generate
-    for (entry = 0; entry < N; entry = entry + 1) begin : g_entry
-      localparam [IW-1:0] INDEX = entry;
-
-      reg           valid_q;
-      reg           committed_q;
-      reg           addr_valid_q;
-      reg           data_valid_q;
-      reg  [   1:0] exc_q;
-      reg           taken_q;
-      reg           done_q;
-      reg  [   2:0] type_q;
-      reg  [RW-1:0] rob_q;
-      reg  [SW-1:0] ssn_q;
-      reg  [   3:0] amo_op_q;
-      reg           aq_q;
-      reg           rl_q;
-      reg           marker_q;
-
-      wire          done_here = atom_done_valid & (atom_done_idx == INDEX);
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          valid_q      <= 1'b0;
-          committed_q  <= 1'b0;
-          addr_valid_q <= 1'b0;
-          data_valid_q <= 1'b0;
-          exc_q        <= GRF_EXC_NONE;
-          taken_q      <= 1'b0;
-          done_q       <= 1'b0;
-          type_q       <= GRF_SOP_STORE;
-          rob_q        <= {RW{1'b0}};
-          ssn_q        <= {SW{1'b0}};
-          amo_op_q     <= GRF_AMO_SWAP;
-          aq_q         <= 1'b0;
-          rl_q         <= 1'b0;
-          marker_q     <= 1'b0;
-        end else if (alloc_onehot[entry]) begin
-          valid_q      <= 1'b1;
-          committed_q  <= 1'b0;
-          addr_valid_q <= 1'b0;
-          data_valid_q <= 1'b0;
-          exc_q        <= GRF_EXC_NONE;
-          taken_q      <= 1'b0;
-          done_q       <= 1'b0;
-          type_q       <= core_st_alloc_type;
-          rob_q        <= core_st_alloc_rob;
-          ssn_q        <= ssn_next;
-          amo_op_q     <= core_st_alloc_amo_op;
-          aq_q         <= core_st_alloc_aq;
-          rl_q         <= core_st_alloc_rl;
-          marker_q     <= alloc_marker;
-        end else begin
-          if (leave_onehot[entry] | flush_remove[entry]) begin
-            valid_q <= 1'b0;
-          end
-          if (retire_onehot[entry] | flush_orphan[entry]) begin
-            committed_q <= 1'b1;
-          end
-          if (issue_onehot[entry]) begin
-            addr_valid_q <= 1'b1;
-            data_valid_q <= issue_has_data;
-            exc_q        <= issue_exc;
-          end
-          if (atom_fire & head_onehot[entry]) begin
-            taken_q <= 1'b1;
-          end
-          if (done_here) begin
-            done_q <= 1'b1;
-          end
-        end
-      end
-
-      assign entry_valid[entry]       = valid_q;
-      assign entry_committed[entry]   = committed_q;
-      assign entry_addr_valid[entry]  = addr_valid_q;
-      assign entry_data_valid[entry]  = data_valid_q;
-      assign entry_exc[entry*2+:2]    = exc_q;
-      assign entry_taken[entry]       = taken_q;
-      assign entry_done[entry]        = done_q;
-      assign entry_type[entry*3+:3]   = type_q;
-      assign entry_rob[entry*RW+:RW]  = rob_q;
-      assign entry_ssn[entry*SW+:SW]  = ssn_q;
-      assign entry_amo_op[entry*4+:4] = amo_op_q;
-      assign entry_aq[entry]          = aq_q;
-      assign entry_rl[entry]          = rl_q;
-      assign entry_marker[entry]      = marker_q;
-    end
-  endgenerate
-
-  // --------------------------------------------------------------------------
-  // Pointer update
-  // --------------------------------------------------------------------------
-
-  wire [IW-1:0] head_next = leave_fire ? next_index(head) : head;
-  wire [IW-1:0] tail_next = flush_any ? flush_tail : alloc_fire ? next_index(tail) : tail;
-  wire [SW-1:0] ssn_next_next = flush_any ? flush_first_ssn :
-      alloc_fire ? ssn_next + 1'b1 : ssn_next;
-
-  // Entries left behind a flush, counted from the old head
-  wire [IW:0] flush_span = {1'b0, flush_tail} - {1'b0, head};
-  wire [CW-1:0] flush_count = flush_span[IW] ? flush_span[CW-1:0] + ENTRY_COUNT :
-      flush_span[CW-1:0];
-  wire [CW-1:0] count_base = flush_any ? flush_count : count + {{(CW - 1) {1'b0}}, alloc_fire};
-  wire [CW-1:0] count_next = count_base - {{(CW - 1) {1'b0}}, leave_fire};
-
-  // The window is measured from the SB's oldest incomplete SSN of this cycle,
-  // which can only move forward, so the registered count errs on the safe side.
-  wire [SW-1:0] window_used = ssn_next_next - sb_ssn_oldest;
-  wire window_room = ~sb_ssn_any | ({1'b0, window_used} < SSN_WINDOW);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head       <= {IW{1'b0}};
-      tail       <= {IW{1'b0}};
-      commit_ptr <= {IW{1'b0}};
-      count      <= {CW{1'b0}};
-      ssn_next   <= {SW{1'b0}};
-      free_q     <= ENTRY_COUNT;
-    end else begin
-      head     <= head_next;
-      tail     <= tail_next;
-      count    <= count_next;
-      ssn_next <= ssn_next_next;
-      free_q   <= window_room ? ENTRY_COUNT - count_next : {CW{1'b0}};
-      if (flush_orphan_any) begin
-        commit_ptr <= next_index(head);
-      end else if (core_retire_st) begin
-        commit_ptr <= next_index(commit_ptr);
-      end
-    end
-  end
-
-  assign lsu_sq_free  = free_q;
-  assign lsu_sq_tail  = tail;
-  assign lsu_ssn_next = ssn_next;
-  assign sq_ssn_next  = ssn_next;
+  grf_sq_entry u_entry (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_onehot    (alloc_onehot),
+      .alloc_type      (core_st_alloc_type),
+      .alloc_rob       (core_st_alloc_rob),
+      .alloc_ssn       (ssn_next),
+      .alloc_amo_op    (core_st_alloc_amo_op),
+      .alloc_aq        (core_st_alloc_aq),
+      .alloc_rl        (core_st_alloc_rl),
+      .alloc_marker    (alloc_marker),
+      .leave_onehot    (leave_onehot),
+      .flush_remove    (flush_remove),
+      .flush_orphan    (flush_orphan),
+      .retire_onehot   (retire_onehot),
+      .issue_onehot    (issue_onehot),
+      .issue_has_data  (issue_has_data),
+      .issue_exc       (issue_exc),
+      .taken_onehot    ({N{atom_fire}} & head_onehot),
+      .atom_done_valid (atom_done_valid),
+      .atom_done_idx   (atom_done_idx),
+      .entry_valid     (entry_valid),
+      .entry_committed (entry_committed),
+      .entry_addr_valid(entry_addr_valid),
+      .entry_data_valid(entry_data_valid),
+      .entry_exc       (entry_exc),
+      .entry_taken     (entry_taken),
+      .entry_done      (entry_done),
+      .entry_type      (entry_type),
+      .entry_rob       (entry_rob),
+      .entry_ssn       (entry_ssn),
+      .entry_amo_op    (entry_amo_op),
+      .entry_aq        (entry_aq),
+      .entry_rl        (entry_rl),
+      .entry_marker    (entry_marker)
+  );
 
   // --------------------------------------------------------------------------
   // Store address and data registers
@@ -897,54 +737,33 @@ module grf_sq (
   // Status
   // --------------------------------------------------------------------------
 
-  // A fence at the head, and a head op already performed, are complete
-  wire head_complete = head_fence | (head_taken & (head_done | head_device));
-
-  assign sq_oldest_any = head_complete ? (count > {{(CW - 1) {1'b0}}, 1'b1}) :
-      (count != {CW{1'b0}});
-  assign sq_oldest_ssn = head_ssn + {{(SW - 1) {1'b0}}, head_complete};
-  assign sq_empty = (count == {CW{1'b0}});
-
-  wire [N-1:0] noaddr_request = entry_valid & ~entry_addr_valid & ~is_fence;
-  wire [N-1:0] atomic_request = entry_valid & is_atomic & ~entry_done;
-  wire [N-1:0] noaddr_grant;
-  wire [N-1:0] atomic_grant;
-
-  grf_sq_pick #(
-      .ENTRIES (N),
-      .YOUNGEST(0)
-  ) u_noaddr_pick (
-      .request  (noaddr_request),
-      .from_head(from_head),
-      .grant    (noaddr_grant)
+  grf_sq_status u_status (
+      .count            (count),
+      .from_head        (from_head),
+      .head_fence       (head_fence),
+      .head_taken       (head_taken),
+      .head_done        (head_done),
+      .head_device      (head_device),
+      .head_ssn         (head_ssn),
+      .entry_valid      (entry_valid),
+      .entry_addr_valid (entry_addr_valid),
+      .entry_committed  (entry_committed),
+      .entry_done       (entry_done),
+      .entry_fence      (is_fence),
+      .entry_atomic     (is_atomic),
+      .entry_plain_store(plain_store),
+      .entry_ssn        (entry_ssn),
+      .entry_line       (entry_line),
+      .atom_line_q      (atom_line_q),
+      .sq_oldest_ssn    (sq_oldest_ssn),
+      .sq_oldest_any    (sq_oldest_any),
+      .sq_noaddr_ssn    (sq_noaddr_ssn),
+      .sq_noaddr_any    (sq_noaddr_any),
+      .sq_atomic_ssn    (sq_atomic_ssn),
+      .sq_atomic_any    (sq_atomic_any),
+      .sq_empty         (sq_empty),
+      .sq_line_busy     (sq_line_busy)
   );
-
-  assign sq_noaddr_any = |noaddr_request;
-
-  grf_sq_pick #(
-      .ENTRIES (N),
-      .YOUNGEST(0)
-  ) u_atomic_pick (
-      .request  (atomic_request),
-      .from_head(from_head),
-      .grant    (atomic_grant)
-  );
-
-  assign sq_atomic_any = |atomic_request;
-
-  assign sq_noaddr_ssn = select_ssn(noaddr_grant, entry_ssn);
-  assign sq_atomic_ssn = select_ssn(atomic_grant, entry_ssn);
-
-  // Committed stores still here that an AMO, LR or SC at the head must wait for
-  wire [N-1:0] line_busy;
-  generate
-    for (entry = 0; entry < N; entry = entry + 1) begin : g_line_busy
-      assign line_busy[entry] = plain_store[entry] & entry_committed[entry] &
-          (entry_line[entry*LW+:LW] == atom_line_q);
-    end
-  endgenerate
-
-  assign sq_line_busy = |line_busy;
 
   // --------------------------------------------------------------------------
   // Address-rule query

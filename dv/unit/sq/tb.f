@@ -7,6 +7,10 @@ rtl/sq/grf_sq_fwd.v
 rtl/sq/grf_sq_hint.v
 rtl/sq/grf_sq_cpl.v
 rtl/sq/grf_sq_rrbq.v
+rtl/sq/grf_sq_ptr.v
+rtl/sq/grf_sq_entry.v
+rtl/sq/grf_sq_head.v
+rtl/sq/grf_sq_status.v
 rtl/sq/grf_sq.v
 dv/sva/grf_sq_sva.sv
 dv/sva/grf_clkgate_sva.sv
