@@ -17,6 +17,10 @@ rtl/sq/grf_sq_fwd.v
 rtl/sq/grf_sq_hint.v
 rtl/sq/grf_sq_cpl.v
 rtl/sq/grf_sq_rrbq.v
+rtl/sq/grf_sq_ptr.v
+rtl/sq/grf_sq_entry.v
+rtl/sq/grf_sq_head.v
+rtl/sq/grf_sq_status.v
 rtl/sq/grf_sq.v
 rtl/sb/grf_sb_alloc.v
 rtl/sb/grf_sb_store.v
