@@ -56,6 +56,19 @@ module grf_sq_fwd (
   output [IW-1:0] fwd_wait_idx_s2;
   output [SW-1:0] fwd_ssn_s2;
 
+  function [IW-1:0] encode;
+    input [N-1:0] onehot;
+    integer position;
+    begin
+      encode = {IW{1'b0}};
+      for (position = 0; position < N; position = position + 1) begin
+        if (onehot[position]) begin
+          encode = encode | position[IW-1:0];
+        end
+      end
+    end
+  endfunction
+
   // --------------------------------------------------------------------------
   // s1 compare
   // --------------------------------------------------------------------------
@@ -75,53 +88,24 @@ module grf_sq_fwd (
   endgenerate
 
   // --------------------------------------------------------------------------
-  // s1 to s2 registers
+  // s1 per-byte source
   // --------------------------------------------------------------------------
 
-  reg             valid_s2;
-  reg [    N-1:0] match_s2;
-  reg [BYTES-1:0] load_mask_s2;
-  reg [    N-1:0] from_head_s2;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s2 <= 1'b0;
-      match_s2 <= {N{1'b0}};
-    end else begin
-      valid_s2 <= lookup_valid_s1;
-      match_s2 <= lookup_valid_s1 ? match_s1 : {N{1'b0}};
-    end
-  end
-
-  // The age order is taken at s1, because the head can move before s2
-  always @(posedge clk) begin
-    if (lookup_valid_s1) begin
-      load_mask_s2 <= lookup_mask_s1;
-      from_head_s2 <= from_head;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // s2 per-byte choice
-  // --------------------------------------------------------------------------
-
-  wire [  BYTES-1:0] covered;
-  wire [  BYTES-1:0] byte_atomic;
-  wire [     XW-1:0] byte_data;
-  wire [      N-1:0] supplier;
-
-  wire [N*BYTES-1:0] source_by_byte;
+  // The youngest source of each byte is chosen in s1, where the compare leaves
+  // most of the cycle, so that s2 only merges data and flags the replays.
+  // The mask and age order of a matching entry cannot change before s2.
+  wire [  BYTES-1:0] covered_s1;
+  wire [N*BYTES-1:0] source_by_byte_s1;
+  wire [      N-1:0] supplier_s1;
 
   genvar lane;
   generate
     for (lane = 0; lane < BYTES; lane = lane + 1) begin : g_byte
-      wire [      N-1:0] candidates;
-      wire [      N-1:0] source;
-      wire [8*(N+1)-1:0] data_or;
+      wire [N-1:0] candidates;
 
       for (entry = 0; entry < N; entry = entry + 1) begin : g_candidate
-        assign candidates[entry] = match_s2[entry] & entry_mask[entry*BYTES+lane] &
-            load_mask_s2[lane];
+        assign candidates[entry] = match_s1[entry] & entry_mask[entry*BYTES+lane] &
+            lookup_mask_s1[lane];
       end
 
       grf_sq_pick #(
@@ -129,13 +113,107 @@ module grf_sq_fwd (
           .YOUNGEST(1)
       ) u_youngest (
           .request  (candidates),
-          .from_head(from_head_s2),
-          .grant    (source)
+          .from_head(from_head),
+          .grant    (source_by_byte_s1[lane*N+:N])
       );
 
-      assign covered[lane] = |candidates;
+      assign covered_s1[lane] = |candidates;
+    end
+  endgenerate
 
-      assign data_or[7:0]  = 8'd0;
+  generate
+    for (entry = 0; entry < N; entry = entry + 1) begin : g_supplier
+      wire [BYTES-1:0] column;
+      for (lane = 0; lane < BYTES; lane = lane + 1) begin : g_lane
+        assign column[lane] = source_by_byte_s1[lane*N+entry];
+      end
+      assign supplier_s1[entry] = |column;
+    end
+  endgenerate
+
+  // The LQ's order check takes a load as safe from a late store only if every
+  // byte came from that store or a younger one, so it needs the oldest
+  // supplier, not the youngest.
+  wire [N-1:0] oldest_supplier_s1;
+  wire [N-1:0] youngest_s1;
+
+  grf_sq_pick #(
+      .ENTRIES (N),
+      .YOUNGEST(0)
+  ) u_oldest_supplier (
+      .request  (supplier_s1),
+      .from_head(from_head),
+      .grant    (oldest_supplier_s1)
+  );
+
+  grf_sq_pick #(
+      .ENTRIES (N),
+      .YOUNGEST(1)
+  ) u_youngest_match (
+      .request  (match_s1),
+      .from_head(from_head),
+      .grant    (youngest_s1)
+  );
+
+  reg [SW-1:0] supplier_ssn_s1;
+  integer slot;
+  always @(*) begin
+    supplier_ssn_s1 = {SW{1'b0}};
+    for (slot = 0; slot < N; slot = slot + 1) begin
+      supplier_ssn_s1 = supplier_ssn_s1 | ({SW{oldest_supplier_s1[slot]}} & entry_ssn[slot*SW+:SW]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // s1 to s2 registers
+  // --------------------------------------------------------------------------
+
+  reg               valid_s2;
+  reg [  BYTES-1:0] covered_s2;
+  reg [N*BYTES-1:0] source_by_byte_s2;
+  reg [      N-1:0] supplier_s2;
+  reg [     SW-1:0] supplier_ssn_s2;
+  reg [     IW-1:0] youngest_idx_s2;
+  reg [  BYTES-1:0] load_mask_s2;
+  reg [      N-1:0] from_head_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2          <= 1'b0;
+      covered_s2        <= {BYTES{1'b0}};
+      source_by_byte_s2 <= {(N * BYTES) {1'b0}};
+      supplier_s2       <= {N{1'b0}};
+    end else begin
+      valid_s2          <= lookup_valid_s1;
+      covered_s2        <= lookup_valid_s1 ? covered_s1 : {BYTES{1'b0}};
+      source_by_byte_s2 <= lookup_valid_s1 ? source_by_byte_s1 : {(N * BYTES) {1'b0}};
+      supplier_s2       <= lookup_valid_s1 ? supplier_s1 : {N{1'b0}};
+    end
+  end
+
+  // The age order is taken at s1, because the head can move before s2
+  always @(posedge clk) begin
+    if (lookup_valid_s1) begin
+      load_mask_s2    <= lookup_mask_s1;
+      from_head_s2    <= from_head;
+      supplier_ssn_s2 <= supplier_ssn_s1;
+      youngest_idx_s2 <= encode(youngest_s1);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // s2 data merge
+  // --------------------------------------------------------------------------
+
+  wire [BYTES-1:0] byte_atomic;
+  wire [   XW-1:0] byte_data;
+
+  generate
+    for (lane = 0; lane < BYTES; lane = lane + 1) begin : g_merge
+      wire [      N-1:0] source = source_by_byte_s2[lane*N+:N];
+      wire [8*(N+1)-1:0] data_or;
+
+      assign data_or[7:0] = 8'd0;
       for (entry = 0; entry < N; entry = entry + 1) begin : g_data
         assign data_or[(entry+1)*8+:8] = data_or[entry*8+:8] |
             ({8{source[entry]}} & entry_data[entry*XW+lane*8+:8]);
@@ -143,83 +221,25 @@ module grf_sq_fwd (
 
       assign byte_data[lane*8+:8] = data_or[N*8+:8];
       assign byte_atomic[lane] = |(source & entry_atomic);
-      assign source_by_byte[lane*N+:N] = source;
-    end
-  endgenerate
-
-  // Stores that supply some byte
-  generate
-    for (entry = 0; entry < N; entry = entry + 1) begin : g_supplier
-      wire [BYTES-1:0] column;
-      for (lane = 0; lane < BYTES; lane = lane + 1) begin : g_lane
-        assign column[lane] = source_by_byte[lane*N+entry];
-      end
-      assign supplier[entry] = |column;
     end
   endgenerate
 
   // --------------------------------------------------------------------------
-  // Oldest supplier, youngest match and wait entry
+  // s2 wait entry
   // --------------------------------------------------------------------------
 
-  // The LQ's order check takes a load as safe from a late store only if every
-  // byte came from that store or a younger one, so it needs the oldest
-  // supplier, not the youngest.
-  wire [N-1:0] oldest_supplier;
-  wire [N-1:0] youngest;
+  wire [N-1:0] nodata_request = supplier_s2 & ~entry_data_valid;
   wire [N-1:0] nodata_pick;
-  wire         any_nodata;
-
-  grf_sq_pick #(
-      .ENTRIES (N),
-      .YOUNGEST(0)
-  ) u_oldest_supplier (
-      .request  (supplier),
-      .from_head(from_head_s2),
-      .grant    (oldest_supplier)
-  );
-
-  grf_sq_pick #(
-      .ENTRIES (N),
-      .YOUNGEST(1)
-  ) u_youngest_match (
-      .request  (match_s2),
-      .from_head(from_head_s2),
-      .grant    (youngest)
-  );
+  wire         any_nodata = |nodata_request;
 
   grf_sq_pick #(
       .ENTRIES (N),
       .YOUNGEST(0)
   ) u_nodata_pick (
-      .request  (supplier & ~entry_data_valid),
+      .request  (nodata_request),
       .from_head(from_head_s2),
       .grant    (nodata_pick)
   );
-
-  assign any_nodata = |(supplier & ~entry_data_valid);
-
-  function [IW-1:0] encode;
-    input [N-1:0] onehot;
-    integer position;
-    begin
-      encode = {IW{1'b0}};
-      for (position = 0; position < N; position = position + 1) begin
-        if (onehot[position]) begin
-          encode = encode | position[IW-1:0];
-        end
-      end
-    end
-  endfunction
-
-  reg [SW-1:0] supplier_ssn;
-  integer slot;
-  always @(*) begin
-    supplier_ssn = {SW{1'b0}};
-    for (slot = 0; slot < N; slot = slot + 1) begin
-      supplier_ssn = supplier_ssn | ({SW{oldest_supplier[slot]}} & entry_ssn[slot*SW+:SW]);
-    end
-  end
 
   // --------------------------------------------------------------------------
   // Outcome
@@ -227,15 +247,16 @@ module grf_sq_fwd (
 
   // A byte whose youngest source is an AMO or SC cannot be forwarded, so the
   // load replays as for a partial overlap.
-  wire some_covered = |covered;
-  wire partial = valid_s2 & some_covered & ((covered != load_mask_s2) | (|(covered & byte_atomic)));
+  wire some_covered = |covered_s2;
+  wire partial = valid_s2 & some_covered &
+      ((covered_s2 != load_mask_s2) | (|(covered_s2 & byte_atomic)));
   wire nodata = valid_s2 & ~partial & any_nodata;
 
   assign fwd_partial_s2 = partial;
   assign fwd_nodata_s2 = nodata;
-  assign fwd_mask_s2 = (valid_s2 & ~partial & ~nodata) ? covered : {BYTES{1'b0}};
+  assign fwd_mask_s2 = (valid_s2 & ~partial & ~nodata) ? covered_s2 : {BYTES{1'b0}};
   assign fwd_data_s2 = byte_data;
-  assign fwd_wait_idx_s2 = nodata ? encode(nodata_pick) : encode(youngest);
-  assign fwd_ssn_s2 = supplier_ssn;
+  assign fwd_wait_idx_s2 = nodata ? encode(nodata_pick) : youngest_idx_s2;
+  assign fwd_ssn_s2 = supplier_ssn_s2;
 
 endmodule
