@@ -204,6 +204,33 @@ module grf_lq_sva #(
         |-> older_perf[k])
     else $error("grf_lq: TSO completion of entry %0d before an older load performed", k);
 
+    a_unperf_view :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      u_state.unperf_base[k] == !(u_state.g_entry[k].state_base inside {ST_FREE, ST_PERF, ST_CPL}))
+    else $error("grf_lq: performed view of entry %0d disagrees with its next state", k);
+
+    a_unissued_view :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      u_state.unissued_base[k] == (u_state.g_entry[k].state_base == ST_ALLOC))
+    else $error("grf_lq: issued view of entry %0d disagrees with its next state", k);
+
+    a_from_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      u_alloc.from_head[k] == ((k == N - 1) || (IW'(k) >= head)))
+    else $error("grf_lq: ring split at entry %0d disagrees with the head", k);
+
+    a_wr_ok_late :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (entry_valid[k] && entry_wr_ok[k]) |->
+        (!u_alloc.g_entry[k].wr_valid_q || u_alloc.g_entry[k].wr_done))
+    else $error("grf_lq: entry %0d released from a W-R barrier that still holds", k);
+
+    a_rr_ok_late :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (entry_valid[k] && u_alloc.entry_rr_ok[k]) |->
+        (!u_alloc.g_entry[k].rr_valid_q || u_alloc.g_entry[k].rr_done))
+    else $error("grf_lq: entry %0d released from an R-R barrier that still holds", k);
+
     a_rr_target :
     assert property (@(posedge clk) disable iff (!rst_n)
       (entry_valid[k] && rr_valid[k]) |->
@@ -263,6 +290,17 @@ module grf_lq_sva #(
   // --------------------------------------------------------------------------
   // Completion, squash, RRB path and device loads
   // --------------------------------------------------------------------------
+
+  a_oldest_unperf :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    u_state.oldest_unperf_any == |(entry_valid & u_state.entry_unperf))
+  else $error("grf_lq: oldest unperformed flag disagrees with the entries");
+
+  a_oldest_unperf_idx :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    u_state.oldest_unperf_any |->
+      (u_state.entry_unperf[u_state.oldest_unperf_idx] && older_perf[u_state.oldest_unperf_idx]))
+  else $error("grf_lq: oldest unperformed index names entry %0d", u_state.oldest_unperf_idx);
 
   a_cpl_packed :
   assert property (@(posedge clk) disable iff (!rst_n) lsu_ld_cpl_valid != 2'b10)
@@ -348,6 +386,6 @@ bind grf_lq grf_lq_sva #(
     .entry_wr_ok         (entry_wr_ok),
     .sqb_mask            (sqb_mask),
     .cpl_set             (cpl_set),
-    .result_ok           (result_ok),
+    .result_ok           (u_sel.result_ok),
     .issue_clock_enable  (u_cam.gate_enable)
 );

@@ -301,7 +301,7 @@ module grf_lq (
   wire [ENTRIES-1:0] dev_done;
   wire [1:0] dev_done_exc;
   wire [1:0] issue_bypass;
-  wire [1:0] result_ok;
+  wire [2*ENTRIES-1:0] result_entry;
   wire oldest_unperf_any;
   wire [IDX_W-1:0] oldest_unperf_idx;
 
@@ -420,8 +420,7 @@ module grf_lq (
       .issue_misaligned    (issue_misaligned),
       .issue_bypass        (issue_bypass),
       .sel_pick            (sel_pick),
-      .result_ok           (result_ok),
-      .dp_ld_res_idx_s3    (dp_ld_res_idx_s3),
+      .result_entry        (result_entry),
       .dp_ld_res_kind_s3   (dp_ld_res_kind_s3),
       .dp_ld_res_cause_s3  (dp_ld_res_cause_s3),
       .dp_ld_res_exc_s3    (dp_ld_res_exc_s3),
@@ -501,7 +500,7 @@ module grf_lq (
       .lq_ld_oldest_s0     (lq_ld_oldest_s0),
       .sel_pick            (sel_pick),
       .issue_bypass        (issue_bypass),
-      .result_ok           (result_ok)
+      .result_entry        (result_entry)
   );
 
   grf_lq_cpl u_cpl (

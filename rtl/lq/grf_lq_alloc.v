@@ -340,6 +340,7 @@ module grf_lq_alloc (
       reg  [SSN_W-1:0] wr_ssn_q;
       reg              wr_ok_q;
       reg              rr_valid_q;
+      reg              rr_ok_q;
       reg  [IDX_W-1:0] rr_idx_q;
 
       wire             slot0 = core_ld_alloc_valid[0] && (INDEX == tail_q);
@@ -355,6 +356,7 @@ module grf_lq_alloc (
           wr_ssn_q   <= {SSN_W{1'b0}};
           wr_ok_q    <= 1'b1;
           rr_valid_q <= 1'b0;
+          rr_ok_q    <= 1'b1;
           rr_idx_q   <= {IDX_W{1'b0}};
         end else if (entry_alloc[entry]) begin
           rob_q      <= slot0 ? core_ld_alloc_rob[0+:ROB_W] : core_ld_alloc_rob[ROB_W+:ROB_W];
@@ -363,20 +365,23 @@ module grf_lq_alloc (
           wr_ssn_q   <= slot0 ? slot0_wr_ssn : slot1_wr_ssn;
           wr_ok_q    <= slot0 ? !slot0_wr_valid : !slot1_wr_valid;
           rr_valid_q <= slot0 ? slot0_rr_valid : slot1_rr_valid;
+          rr_ok_q    <= slot0 ? !slot0_rr_valid : !slot1_rr_valid;
           rr_idx_q   <= slot0 ? slot0_rr_idx : slot1_rr_idx;
         end else begin
           if (wr_valid_q && wr_done) wr_valid_q <= 1'b0;
           wr_ok_q <= !wr_valid_q || wr_done;
           if (rr_valid_q && rr_done) rr_valid_q <= 1'b0;
+          rr_ok_q <= !rr_valid_q || rr_done;
         end
       end
 
       assign entry_rob[entry*ROB_W+:ROB_W] = rob_q;
       assign entry_ptr[entry*SSN_W+:SSN_W] = ptr_q;
-      // The store sequence is seen a cycle late, which only delays the release
-      // and keeps the SB's oldest SSN off the completion and RRB scans.
+      // Both barriers are released a cycle late. A release only delays the
+      // completion, and it keeps the SB's oldest SSN and the age compares
+      // off the completion and RRB scans.
       assign entry_wr_ok[entry] = wr_ok_q;
-      assign entry_rr_ok[entry] = !rr_valid_q || rr_done;
+      assign entry_rr_ok[entry] = rr_ok_q;
     end
   endgenerate
 

@@ -37,7 +37,7 @@ module grf_lq_sel (
     lq_ld_oldest_s0,
     sel_pick,
     issue_bypass,
-    result_ok
+    result_entry
 );
 
   `include "grf_params.vh"
@@ -89,7 +89,7 @@ module grf_lq_sel (
   output [1:0] lq_ld_oldest_s0;
   output [ENTRIES-1:0] sel_pick;
   output [1:0] issue_bypass;
-  output [1:0] result_ok;
+  output [2*ENTRIES-1:0] result_entry;
 
   // --------------------------------------------------------------------------
   // Oldest two replays
@@ -219,8 +219,13 @@ module grf_lq_sel (
 
   // Results are taken only for loads the LQ still holds: a load flushed while
   // in the pipe may have its entry reused before its result arrives.
-  reg [IDX_W-1:0] shadow_idx_q  [0:1] [1:STAGES];
-  reg [ STAGES:1] shadow_valid_q[0:1];
+  wire [1:0] result_ok;
+  reg [IDX_W-1:0] shadow_idx_q[0:1][1:STAGES];
+  reg [STAGES:1] shadow_valid_q[0:1];
+
+  // The entry of the last stage is also kept decoded, so that a result
+  // reaches its entry without a decode of the pipe's index.
+  reg [ENTRIES-1:0] shadow_entry_q[0:1];
 
   generate
     for (pipe = 0; pipe < 2; pipe = pipe + 1) begin : g_shadow
@@ -228,6 +233,7 @@ module grf_lq_sel (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           shadow_valid_q[pipe] <= {STAGES{1'b0}};
+          shadow_entry_q[pipe] <= {ENTRIES{1'b0}};
           for (stage = 1; stage <= STAGES; stage = stage + 1) begin
             shadow_idx_q[pipe][stage] <= {IDX_W{1'b0}};
           end
@@ -240,6 +246,7 @@ module grf_lq_sel (
                                            !entry_remove[shadow_idx_q[pipe][stage-1]];
             shadow_idx_q[pipe][stage] <= shadow_idx_q[pipe][stage-1];
           end
+          shadow_entry_q[pipe] <= {{(ENTRIES - 1) {1'b0}}, 1'b1} << shadow_idx_q[pipe][STAGES-1];
         end
       end
 
@@ -247,6 +254,8 @@ module grf_lq_sel (
       // where it takes priority.
       assign result_ok[pipe] = dp_ld_res_valid_s3[pipe] && shadow_valid_q[pipe][STAGES] &&
                                (dp_ld_res_idx_s3[pipe*IDX_W+:IDX_W] == shadow_idx_q[pipe][STAGES]);
+      assign result_entry[pipe*ENTRIES+:ENTRIES] = shadow_entry_q[pipe] &
+                                                   {ENTRIES{result_ok[pipe]}};
     end
   endgenerate
 

@@ -20,8 +20,7 @@ module grf_lq_state (
     issue_misaligned,
     issue_bypass,
     sel_pick,
-    result_ok,
-    dp_ld_res_idx_s3,
+    result_entry,
     dp_ld_res_kind_s3,
     dp_ld_res_cause_s3,
     dp_ld_res_exc_s3,
@@ -115,8 +114,7 @@ module grf_lq_state (
   input [1:0] issue_bypass;
   input [ENTRIES-1:0] sel_pick;
 
-  input [1:0] result_ok;
-  input [2*IDX_W-1:0] dp_ld_res_idx_s3;
+  input [2*ENTRIES-1:0] result_entry;
   input [3:0] dp_ld_res_kind_s3;
   input [5:0] dp_ld_res_cause_s3;
   input [3:0] dp_ld_res_exc_s3;
@@ -293,8 +291,8 @@ module grf_lq_state (
       wire issue_dev = issue_0 ? core_ld_issue_device[0] : core_ld_issue_device[1];
       wire issue_direct = issue_0 ? issue_bypass[0] : issue_bypass[1];
 
-      wire result_0 = result_ok[0] && (dp_ld_res_idx_s3[0+:IDX_W] == INDEX);
-      wire result_1 = result_ok[1] && (dp_ld_res_idx_s3[IDX_W+:IDX_W] == INDEX);
+      wire result_0 = result_entry[entry];
+      wire result_1 = result_entry[ENTRIES+entry];
       wire result_hit = result_0 || result_1;
       wire port = result_1;
       wire [1:0] res_kind = dp_ld_res_kind_s3[port*2+:2];
@@ -549,9 +547,22 @@ module grf_lq_state (
       wire order_ok = mode_tso ? (older_perf && entry_wr_ok[entry]) :
                                  (!order_block && entry_rr_ok[entry] && entry_wr_ok[entry]);
 
-      assign unperf_base[entry] = (state_base != ST_FREE) && (state_base != ST_PERF) &&
-                                 (state_base != ST_CPL);
-      assign unissued_base[entry] = (state_base == ST_ALLOC);
+      // The issued and performed views of the next state are written out on
+      // their own, because the encoded state hides that wake-ups, replays and
+      // the choice of pipe change neither of them.
+      wire issue_now = issue_hit && ((state_q == ST_ALLOC) || entry_alloc[entry]);
+      wire res_perf = result_hit && ((res_kind == GRF_LDRES_DONE) ||
+                                     (res_kind == GRF_LDRES_FAULT) ||
+                                     ((res_cause == GRF_RPL_FILL) && err_now[res_mshr]));
+      wire wait_perf = (wake_q == WAKE_FILL) && err_now[tag_q[MSHR_W-1:0]];
+      wire perf_base = issue_now ? issue_mis :
+                       !entry_alloc[entry] && ((state_q == ST_PERF) || (state_q == ST_CPL) ||
+                                               ((state_q == ST_PIPE) && res_perf) ||
+                                               ((state_q == ST_WAIT) && wait_perf) ||
+                                               ((state_q == ST_DEV) && dev_done[entry]));
+
+      assign unperf_base[entry] = (entry_alloc[entry] || (state_q != ST_FREE)) && !perf_base;
+      assign unissued_base[entry] = (entry_alloc[entry] || (state_q == ST_ALLOC)) && !issue_hit;
 
       assign entry_issued[entry] = (state_q != ST_FREE) && (state_q != ST_ALLOC);
       assign entry_unperf[entry] = (state_q != ST_FREE) && (state_q != ST_PERF) && (state_q != ST_CPL);
@@ -578,11 +589,11 @@ module grf_lq_state (
   // Order scans
   // --------------------------------------------------------------------------
 
-  // The scans run on the next state before retirement and flush, from the
-  // present head. A retiring load has performed and a removed one is younger
+  // The scans run on the next state before pipe moves, completion, retirement
+  // and flush, from the present head. A retiring load has performed and a removed one is younger
   // than every load that stays, so neither changes the view of a survivor.
-  // Only the oldest unperformed load can be a removed one, and then no
-  // survivor is unperformed.
+  // When the oldest unperformed load is a removed one, no survivor is
+  // unperformed.
   wire [ENTRIES-1:0] older_unperf_base;
   wire [ENTRIES-1:0] older_unissued_base;
 
@@ -617,7 +628,7 @@ module grf_lq_state (
     end else begin
       older_perf_q      <= ~older_unperf_base;
       older_unissued_q  <= older_unissued_base;
-      oldest_unperf_any <= |(oldest_unperf & ~entry_remove);
+      oldest_unperf_any <= |(unperf_base & ~entry_remove);
       oldest_unperf_idx <= oldest_unperf_enc;
     end
   end
