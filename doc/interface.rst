@@ -152,6 +152,10 @@ lsu_squash_rob            8          out   its ROB tag
 Retirement of a store-type op commits it. A flush removes every allocated,
 unretired LQ and SQ entry whose ROB tag is at or younger than
 ``core_flush_rob``; ages are compared against ``core_rob_head`` modulo 256.
+The ROB tag is a 7-bit index and a wrap bit, so the core must hold at most 128
+unretired ops. Any two live tags then differ by less than 128, and the unit
+orders an entry against ``core_flush_rob`` by the sign of their difference,
+which gives the same result as the comparison of ages.
 An AMO, LR or SC that the unit has already taken to perform is not removed;
 it finishes and its SSN is not reused. One refused at issue (misaligned, or
 to a device address) is removed like any other op. After a flush ``lsu_sq_tail`` and

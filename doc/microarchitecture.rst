@@ -126,6 +126,80 @@ released snoop in m0. A victim in m1 is matched against the RRB entries and a
 drain in d1 like a snoop. A snoop counts a drain in d1 only if the drain
 passes its state check.
 
+2.4 Load queue
+--------------
+
+The LQ keeps its 32 entries as a ring from the head. Every age decision is a
+log-depth prefix over the two halves of the ring, split at the head by a
+registered vector whose bit e is set when entry e is at or above the head. No
+scan starts with a compare against the head pointer.
+
+The LQ holds several views of its entries in registers so that no scan takes a
+core input or another unit's output at its start. These registers are listed
+below.
+
+=====================  ==============================================================
+Register               Content
+=====================  ==============================================================
+``older_perf_q``       no older load is unperformed, from the next-state view of the
+                       previous cycle taken before pipe moves, completion,
+                       retirement and flush
+``older_unissued_q``   some older load has not issued its address
+``oldest_unperf_*``    oldest unperformed load and whether one exists
+``from_head_q``        split of the ring at the head
+``wr_ok_q``            the load's W-R barrier is satisfied (one per entry), from
+                       ``sb_ssn_oldest`` of the previous cycle
+``rr_ok_q``            the load's R-R barrier is satisfied (one per entry)
+``addr_known_q``       every older store-type op has its address (one per entry)
+``atomic_clear_q``     no older AMO, LR or SC is incomplete (one per entry)
+``flush_ssn_q``        ``sq_flush_ssn`` of the previous cycle, which clamps the
+                       latest W-R barrier before the next load copies it
+=====================  ==============================================================
+
+A barrier, an address check or an atomic check seen a cycle late only delays a
+completion or an RRB request, because each of them only ever clears for a load
+that stays. The issued and performed views that feed the scans are formed
+directly from their causes (issue, result, fill error, device completion), not
+from the encoded next state.
+
+A flush is applied in its own cycle. An entry is removed when the top bit of
+its ROB tag minus ``core_flush_rob`` is clear, and the oldest removed entry is
+the one whose lower neighbour is kept (or the head), so the counts and the
+tail of the next cycle need no scan.
+
+Completion picks the two oldest entries among the loads that may complete and
+the raised order or line-loss marks. A pick that lands on a mark completes
+nothing from there on, so a load never completes at or behind a mark in the
+cycle the mark is raised. The RRB candidate is the oldest eligible load whose
+registered address and atomic checks pass. A result from a load pipe reaches
+its entry through a decoded copy of the index of the last stage.
+
+2.5 Store queue
+---------------
+
+The SQ is split into the parts listed below.
+
+================  ==============================================================
+Module            Content
+================  ==============================================================
+grf_sq            allocation, issue, commit into the SB, atomics, notifications
+grf_sq_ptr        head, tail, commit pointer, counts, SSN numbering and flush
+grf_sq_entry      entry state
+grf_sq_head       head entry view
+grf_sq_status     oldest, unaddressed and atomic ops, line held for an atomic
+grf_sq_data       addresses and data behind the clock gate
+grf_sq_fwd        forwarding for one load pipe
+grf_sq_hint       ownership hints and store lookups
+grf_sq_cpl        store-type completions
+grf_sq_rrbq       address-rule query
+================  ==============================================================
+
+Forwarding chooses the youngest older source of each byte in s1, together with
+the oldest supplier and the youngest match, because the address compare leaves
+most of that cycle. In s2 the data is merged from the registered sources and
+the partial and no-data outcomes are formed. The mask and age order of a
+matching entry cannot change between s1 and s2.
+
 3 Arrays
 ========
 
