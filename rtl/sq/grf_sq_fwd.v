@@ -92,7 +92,7 @@ module grf_sq_fwd (
   // --------------------------------------------------------------------------
 
   // The youngest source of each byte is chosen in s1, where the compare leaves
-  // most of the cycle, so that s2 only merges data and flags the replays.
+  // most of the cycle, so that the replay flags of s2 need no scan.
   // The mask and age order of a matching entry cannot change before s2.
   wire [  BYTES-1:0] covered_s1;
   wire [N*BYTES-1:0] source_by_byte_s1;
@@ -131,39 +131,6 @@ module grf_sq_fwd (
     end
   endgenerate
 
-  // The LQ's order check takes a load as safe from a late store only if every
-  // byte came from that store or a younger one, so it needs the oldest
-  // supplier, not the youngest.
-  wire [N-1:0] oldest_supplier_s1;
-  wire [N-1:0] youngest_s1;
-
-  grf_sq_pick #(
-      .ENTRIES (N),
-      .YOUNGEST(0)
-  ) u_oldest_supplier (
-      .request  (supplier_s1),
-      .from_head(from_head),
-      .grant    (oldest_supplier_s1)
-  );
-
-  grf_sq_pick #(
-      .ENTRIES (N),
-      .YOUNGEST(1)
-  ) u_youngest_match (
-      .request  (match_s1),
-      .from_head(from_head),
-      .grant    (youngest_s1)
-  );
-
-  reg [SW-1:0] supplier_ssn_s1;
-  integer slot;
-  always @(*) begin
-    supplier_ssn_s1 = {SW{1'b0}};
-    for (slot = 0; slot < N; slot = slot + 1) begin
-      supplier_ssn_s1 = supplier_ssn_s1 | ({SW{oldest_supplier_s1[slot]}} & entry_ssn[slot*SW+:SW]);
-    end
-  end
-
   // --------------------------------------------------------------------------
   // s1 to s2 registers
   // --------------------------------------------------------------------------
@@ -172,8 +139,7 @@ module grf_sq_fwd (
   reg [  BYTES-1:0] covered_s2;
   reg [N*BYTES-1:0] source_by_byte_s2;
   reg [      N-1:0] supplier_s2;
-  reg [     SW-1:0] supplier_ssn_s2;
-  reg [     IW-1:0] youngest_idx_s2;
+  reg [      N-1:0] match_s2;
   reg [  BYTES-1:0] load_mask_s2;
   reg [      N-1:0] from_head_s2;
 
@@ -183,21 +149,21 @@ module grf_sq_fwd (
       covered_s2        <= {BYTES{1'b0}};
       source_by_byte_s2 <= {(N * BYTES) {1'b0}};
       supplier_s2       <= {N{1'b0}};
+      match_s2          <= {N{1'b0}};
     end else begin
       valid_s2          <= lookup_valid_s1;
       covered_s2        <= lookup_valid_s1 ? covered_s1 : {BYTES{1'b0}};
       source_by_byte_s2 <= lookup_valid_s1 ? source_by_byte_s1 : {(N * BYTES) {1'b0}};
       supplier_s2       <= lookup_valid_s1 ? supplier_s1 : {N{1'b0}};
+      match_s2          <= lookup_valid_s1 ? match_s1 : {N{1'b0}};
     end
   end
 
   // The age order is taken at s1, because the head can move before s2
   always @(posedge clk) begin
     if (lookup_valid_s1) begin
-      load_mask_s2    <= lookup_mask_s1;
-      from_head_s2    <= from_head;
-      supplier_ssn_s2 <= supplier_ssn_s1;
-      youngest_idx_s2 <= encode(youngest_s1);
+      load_mask_s2 <= lookup_mask_s1;
+      from_head_s2 <= from_head;
     end
   end
 
@@ -225,12 +191,35 @@ module grf_sq_fwd (
   endgenerate
 
   // --------------------------------------------------------------------------
-  // s2 wait entry
+  // s2 oldest supplier, youngest match and wait entry
   // --------------------------------------------------------------------------
 
+  // The LQ's order check takes a load as safe from a late store only if every
+  // byte came from that store or a younger one, so it needs the oldest
+  // supplier, not the youngest.
+  wire [N-1:0] oldest_supplier;
+  wire [N-1:0] youngest;
   wire [N-1:0] nodata_request = supplier_s2 & ~entry_data_valid;
   wire [N-1:0] nodata_pick;
   wire         any_nodata = |nodata_request;
+
+  grf_sq_pick #(
+      .ENTRIES (N),
+      .YOUNGEST(0)
+  ) u_oldest_supplier (
+      .request  (supplier_s2),
+      .from_head(from_head_s2),
+      .grant    (oldest_supplier)
+  );
+
+  grf_sq_pick #(
+      .ENTRIES (N),
+      .YOUNGEST(1)
+  ) u_youngest_match (
+      .request  (match_s2),
+      .from_head(from_head_s2),
+      .grant    (youngest)
+  );
 
   grf_sq_pick #(
       .ENTRIES (N),
@@ -240,6 +229,15 @@ module grf_sq_fwd (
       .from_head(from_head_s2),
       .grant    (nodata_pick)
   );
+
+  reg [SW-1:0] supplier_ssn;
+  integer slot;
+  always @(*) begin
+    supplier_ssn = {SW{1'b0}};
+    for (slot = 0; slot < N; slot = slot + 1) begin
+      supplier_ssn = supplier_ssn | ({SW{oldest_supplier[slot]}} & entry_ssn[slot*SW+:SW]);
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Outcome
@@ -256,7 +254,7 @@ module grf_sq_fwd (
   assign fwd_nodata_s2 = nodata;
   assign fwd_mask_s2 = (valid_s2 & ~partial & ~nodata) ? covered_s2 : {BYTES{1'b0}};
   assign fwd_data_s2 = byte_data;
-  assign fwd_wait_idx_s2 = nodata ? encode(nodata_pick) : youngest_idx_s2;
-  assign fwd_ssn_s2 = supplier_ssn_s2;
+  assign fwd_wait_idx_s2 = nodata ? encode(nodata_pick) : encode(youngest);
+  assign fwd_ssn_s2 = supplier_ssn;
 
 endmodule
