@@ -206,13 +206,13 @@ module grf_lq_sva #(
 
     a_unperf_view :
     assert property (@(posedge clk) disable iff (!rst_n)
-      u_state.unperf_base[k] == !(u_state.g_entry[k].state_base inside {ST_FREE, ST_PERF, ST_CPL}))
-    else $error("grf_lq: performed view of entry %0d disagrees with its next state", k);
+      !(u_state.g_entry[k].state_base inside {ST_FREE, ST_PERF, ST_CPL}) |-> u_state.unperf_scan[k])
+    else $error("grf_lq: entry %0d seen as performed before it is", k);
 
     a_unissued_view :
     assert property (@(posedge clk) disable iff (!rst_n)
-      u_state.unissued_base[k] == (u_state.g_entry[k].state_base == ST_ALLOC))
-    else $error("grf_lq: issued view of entry %0d disagrees with its next state", k);
+      (u_state.g_entry[k].state_base == ST_ALLOC) |-> u_state.unissued_scan[k])
+    else $error("grf_lq: entry %0d seen as issued before it is", k);
 
     a_from_head :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -258,6 +258,27 @@ module grf_lq_sva #(
     end
   end
 
+  // Replay pick against the present ready set
+  logic [N-1:0] ready_open;
+  logic [N-1:0] ready_older;
+  assign ready_open = u_state.entry_ready & ~sqb_mask;
+  always_comb begin
+    for (int k = 0; k < N; k++) begin
+      ready_older[k] = 1'b0;
+      for (int j = 0; j < N; j++) begin
+        if (ready_open[j] && (own_age[j] < own_age[k])) ready_older[k] = 1'b1;
+      end
+    end
+  end
+
+  a_replay_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) (u_sel.replay_first & ready_older) == '0)
+  else $error("grf_lq: replay pick passed over an older ready load");
+
+  a_replay_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) |ready_open |-> |u_sel.replay_first)
+  else $error("grf_lq: ready load left without a replay pick");
+
   a_pipe_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
     (&lq_ld_valid_s0) |-> (pipe_idx[0] != pipe_idx[1]))
@@ -293,13 +314,12 @@ module grf_lq_sva #(
 
   a_oldest_unperf :
   assert property (@(posedge clk) disable iff (!rst_n)
-    u_state.oldest_unperf_any == |(entry_valid & u_state.entry_unperf))
-  else $error("grf_lq: oldest unperformed flag disagrees with the entries");
+    |(entry_valid & u_state.entry_unperf) |-> u_state.oldest_unperf_any)
+  else $error("grf_lq: unperformed load missed by the oldest-unperformed flag");
 
   a_oldest_unperf_idx :
   assert property (@(posedge clk) disable iff (!rst_n)
-    u_state.oldest_unperf_any |->
-      (u_state.entry_unperf[u_state.oldest_unperf_idx] && older_perf[u_state.oldest_unperf_idx]))
+    u_state.oldest_unperf_any |-> older_perf[u_state.oldest_unperf_idx])
   else $error("grf_lq: oldest unperformed index names entry %0d", u_state.oldest_unperf_idx);
 
   a_cpl_packed :

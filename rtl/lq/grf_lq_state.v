@@ -239,8 +239,8 @@ module grf_lq_state (
   reg [ENTRIES-1:0] older_perf_q;
   reg [ENTRIES-1:0] older_unissued_q;
 
-  wire [ENTRIES-1:0] unperf_base;
-  wire [ENTRIES-1:0] unissued_base;
+  wire [ENTRIES-1:0] unperf_scan;
+  wire [ENTRIES-1:0] unissued_scan;
 
   // --------------------------------------------------------------------------
   // Entries
@@ -547,22 +547,23 @@ module grf_lq_state (
       wire order_ok = mode_tso ? (older_perf && entry_wr_ok[entry]) :
                                  (!order_block && entry_rr_ok[entry] && entry_wr_ok[entry]);
 
-      // The issued and performed views of the next state are written out on
-      // their own, because the encoded state hides that wake-ups, replays and
-      // the choice of pipe change neither of them.
-      wire issue_now = issue_hit && ((state_q == ST_ALLOC) || entry_alloc[entry]);
+      // The scans take the issued and performed views of the next state,
+      // formed from their causes, because the encoded state hides that
+      // wake-ups, replays and the choice of pipe change neither view. An
+      // issue of this cycle is left out, so a load counts as unissued, and a
+      // misaligned one as unperformed, for one cycle more. That only delays
+      // younger loads and keeps the core's issue port off the scans.
       wire res_perf = result_hit && ((res_kind == GRF_LDRES_DONE) ||
                                      (res_kind == GRF_LDRES_FAULT) ||
                                      ((res_cause == GRF_RPL_FILL) && err_now[res_mshr]));
       wire wait_perf = (wake_q == WAKE_FILL) && err_now[tag_q[MSHR_W-1:0]];
-      wire perf_base = issue_now ? issue_mis :
-                       !entry_alloc[entry] && ((state_q == ST_PERF) || (state_q == ST_CPL) ||
+      wire perf_scan = !entry_alloc[entry] && ((state_q == ST_PERF) || (state_q == ST_CPL) ||
                                                ((state_q == ST_PIPE) && res_perf) ||
                                                ((state_q == ST_WAIT) && wait_perf) ||
                                                ((state_q == ST_DEV) && dev_done[entry]));
 
-      assign unperf_base[entry] = (entry_alloc[entry] || (state_q != ST_FREE)) && !perf_base;
-      assign unissued_base[entry] = (entry_alloc[entry] || (state_q == ST_ALLOC)) && !issue_hit;
+      assign unperf_scan[entry] = (entry_alloc[entry] || (state_q != ST_FREE)) && !perf_scan;
+      assign unissued_scan[entry] = entry_alloc[entry] || (state_q == ST_ALLOC);
 
       assign entry_issued[entry] = (state_q != ST_FREE) && (state_q != ST_ALLOC);
       assign entry_unperf[entry] = (state_q != ST_FREE) && (state_q != ST_PERF) && (state_q != ST_CPL);
@@ -589,27 +590,27 @@ module grf_lq_state (
   // Order scans
   // --------------------------------------------------------------------------
 
-  // The scans run on the next state before pipe moves, completion, retirement
-  // and flush, from the present head. A retiring load has performed and a removed one is younger
+  // The scans run on the views of the next state before retirement and
+  // flush, from the present head. A retiring load has performed and a removed one is younger
   // than every load that stays, so neither changes the view of a survivor.
   // When the oldest unperformed load is a removed one, no survivor is
   // unperformed.
-  wire [ENTRIES-1:0] older_unperf_base;
-  wire [ENTRIES-1:0] older_unissued_base;
+  wire [ENTRIES-1:0] older_unperf_scan;
+  wire [ENTRIES-1:0] older_unissued_scan;
 
   grf_lq_older u_older_unperf (
-      .request(unperf_base),
+      .request(unperf_scan),
       .from_head(from_head),
-      .older(older_unperf_base)
+      .older(older_unperf_scan)
   );
 
   grf_lq_older u_older_unissued (
-      .request(unissued_base),
+      .request(unissued_scan),
       .from_head(from_head),
-      .older(older_unissued_base)
+      .older(older_unissued_scan)
   );
 
-  wire [ENTRIES-1:0] oldest_unperf = unperf_base & ~older_unperf_base;
+  wire [ENTRIES-1:0] oldest_unperf = unperf_scan & ~older_unperf_scan;
   reg [IDX_W-1:0] oldest_unperf_enc;
   integer scan;
   always @(*) begin
@@ -626,9 +627,9 @@ module grf_lq_state (
       oldest_unperf_any <= 1'b0;
       oldest_unperf_idx <= {IDX_W{1'b0}};
     end else begin
-      older_perf_q      <= ~older_unperf_base;
-      older_unissued_q  <= older_unissued_base;
-      oldest_unperf_any <= |(unperf_base & ~entry_remove);
+      older_perf_q      <= ~older_unperf_scan;
+      older_unissued_q  <= older_unissued_scan;
+      oldest_unperf_any <= |(unperf_scan & ~entry_remove);
       oldest_unperf_idx <= oldest_unperf_enc;
     end
   end
