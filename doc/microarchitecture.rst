@@ -159,8 +159,10 @@ Register               Content
 A barrier, an address check or an atomic check seen a cycle late only delays a
 completion or an RRB request, because each of them only ever clears for a load
 that stays. The issued and performed views that feed the scans are formed
-directly from their causes (issue, result, fill error, device completion), not
-from the encoded next state.
+directly from their causes (allocation, result, fill error, device
+completion), not from the encoded next state. They leave out the issues of the
+same cycle, so a load counts as unissued, and a misaligned load as
+unperformed, for one cycle more than its state says.
 
 A flush is applied in its own cycle. An entry is removed when the top bit of
 its ROB tag minus ``core_flush_rob`` is clear, and the oldest removed entry is
