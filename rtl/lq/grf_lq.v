@@ -285,7 +285,8 @@ module grf_lq (
   wire [ENTRIES-1:0] entry_ready;
   wire [ENTRIES-1:0] entry_dev_wait;
   wire [ENTRIES-1:0] entry_perf_open;
-  wire [ENTRIES-1:0] entry_cpl_ready;
+  wire [ENTRIES-1:0] entry_cpl_tso;
+  wire [ENTRIES-1:0] entry_cpl_wmo;
   wire [ENTRIES-1:0] entry_rrb_elig;
   wire [ENTRIES-1:0] entry_squash_cand;
   wire [ENTRIES-1:0] entry_mark_snp;
@@ -454,7 +455,8 @@ module grf_lq (
       .entry_ready         (entry_ready),
       .entry_dev_wait      (entry_dev_wait),
       .entry_perf_open     (entry_perf_open),
-      .entry_cpl_ready     (entry_cpl_ready),
+      .entry_cpl_tso       (entry_cpl_tso),
+      .entry_cpl_wmo       (entry_cpl_wmo),
       .entry_rrb_elig      (entry_rrb_elig),
       .entry_squash_cand   (entry_squash_cand),
       .entry_mark_snp      (entry_mark_snp),
@@ -522,7 +524,8 @@ module grf_lq (
       .entry_wr_ok         (entry_wr_ok),
       .entry_dev_wait      (entry_dev_wait),
       .entry_perf_open     (entry_perf_open),
-      .entry_cpl_ready     (entry_cpl_ready),
+      .entry_cpl_tso       (entry_cpl_tso),
+      .entry_cpl_wmo       (entry_cpl_wmo),
       .entry_rrb_elig      (entry_rrb_elig),
       .entry_squash_cand   (entry_squash_cand),
       .entry_mark_snp      (entry_mark_snp),

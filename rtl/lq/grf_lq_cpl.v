@@ -21,7 +21,8 @@ module grf_lq_cpl (
     entry_wr_ok,
     entry_dev_wait,
     entry_perf_open,
-    entry_cpl_ready,
+    entry_cpl_tso,
+    entry_cpl_wmo,
     entry_rrb_elig,
     entry_squash_cand,
     entry_mark_snp,
@@ -109,7 +110,8 @@ module grf_lq_cpl (
   input [ENTRIES-1:0] entry_wr_ok;
   input [ENTRIES-1:0] entry_dev_wait;
   input [ENTRIES-1:0] entry_perf_open;
-  input [ENTRIES-1:0] entry_cpl_ready;
+  input [ENTRIES-1:0] entry_cpl_tso;
+  input [ENTRIES-1:0] entry_cpl_wmo;
   input [ENTRIES-1:0] entry_rrb_elig;
   input [ENTRIES-1:0] entry_squash_cand;
   input [ENTRIES-1:0] entry_mark_snp;
@@ -434,16 +436,31 @@ module grf_lq_cpl (
   // Raised marks take part in the pick as blockers: a load is completed only
   // when no mark is at or ahead of it, which saves a second scan in series.
   // Marked loads are never ready to complete, so the two sets are disjoint.
-  wire [ENTRIES-1:0] cpl_ready = entry_cpl_ready & ~addr_wait & ~sqb_mask & ~cand_onehot;
-  wire [ENTRIES-1:0] cpl_pick_first;
-  wire [ENTRIES-1:0] cpl_pick_second;
+  // Each mode's completion rule has its own pick, and the mode chooses
+  // between them after the scans instead of fanning out ahead of them.
+  wire mode_tso = (regs_mode_active != GRF_MODE_RVWMO);
+  wire [ENTRIES-1:0] cpl_open = ~addr_wait & ~sqb_mask & ~cand_onehot;
+  wire [ENTRIES-1:0] tso_first;
+  wire [ENTRIES-1:0] tso_second;
+  wire [ENTRIES-1:0] wmo_first;
+  wire [ENTRIES-1:0] wmo_second;
 
-  grf_lq_pick2 u_cpl_pick (
-      .request(cpl_ready | squash_pool),
+  grf_lq_pick2 u_cpl_pick_tso (
+      .request  ((entry_cpl_tso & cpl_open) | squash_pool),
       .from_head(from_head),
-      .first(cpl_pick_first),
-      .second(cpl_pick_second)
+      .first    (tso_first),
+      .second   (tso_second)
   );
+
+  grf_lq_pick2 u_cpl_pick_wmo (
+      .request  ((entry_cpl_wmo & cpl_open) | squash_pool),
+      .from_head(from_head),
+      .first    (wmo_first),
+      .second   (wmo_second)
+  );
+
+  wire [ENTRIES-1:0] cpl_pick_first = mode_tso ? tso_first : wmo_first;
+  wire [ENTRIES-1:0] cpl_pick_second = mode_tso ? tso_second : wmo_second;
 
   // The flush is applied after the pick, and the RRB path takes the second
   // completion slot while it asks.

@@ -54,7 +54,8 @@ module grf_lq_state (
     entry_ready,
     entry_dev_wait,
     entry_perf_open,
-    entry_cpl_ready,
+    entry_cpl_tso,
+    entry_cpl_wmo,
     entry_rrb_elig,
     entry_squash_cand,
     entry_mark_snp,
@@ -152,7 +153,8 @@ module grf_lq_state (
   output [ENTRIES-1:0] entry_ready;
   output [ENTRIES-1:0] entry_dev_wait;
   output [ENTRIES-1:0] entry_perf_open;
-  output [ENTRIES-1:0] entry_cpl_ready;
+  output [ENTRIES-1:0] entry_cpl_tso;
+  output [ENTRIES-1:0] entry_cpl_wmo;
   output [ENTRIES-1:0] entry_rrb_elig;
   output [ENTRIES-1:0] entry_squash_cand;
   output [ENTRIES-1:0] entry_mark_snp;
@@ -544,8 +546,10 @@ module grf_lq_state (
       // ----------------------------------------------------------------------
 
       wire marked = vio_q || lost_q;
-      wire order_ok = mode_tso ? (older_perf && entry_wr_ok[entry]) :
-                                 (!order_block && entry_rr_ok[entry] && entry_wr_ok[entry]);
+      wire order_tso = older_perf && entry_wr_ok[entry];
+      wire order_wmo = !order_block && entry_rr_ok[entry] && entry_wr_ok[entry];
+      wire cpl_base = (state_q == ST_PERF) && !marked;
+      wire cpl_exc = (exc_q != GRF_EXC_NONE);
 
       // The scans take the issued and performed views of the next state,
       // formed from their causes, because the encoded state hides that
@@ -570,8 +574,8 @@ module grf_lq_state (
       assign entry_ready[entry] = (state_q == ST_READY);
       assign entry_dev_wait[entry] = (state_q == ST_DEV);
       assign entry_perf_open[entry] = (state_q == ST_PERF) && !marked;
-      assign entry_cpl_ready[entry] = (state_q == ST_PERF) && !marked &&
-                                      ((exc_q != GRF_EXC_NONE) || order_ok);
+      assign entry_cpl_tso[entry] = cpl_base && (cpl_exc || order_tso);
+      assign entry_cpl_wmo[entry] = cpl_base && (cpl_exc || order_wmo);
       assign entry_rrb_elig[entry] = (state_q == ST_PERF) && !marked && (exc_q == GRF_EXC_NONE) &&
                                      hit_q && older_perf && !entry_wr_ok[entry];
 
