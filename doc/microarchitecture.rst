@@ -172,7 +172,8 @@ tail of the next cycle need no scan.
 Completion picks the two oldest entries among the loads that may complete and
 the raised order or line-loss marks. A pick that lands on a mark completes
 nothing from there on, so a load never completes at or behind a mark in the
-cycle the mark is raised. The RRB candidate is the oldest eligible load whose
+cycle the mark is raised. The TSO and RVWMO rules each have their own pick, and
+the active mode selects one of the two results. The RRB candidate is the oldest eligible load whose
 registered address and atomic checks pass. A result from a load pipe reaches
 its entry through a decoded copy of the index of the last stage.
 
