@@ -199,6 +199,16 @@ module grf_sq_sva (
   ) == int'(count))
   else $error("grf_sq: head, tail and count disagree");
 
+  a_head_decoded :
+  assert property (u_ptr.head_onehot_q == (N'(1) << head))
+  else $error("grf_sq: decoded head disagrees with the head index");
+
+  for (genvar k = 0; k < N; k++) begin : g_split
+    a_from_head :
+    assert property (u_ptr.from_head_q[k] == (k >= int'(head)))
+    else $error("grf_sq: ring split at entry %0d disagrees with the head", k);
+  end
+
   a_committed_prefix :
   assert property ($countones(
       entry_committed & entry_valid

@@ -89,18 +89,28 @@ module grf_sq_ptr (
   // Pointer decode
   // --------------------------------------------------------------------------
 
-  wire [N-1:0] commit_onehot;
+  // The head is also kept decoded and as the split of the ring, so that the
+  // head view and the age picks start from registers.
+  reg  [ N-1:0] head_onehot_q;
+  reg  [ N-1:0] from_head_q;
+  wire [ N-1:0] head_onehot_next;
+  wire [ N-1:0] from_head_next;
+  wire [ N-1:0] commit_onehot;
+  wire [IW-1:0] head_next;
 
   genvar entry;
   generate
     for (entry = 0; entry < N; entry = entry + 1) begin : g_pointer
       localparam [IW-1:0] INDEX = entry;
-      assign head_onehot[entry]   = (head == INDEX);
-      assign tail_onehot[entry]   = (tail == INDEX);
-      assign commit_onehot[entry] = (commit_ptr == INDEX);
-      assign from_head[entry]     = (INDEX >= head);
+      assign head_onehot_next[entry] = (head_next == INDEX);
+      assign from_head_next[entry]   = (INDEX >= head_next);
+      assign tail_onehot[entry]      = (tail == INDEX);
+      assign commit_onehot[entry]    = (commit_ptr == INDEX);
     end
   endgenerate
+
+  assign head_onehot = head_onehot_q;
+  assign from_head = from_head_q;
 
   assign retire_onehot = {N{core_retire_st}} & commit_onehot;
 
@@ -149,13 +159,13 @@ module grf_sq_ptr (
   wire flush_orphan_any = |flush_orphan;
 
   assign sq_flush_valid = flush_any;
-  assign sq_flush_ssn   = (flush_any ? flush_first_ssn : ssn_next) - 1'b1;
+  assign sq_flush_ssn = (flush_any ? flush_first_ssn : ssn_next) - 1'b1;
 
   // --------------------------------------------------------------------------
   // Pointer update
   // --------------------------------------------------------------------------
 
-  wire [IW-1:0] head_next = leave_fire ? next_index(head) : head;
+  assign head_next = leave_fire ? next_index(head) : head;
   wire [IW-1:0] tail_next = flush_any ? flush_tail : alloc_fire ? next_index(tail) : tail;
   wire [SW-1:0] ssn_next_next = flush_any ? flush_first_ssn :
       alloc_fire ? ssn_next + 1'b1 : ssn_next;
@@ -174,18 +184,22 @@ module grf_sq_ptr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head       <= {IW{1'b0}};
-      tail       <= {IW{1'b0}};
-      commit_ptr <= {IW{1'b0}};
-      count      <= {CW{1'b0}};
-      ssn_next   <= {SW{1'b0}};
-      free_count <= ENTRY_COUNT;
+      head          <= {IW{1'b0}};
+      head_onehot_q <= {{(N - 1) {1'b0}}, 1'b1};
+      from_head_q   <= {N{1'b1}};
+      tail          <= {IW{1'b0}};
+      commit_ptr    <= {IW{1'b0}};
+      count         <= {CW{1'b0}};
+      ssn_next      <= {SW{1'b0}};
+      free_count    <= ENTRY_COUNT;
     end else begin
-      head       <= head_next;
-      tail       <= tail_next;
-      count      <= count_next;
-      ssn_next   <= ssn_next_next;
-      free_count <= window_room ? ENTRY_COUNT - count_next : {CW{1'b0}};
+      head          <= head_next;
+      head_onehot_q <= head_onehot_next;
+      from_head_q   <= from_head_next;
+      tail          <= tail_next;
+      count         <= count_next;
+      ssn_next      <= ssn_next_next;
+      free_count    <= window_room ? ENTRY_COUNT - count_next : {CW{1'b0}};
       if (flush_orphan_any) begin
         commit_ptr <= next_index(head);
       end else if (core_retire_st) begin
