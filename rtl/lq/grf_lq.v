@@ -276,6 +276,7 @@ module grf_lq (
   wire [ENTRIES*ROB_W-1:0] entry_rob;
   wire [ENTRIES*SSN_W-1:0] entry_ptr;
   wire [ENTRIES-1:0] entry_wr_ok;
+  wire [ENTRIES-1:0] entry_wr_open;
   wire [ENTRIES-1:0] entry_rr_ok;
   wire [ENTRIES*PA_W-1:0] entry_addr;
   wire [ENTRIES*2-1:0] entry_size;
@@ -372,6 +373,7 @@ module grf_lq (
       .entry_rob               (entry_rob),
       .entry_ptr               (entry_ptr),
       .entry_wr_ok             (entry_wr_ok),
+      .entry_wr_open           (entry_wr_open),
       .entry_rr_ok             (entry_rr_ok)
   );
 
@@ -522,6 +524,7 @@ module grf_lq (
       .entry_way           (entry_way),
       .entry_exc           (entry_exc),
       .entry_wr_ok         (entry_wr_ok),
+      .entry_wr_open       (entry_wr_open),
       .entry_dev_wait      (entry_dev_wait),
       .entry_perf_open     (entry_perf_open),
       .entry_cpl_tso       (entry_cpl_tso),

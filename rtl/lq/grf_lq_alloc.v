@@ -38,6 +38,7 @@ module grf_lq_alloc (
     entry_rob,
     entry_ptr,
     entry_wr_ok,
+    entry_wr_open,
     entry_rr_ok
 );
 
@@ -91,6 +92,7 @@ module grf_lq_alloc (
   output [ENTRIES*ROB_W-1:0] entry_rob;
   output [ENTRIES*SSN_W-1:0] entry_ptr;
   output [ENTRIES-1:0] entry_wr_ok;
+  output [ENTRIES-1:0] entry_wr_open;
   output [ENTRIES-1:0] entry_rr_ok;
 
   function ssn_before;
@@ -381,6 +383,7 @@ module grf_lq_alloc (
       // completion, and it keeps the SB's oldest SSN and the age compares
       // off the completion and RRB scans.
       assign entry_wr_ok[entry] = wr_ok_q;
+      assign entry_wr_open[entry] = wr_valid_q && !wr_done;
       assign entry_rr_ok[entry] = rr_ok_q;
     end
   endgenerate

@@ -19,6 +19,7 @@ module grf_lq_cpl (
     entry_way,
     entry_exc,
     entry_wr_ok,
+    entry_wr_open,
     entry_dev_wait,
     entry_perf_open,
     entry_cpl_tso,
@@ -108,6 +109,7 @@ module grf_lq_cpl (
   input [ENTRIES*WAY_W-1:0] entry_way;
   input [ENTRIES*2-1:0] entry_exc;
   input [ENTRIES-1:0] entry_wr_ok;
+  input [ENTRIES-1:0] entry_wr_open;
   input [ENTRIES-1:0] entry_dev_wait;
   input [ENTRIES-1:0] entry_perf_open;
   input [ENTRIES-1:0] entry_cpl_tso;
@@ -380,9 +382,13 @@ module grf_lq_cpl (
                         (dp_lost_valid && (dp_lost_kind != 2'd2) && (dp_lost_line == cand_line_q)) ||
                         (dp_vicq_valid_m1 && (dp_vicq_set_m1 == cand_line_q[SET_W-1:0]));
 
+  // The request checks the barrier against this cycle's SSN of the SB, not
+  // the registered view, so that no entry is made for a load whose older
+  // stores are already written. Such an entry would stretch the answer time
+  // of a snoop parked on it.
   assign lq_rrb_valid = cand_valid_q && entry_perf_open[cand_idx_q] && !sqb_mask[cand_idx_q] &&
                         !squash_block[cand_idx_q] &&
-                        !entry_wr_ok[cand_idx_q] && rrb_mode && !rrb_group_full &&
+                        entry_wr_open[cand_idx_q] && rrb_mode && !rrb_group_full &&
                         !core_flush_valid && !line_in_flight;
   assign lq_rrb_line = cand_line_q;
   assign lq_rrb_way = cand_way_q;
