@@ -174,7 +174,10 @@ the raised order or line-loss marks. A pick that lands on a mark completes
 nothing from there on, so a load never completes at or behind a mark in the
 cycle the mark is raised. The TSO and RVWMO rules each have their own pick, and
 the active mode selects one of the two results. The RRB candidate is the oldest eligible load whose
-registered address and atomic checks pass. A result from a load pipe reaches
+registered address and atomic checks pass. The request itself checks the
+load's W-R barrier against ``sb_ssn_oldest`` of the same cycle, so that no
+entry is made for a load whose older stores are already written, which would
+stretch the answer time of a snoop parked on it. A result from a load pipe reaches
 its entry through a decoded copy of the index of the last stage.
 
 2.5 Store queue
