@@ -151,14 +151,12 @@ Register               Content
                        ``sb_ssn_oldest`` of the previous cycle
 ``rr_ok_q``            the load's R-R barrier is satisfied (one per entry)
 ``addr_known_q``       every older store-type op has its address (one per entry)
-``atomic_clear_q``     no older AMO, LR or SC is incomplete (one per entry)
 ``flush_ssn_q``        ``sq_flush_ssn`` of the previous cycle, which clamps the
                        latest W-R barrier before the next load copies it
 =====================  ==============================================================
 
-A barrier, an address check or an atomic check seen a cycle late only delays a
-completion or an RRB request, because each of them only ever clears for a load
-that stays. The issued and performed views that feed the scans are formed
+A barrier or an address check seen a cycle late only delays a completion,
+because each of them only ever clears for a load that stays. The issued and performed views that feed the scans are formed
 directly from their causes (allocation, result, fill error, device
 completion), not from the encoded next state. They leave out the issues of the
 same cycle, so a load counts as unissued, and a misaligned load as
@@ -173,11 +171,11 @@ Completion picks the two oldest entries among the loads that may complete and
 the raised order or line-loss marks. A pick that lands on a mark completes
 nothing from there on, so a load never completes at or behind a mark in the
 cycle the mark is raised. The TSO and RVWMO rules each have their own pick, and
-the active mode selects one of the two results. The RRB candidate is the oldest eligible load whose
-registered address and atomic checks pass. The request itself checks the
-load's W-R barrier against ``sb_ssn_oldest`` of the same cycle, so that no
-entry is made for a load whose older stores are already written, which would
-stretch the answer time of a snoop parked on it. A result from a load pipe reaches
+the active mode selects one of the two results. The RRB candidate is the oldest eligible load that passes the address and
+atomic checks of the same cycle, and the request checks the load's W-R barrier
+against ``sb_ssn_oldest`` of the same cycle. A request made a cycle late from
+the registered views was seen to stretch the answer time of a parked snoop past
+its bound (make test-top-random4). A result from a load pipe reaches
 its entry through a decoded copy of the index of the last stage.
 
 2.5 Store queue

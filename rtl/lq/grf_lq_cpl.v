@@ -285,10 +285,10 @@ module grf_lq_cpl (
   // a completed load is never found stale by a late store. The check is one
   // cycle late on purpose: a store leaves the unaddressed set in the cycle its
   // address reaches the violation check, and the mark set then blocks
-  // completion from the next cycle on. Both views only ever clear for a
-  // load that stays, so the RRB path takes them a cycle late as well.
+  // completion from the next cycle on. The RRB request takes both checks of
+  // the same cycle, because a request made a cycle late was seen to stretch
+  // the answer time of a snoop parked on the new entry past its bound.
   reg [ENTRIES-1:0] addr_known_q;
-  reg [ENTRIES-1:0] atomic_clear_q;
   wire [ENTRIES-1:0] addr_known_now;
   wire [ENTRIES-1:0] atomic_clear_now;
   wire [ENTRIES-1:0] addr_wait;
@@ -308,11 +308,9 @@ module grf_lq_cpl (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      addr_known_q   <= {ENTRIES{1'b0}};
-      atomic_clear_q <= {ENTRIES{1'b0}};
+      addr_known_q <= {ENTRIES{1'b0}};
     end else begin
-      addr_known_q   <= addr_known_now & ~entry_alloc;
-      atomic_clear_q <= atomic_clear_now & ~entry_alloc;
+      addr_known_q <= addr_known_now & ~entry_alloc;
     end
   end
 
@@ -348,7 +346,7 @@ module grf_lq_cpl (
   // Loads ahead in the queue have smaller pointers, so checking the oldest
   // candidate against the SQ's oldest unaddressed and atomic ops keeps order.
   wire [ENTRIES-1:0] rrb_first = rrb_pool & ~rrb_older;
-  wire rrb_order = |(rrb_first & addr_known_q & atomic_clear_q) && rrb_mode && !core_flush_valid;
+  wire rrb_order = |(rrb_first & addr_known_now & atomic_clear_now) && rrb_mode && !core_flush_valid;
   wire rrb_addr_ok = |(rrb_first & addr_ok_q);
   wire cand_next = rrb_order && rrb_addr_ok;
   wire query_next = rrb_order && !rrb_addr_ok;
