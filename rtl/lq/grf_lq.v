@@ -267,7 +267,7 @@ module grf_lq (
   // --------------------------------------------------------------------------
 
   wire [IDX_W-1:0] head;
-  wire [IDX_W-1:0] head_next;
+  wire [ENTRIES-1:0] from_head;
   wire [ENTRIES-1:0] entry_valid;
   wire [ENTRIES-1:0] entry_alloc;
   wire [ENTRIES-1:0] entry_retire;
@@ -276,6 +276,7 @@ module grf_lq (
   wire [ENTRIES*ROB_W-1:0] entry_rob;
   wire [ENTRIES*SSN_W-1:0] entry_ptr;
   wire [ENTRIES-1:0] entry_wr_ok;
+  wire [ENTRIES-1:0] entry_wr_open;
   wire [ENTRIES-1:0] entry_rr_ok;
   wire [ENTRIES*PA_W-1:0] entry_addr;
   wire [ENTRIES*2-1:0] entry_size;
@@ -285,7 +286,8 @@ module grf_lq (
   wire [ENTRIES-1:0] entry_ready;
   wire [ENTRIES-1:0] entry_dev_wait;
   wire [ENTRIES-1:0] entry_perf_open;
-  wire [ENTRIES-1:0] entry_cpl_ready;
+  wire [ENTRIES-1:0] entry_cpl_tso;
+  wire [ENTRIES-1:0] entry_cpl_wmo;
   wire [ENTRIES-1:0] entry_rrb_elig;
   wire [ENTRIES-1:0] entry_squash_cand;
   wire [ENTRIES-1:0] entry_mark_snp;
@@ -301,7 +303,7 @@ module grf_lq (
   wire [ENTRIES-1:0] dev_done;
   wire [1:0] dev_done_exc;
   wire [1:0] issue_bypass;
-  wire [1:0] result_ok;
+  wire [2*ENTRIES-1:0] result_entry;
   wire oldest_unperf_any;
   wire [IDX_W-1:0] oldest_unperf_idx;
 
@@ -349,7 +351,6 @@ module grf_lq (
       .core_st_alloc_fence_tso (core_st_alloc_fence_tso),
       .sq_ssn_next             (sq_ssn_next),
       .core_retire_ld          (core_retire_ld),
-      .core_rob_head           (core_rob_head),
       .core_flush_valid        (core_flush_valid),
       .core_flush_rob          (core_flush_rob),
       .sq_flush_valid          (sq_flush_valid),
@@ -363,7 +364,7 @@ module grf_lq (
       .lsu_lq_free             (lsu_lq_free),
       .lsu_lq_tail             (lsu_lq_tail),
       .head                    (head),
-      .head_next               (head_next),
+      .from_head               (from_head),
       .entry_valid             (entry_valid),
       .entry_alloc             (entry_alloc),
       .entry_retire            (entry_retire),
@@ -372,6 +373,7 @@ module grf_lq (
       .entry_rob               (entry_rob),
       .entry_ptr               (entry_ptr),
       .entry_wr_ok             (entry_wr_ok),
+      .entry_wr_open           (entry_wr_open),
       .entry_rr_ok             (entry_rr_ok)
   );
 
@@ -407,7 +409,7 @@ module grf_lq (
       .clk                 (clk),
       .rst_n               (rst_n),
       .mode_tso            (mode_tso),
-      .head_next           (head_next),
+      .from_head           (from_head),
       .entry_valid         (entry_valid),
       .entry_alloc         (entry_alloc),
       .entry_retire        (entry_retire),
@@ -421,8 +423,7 @@ module grf_lq (
       .issue_misaligned    (issue_misaligned),
       .issue_bypass        (issue_bypass),
       .sel_pick            (sel_pick),
-      .result_ok           (result_ok),
-      .dp_ld_res_idx_s3    (dp_ld_res_idx_s3),
+      .result_entry        (result_entry),
       .dp_ld_res_kind_s3   (dp_ld_res_kind_s3),
       .dp_ld_res_cause_s3  (dp_ld_res_cause_s3),
       .dp_ld_res_exc_s3    (dp_ld_res_exc_s3),
@@ -456,7 +457,8 @@ module grf_lq (
       .entry_ready         (entry_ready),
       .entry_dev_wait      (entry_dev_wait),
       .entry_perf_open     (entry_perf_open),
-      .entry_cpl_ready     (entry_cpl_ready),
+      .entry_cpl_tso       (entry_cpl_tso),
+      .entry_cpl_wmo       (entry_cpl_wmo),
       .entry_rrb_elig      (entry_rrb_elig),
       .entry_squash_cand   (entry_squash_cand),
       .entry_mark_snp      (entry_mark_snp),
@@ -470,7 +472,7 @@ module grf_lq (
   grf_lq_sel u_sel (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .head                (head),
+      .from_head           (from_head),
       .entry_ready         (entry_ready & ~sqb_mask),
       .entry_remove        (entry_remove),
       .entry_rob           (entry_rob),
@@ -502,14 +504,14 @@ module grf_lq (
       .lq_ld_oldest_s0     (lq_ld_oldest_s0),
       .sel_pick            (sel_pick),
       .issue_bypass        (issue_bypass),
-      .result_ok           (result_ok)
+      .result_entry        (result_entry)
   );
 
   grf_lq_cpl u_cpl (
       .clk                 (clk),
       .rst_n               (rst_n),
       .head                (head),
-      .head_next           (head_next),
+      .from_head           (from_head),
       .entry_valid         (entry_valid),
       .entry_alloc         (entry_alloc),
       .entry_retire        (entry_retire),
@@ -522,9 +524,11 @@ module grf_lq (
       .entry_way           (entry_way),
       .entry_exc           (entry_exc),
       .entry_wr_ok         (entry_wr_ok),
+      .entry_wr_open       (entry_wr_open),
       .entry_dev_wait      (entry_dev_wait),
       .entry_perf_open     (entry_perf_open),
-      .entry_cpl_ready     (entry_cpl_ready),
+      .entry_cpl_tso       (entry_cpl_tso),
+      .entry_cpl_wmo       (entry_cpl_wmo),
       .entry_rrb_elig      (entry_rrb_elig),
       .entry_squash_cand   (entry_squash_cand),
       .entry_mark_snp      (entry_mark_snp),
