@@ -212,8 +212,11 @@ timing work on the landed design.
      - RRB_FULL stayed 0 while four loads waited for an entry with all
        sixteen entries in use, because only refused SB drains were counted.
      - low
-     - See the known issues until the fix lands.
-     - make test-top-rrb-full
+     - The RRB counts every refused request of either port, every boundary,
+       and every cycle in which the LQ holds a candidate back because the
+       open release group is full.
+     - make test-top-rrb-full; RRB unit test of the refusal counts (make
+       test-rrb)
    * - DR-21
      - One write released two parked snoops. The second met an in-order drain
        of its line entering d0 while it was in m0, went round the

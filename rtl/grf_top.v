@@ -323,6 +323,7 @@ module grf_top (
   wire [5:0] lq_ld_way_s0;
   wire [1:0] lq_ld_oldest_s0;
   wire lq_rrb_valid;
+  wire lq_rrb_held;
   wire [37:0] lq_rrb_line;
   wire [2:0] lq_rrb_way;
   wire [7:0] lq_rrb_ptr;
@@ -790,6 +791,7 @@ module grf_top (
       .dp_vicq_valid_m1(dp_vicq_valid_m1),
       .dp_vicq_set_m1(dp_vicq_set_m1),
       .lq_rrb_valid(lq_rrb_valid),
+      .lq_rrb_held(lq_rrb_held),
       .lq_rrb_line(lq_rrb_line),
       .lq_rrb_way(lq_rrb_way),
       .lq_rrb_ptr(lq_rrb_ptr),
@@ -1051,6 +1053,7 @@ module grf_top (
       .rrb_sb_grant_d0(rrb_sb_grant_d0),
       .sb_boundary_valid(sb_boundary_valid),
       .lq_rrb_valid(lq_rrb_valid),
+      .lq_rrb_held(lq_rrb_held),
       .lq_rrb_line(lq_rrb_line),
       .lq_rrb_way(lq_rrb_way),
       .lq_rrb_ptr(lq_rrb_ptr),

@@ -24,6 +24,7 @@ module grf_rrb_sva #(
     input logic                      rrb_sb_grant_d0,
     input logic                      sb_boundary_valid,
     input logic                      lq_rrb_valid,
+    input logic                      lq_rrb_held,
     input logic                      rrb_lq_grant,
     input logic [         SSN_W-1:0] sb_ssn_oldest,
     input logic                      sb_ssn_any,
@@ -133,7 +134,8 @@ module grf_rrb_sva #(
   // RRB_FULL: every refused request and every boundary, a cycle later
   logic entry_refused;
   assign entry_refused = (sb_rrb_valid_d0 && !rrb_sb_grant_d0) ||
-                         (lq_rrb_valid && !sq_flush_valid && !rrb_lq_grant) || sb_boundary_valid;
+                         ((lq_rrb_valid && !rrb_lq_grant || lq_rrb_held) && !sq_flush_valid) ||
+                         sb_boundary_valid;
 
   a_ev_full :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 rrb_ev_full == $past(entry_refused))

@@ -84,6 +84,7 @@ module grf_lq (
     dp_vicq_valid_m1,
     dp_vicq_set_m1,
     lq_rrb_valid,
+    lq_rrb_held,
     lq_rrb_line,
     lq_rrb_way,
     lq_rrb_ptr,
@@ -227,6 +228,7 @@ module grf_lq (
 
   // request reorder buffer
   output lq_rrb_valid;
+  output lq_rrb_held;
   output [LINE_W-1:0] lq_rrb_line;
   output [WAY_W-1:0] lq_rrb_way;
   output [SSN_W-1:0] lq_rrb_ptr;
@@ -564,6 +566,7 @@ module grf_lq (
       .lsu_squash_valid    (lsu_squash_valid),
       .lsu_squash_rob      (lsu_squash_rob),
       .lq_rrb_valid        (lq_rrb_valid),
+      .lq_rrb_held         (lq_rrb_held),
       .lq_rrb_line         (lq_rrb_line),
       .lq_rrb_way          (lq_rrb_way),
       .lq_rrb_ptr          (lq_rrb_ptr),

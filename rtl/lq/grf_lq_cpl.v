@@ -59,6 +59,7 @@ module grf_lq_cpl (
     lsu_squash_valid,
     lsu_squash_rob,
     lq_rrb_valid,
+    lq_rrb_held,
     lq_rrb_line,
     lq_rrb_way,
     lq_rrb_ptr,
@@ -151,6 +152,7 @@ module grf_lq_cpl (
   output reg lsu_squash_valid;
   output reg [ROB_W-1:0] lsu_squash_rob;
   output lq_rrb_valid;
+  output lq_rrb_held;
   output [LINE_W-1:0] lq_rrb_line;
   output [WAY_W-1:0] lq_rrb_way;
   output [SSN_W-1:0] lq_rrb_ptr;
@@ -384,10 +386,13 @@ module grf_lq_cpl (
   // the registered view, so that no entry is made for a load whose older
   // stores are already written. Such an entry would stretch the answer time
   // of a snoop parked on it.
-  assign lq_rrb_valid = cand_valid_q && entry_perf_open[cand_idx_q] && !sqb_mask[cand_idx_q] &&
-                        !squash_block[cand_idx_q] &&
-                        entry_wr_open[cand_idx_q] && rrb_mode && !rrb_group_full &&
-                        !core_flush_valid && !line_in_flight;
+  wire rrb_want = cand_valid_q && entry_perf_open[cand_idx_q] && !sqb_mask[cand_idx_q] &&
+                  !squash_block[cand_idx_q] && entry_wr_open[cand_idx_q] && rrb_mode &&
+                  !core_flush_valid && !line_in_flight;
+
+  // A candidate held back by a full release group is reported for RRB_FULL
+  assign lq_rrb_valid = rrb_want && !rrb_group_full;
+  assign lq_rrb_held = rrb_want && rrb_group_full;
   assign lq_rrb_line = cand_line_q;
   assign lq_rrb_way = cand_way_q;
   assign lq_rrb_ptr = cand_ptr_q;

@@ -16,6 +16,7 @@ module grf_rrb (
     rrb_sb_grant_d0,
     sb_boundary_valid,
     lq_rrb_valid,
+    lq_rrb_held,
     lq_rrb_line,
     lq_rrb_way,
     lq_rrb_ptr,
@@ -103,6 +104,7 @@ module grf_rrb (
   output rrb_sb_grant_d0;
   input sb_boundary_valid;
   input lq_rrb_valid;
+  input lq_rrb_held;
   input [LINE_W-1:0] lq_rrb_line;
   input [WAY_W-1:0] lq_rrb_way;
   input [SSN_W-1:0] lq_rrb_ptr;
@@ -314,10 +316,10 @@ module grf_rrb (
   assign rrb_full = &entry_valid;
 
   // Every refusal counts as RRB_FULL, and so does a boundary, since its drain
-  // wanted an entry. A load in a flush cycle is left out because the flush
-  // may remove it.
+  // wanted an entry, and a load the LQ holds back while the group is full. A
+  // load in a flush cycle is left out because the flush may remove it.
   wire sb_refused = sb_rrb_valid_d0 && !rrb_sb_grant_d0;
-  wire lq_refused = lq_rrb_valid && !sq_flush_valid && !rrb_lq_grant;
+  wire lq_refused = (lq_rrb_valid && !rrb_lq_grant || lq_rrb_held) && !sq_flush_valid;
   wire entry_refused = sb_refused || lq_refused || sb_boundary_valid;
 
   always @(posedge clk or negedge rst_n) begin

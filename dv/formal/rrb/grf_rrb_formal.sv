@@ -109,6 +109,7 @@ module grf_rrb_formal (
       .rrb_sb_grant_d0       (rrb_sb_grant_d0),
       .sb_boundary_valid     (sb_boundary_valid),
       .lq_rrb_valid          (lq_rrb_valid),
+      .lq_rrb_held           (1'b0),
       .lq_rrb_line           (lq_rrb_line),
       .lq_rrb_way            (lq_rrb_way[GRF_WAY_W-1:0]),
       .lq_rrb_ptr            (lq_rrb_ptr[SSN_W-1:0]),

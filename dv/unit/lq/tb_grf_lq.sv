@@ -103,6 +103,7 @@ module tb_grf_lq;
   logic dp_vicq_valid_m1;
   logic [5:0] dp_vicq_set_m1;
   logic lq_rrb_valid;
+  logic lq_rrb_held;
   logic [37:0] lq_rrb_line;
   logic [2:0] lq_rrb_way;
   logic [7:0] lq_rrb_ptr;
@@ -214,6 +215,7 @@ module tb_grf_lq;
       .dp_vicq_valid_m1        (dp_vicq_valid_m1),
       .dp_vicq_set_m1          (dp_vicq_set_m1),
       .lq_rrb_valid            (lq_rrb_valid),
+      .lq_rrb_held             (lq_rrb_held),
       .lq_rrb_line             (lq_rrb_line),
       .lq_rrb_way              (lq_rrb_way),
       .lq_rrb_ptr              (lq_rrb_ptr),

@@ -29,6 +29,7 @@ typedef struct {
   bit [SSN_W-1:0]  sb_ptr;
   bit              boundary;
   bit              lq_valid;
+  bit              lq_held;
   bit [LINE_W-1:0] lq_line;
   bit [WAY_W-1:0]  lq_way;
   bit [SSN_W-1:0]  lq_ptr;
@@ -306,7 +307,7 @@ class rrb_model;
 
     // RRB_FULL: any refusal of either port, and a boundary
     refused = (req_a.valid && !req_a.grant) || (in.lq_valid && !in.flush && !out.lq_grant) ||
-              in.boundary;
+              (in.lq_held && !in.flush) || in.boundary;
   endfunction
 
   // --------------------------------------------------------------------------
