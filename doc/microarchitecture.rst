@@ -882,6 +882,21 @@ dp_pf_issued            1                 probe missed and an MSHR was allocated
 dp_pf_dropped           1                 probe dropped (hit, MSHR limit or pinned victim)
 ======================  ================  ==================================================
 
+The stream table of grf_pf is clocked through its own clock gate. The
+prefetcher is used in a cycle in which any of the following is high:
+
+* a training event (either bit of ``dp_pf_train_valid_s3``, whether or not the
+  prefetcher is enabled),
+* a probe offered (``pf_req_valid``, taken or not),
+* a probe result (``dp_pf_issued`` or ``dp_pf_dropped``).
+
+The table's enable drops after GRF_IDLE_GATE_CYCLES cycles without use, and
+``pf_clk_gated`` is high from the next cycle, so a last use in cycle t gives
+``pf_clk_gated`` high first in cycle t + 17. A use reopens the enable in its
+own cycle, one cycle before the table is written, so gating adds no latency.
+``dp_pf_used_valid`` is not a use because it reaches only the throttle, which
+is not gated.
+
 4.16 Ownership probes (grf_sb to grf_dpipe)
 -------------------------------------------
 

@@ -59,9 +59,6 @@ module grf_pf (
 
   output reg pf_clk_gated;
 
-  // Only issued prefetches are judged for accuracy
-  wire unused_dropped = dp_pf_dropped;
-
   // --------------------------------------------------------------------------
   // Training queue
   // --------------------------------------------------------------------------
@@ -118,10 +115,13 @@ module grf_pf (
   // Clock gate of the stream table
   // --------------------------------------------------------------------------
 
-  // The table changes only on a training event or an issue, and the enable is
-  // taken from those directly so that it is open in the cycle of the write.
+  // Prefetcher use is a training event, a probe offered or a probe result.
+  // The count starts at one in the cycle after a use, so the enable drops
+  // after exactly IDLE_LIMIT idle cycles. Table writes (tq_pop, engine_fire)
+  // follow a use by at most one cycle and hold the enable open themselves.
   reg [IDLE_W-1:0] idle_q;
-  wire activity = tq_pop | engine_fire;
+  wire used = (|dp_pf_train_valid_s3) | pf_req_valid | dp_pf_issued | dp_pf_dropped;
+  wire activity = used | tq_pop | engine_fire;
   wire gate_enable = activity | (idle_q < IDLE_LIMIT) | ~regs_en_clkgate;
   wire clk_table;
 
@@ -130,8 +130,8 @@ module grf_pf (
       idle_q       <= {IDLE_W{1'b0}};
       pf_clk_gated <= 1'b0;
     end else begin
-      if (activity) begin
-        idle_q <= {IDLE_W{1'b0}};
+      if (used) begin
+        idle_q <= {{(IDLE_W - 1) {1'b0}}, 1'b1};
       end else if (idle_q < IDLE_LIMIT) begin
         idle_q <= idle_q + 1'b1;
       end

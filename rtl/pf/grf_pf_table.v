@@ -154,41 +154,122 @@ module grf_pf_table (
     end
   end
 
-  // Degree for this stream: full when saturated, one line at half confidence
-  reg [DEG_W-1:0] want;
+  // --------------------------------------------------------------------------
+  // Start of a run, per entry
+  // --------------------------------------------------------------------------
+
+  // Every entry works out its own start for both outcomes of the stride check
+  // from its stored fields, in parallel with the page compare, so that only a
+  // one-hot select follows the compare. A stride that is replaced starts no
+  // run (its confidence becomes 1), so a start always uses the stored stride.
+  integer lane;
+  reg [N-1:0] match_entry;
+  reg [N-1:0] moved_entry;
+  reg [N-1:0] start_match_entry;
+  reg [N-1:0] start_other_entry;
+  reg [OFF_W-1:0] off_match_entry[0:N-1];
+  reg [OFF_W-1:0] off_other_entry[0:N-1];
+  reg [DEG_W-1:0] count_match_entry[0:N-1];
+  reg [DEG_W-1:0] count_other_entry[0:N-1];
+
+  reg [STRIDE_W-1:0] expect_line;
+  reg [1:0] conf_match;
+  reg [1:0] conf_other;
+  reg [RUN_W-1:0] run_match;
+  reg [DEG_W-1:0] want_match;
+  reg [DEG_W-1:0] want_other;
+  reg [POS_W-1:0] stride_entry;
+  reg [POS_W-1:0] ahead_match;
+  reg [POS_W-1:0] line_match;
+  reg [POS_W-1:0] line_other;
+
   always @(*) begin
-    if (new_conf == CONF_MAX) begin
-      want = degree;
-    end else if (new_conf == CONF_HALF && degree != {DEG_W{1'b0}}) begin
-      want = {{(DEG_W - 1) {1'b0}}, 1'b1};
-    end else begin
-      want = {DEG_W{1'b0}};
+    for (lane = 0; lane < N; lane = lane + 1) begin
+      // Stride check
+      expect_line = {1'b0, last_q[lane]} + stride_q[lane];
+      match_entry[lane] = ({1'b0, off} == expect_line);
+      moved_entry[lane] = (off != last_q[lane]);
+
+      // Confidence and run
+      conf_match = (conf_q[lane] == CONF_MAX) ? CONF_MAX : conf_q[lane] + 1'b1;
+      conf_other = (conf_q[lane] == 2'd0) ? 2'd1 : conf_q[lane] - 1'b1;
+      run_match = (run_q[lane] == {RUN_W{1'b0}}) ? {RUN_W{1'b0}} : run_q[lane] - 1'b1;
+      want_match = want_for(conf_match, degree);
+      want_other = want_for(conf_other, degree);
+
+      // First line not yet asked for
+      stride_entry = {{(POS_W - STRIDE_W) {stride_q[lane][STRIDE_W-1]}}, stride_q[lane]};
+      case (run_match[1:0])
+        2'd0: ahead_match = stride_entry;
+        2'd1: ahead_match = stride_entry << 1;
+        2'd2: ahead_match = (stride_entry << 1) + stride_entry;
+        default: ahead_match = stride_entry << 2;
+      endcase
+      line_match = {{(POS_W - OFF_W) {1'b0}}, off} + ahead_match;
+      line_other = {{(POS_W - OFF_W) {1'b0}}, off} + stride_entry;
+
+      start_match_entry[lane] = (want_match > run_match) &
+          (line_match[POS_W-1:OFF_W] == {(POS_W - OFF_W) {1'b0}});
+      start_other_entry[lane] = (want_other != {DEG_W{1'b0}}) &
+          (line_other[POS_W-1:OFF_W] == {(POS_W - OFF_W) {1'b0}});
+      off_match_entry[lane] = line_match[OFF_W-1:0];
+      off_other_entry[lane] = line_other[OFF_W-1:0];
+      count_match_entry[lane] = want_match - run_match;
+      count_other_entry[lane] = want_other;
     end
   end
 
-  // First line not yet asked for: off + (run + 1) * stride
-  wire [POS_W-1:0] stride_wide = {{(POS_W - STRIDE_W) {new_stride[STRIDE_W-1]}}, new_stride};
-  reg  [POS_W-1:0] ahead;
+  // Degree for a stream: full when saturated, one line at half confidence
+  function [DEG_W-1:0] want_for;
+    input [1:0] conf;
+    input [DEG_W-1:0] full;
+    begin
+      if (conf == CONF_MAX) begin
+        want_for = full;
+      end else if (conf == CONF_HALF && full != {DEG_W{1'b0}}) begin
+        want_for = {{(DEG_W - 1) {1'b0}}, 1'b1};
+      end else begin
+        want_for = {DEG_W{1'b0}};
+      end
+    end
+  endfunction
+
+  // Hit select
+  reg start_match;
+  reg start_other;
+  reg [OFF_W-1:0] off_match;
+  reg [OFF_W-1:0] off_other;
+  reg [DEG_W-1:0] count_match;
+  reg [DEG_W-1:0] count_other;
+
   always @(*) begin
-    case (new_run[1:0])
-      2'd0: ahead = stride_wide;
-      2'd1: ahead = stride_wide << 1;
-      2'd2: ahead = (stride_wide << 1) + stride_wide;
-      default: ahead = stride_wide << 2;
-    endcase
+    start_match = 1'b0;
+    start_other = 1'b0;
+    off_match   = {OFF_W{1'b0}};
+    off_other   = {OFF_W{1'b0}};
+    count_match = {DEG_W{1'b0}};
+    count_other = {DEG_W{1'b0}};
+    for (lane = 0; lane < N; lane = lane + 1) begin
+      if (hit[lane]) begin
+        start_match = start_match | start_match_entry[lane];
+        start_other = start_other | start_other_entry[lane];
+        off_match   = off_match | off_match_entry[lane];
+        off_other   = off_other | off_other_entry[lane];
+        count_match = count_match | count_match_entry[lane];
+        count_other = count_other | count_other_entry[lane];
+      end
+    end
   end
 
-  wire [POS_W-1:0] first = {{(POS_W - OFF_W) {1'b0}}, off} + ahead;
-  wire in_page = (first[POS_W-1:OFF_W] == {(POS_W - OFF_W) {1'b0}});
-  wire [DEG_W-1:0] run_wide = new_run;
-  wire more = (want > run_wide);
+  wire match_fast = |(hit & match_entry);
+  wire moved_fast = |(hit & moved_entry);
 
-  assign start_valid = update & more & in_page;
+  assign start_valid = train_hit & moved_fast & (match_fast ? start_match : start_other);
   assign start_idx = hit_idx;
   assign start_page = page;
-  assign start_off = first[OFF_W-1:0];
-  assign start_stride = new_stride;
-  assign start_count = want - run_wide;
+  assign start_off = match_fast ? off_match : off_other;
+  assign start_stride = hit_stride;
+  assign start_count = match_fast ? count_match : count_other;
 
   // A changed stride or a reused entry ends the engine's run on that stream
   assign engine_kill = engine_valid & ((update & ~match & (engine_idx == hit_idx)) |

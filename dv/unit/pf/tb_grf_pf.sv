@@ -142,15 +142,16 @@ module tb_grf_pf;
     if (regs_en_clkgate != clkgate_last) clkgate_change = cycle;
     clkgate_last = regs_en_clkgate;
 
-    // Clock gate: the flag shows the gate of the cycle before, which closes
-    // only after the idle count and never while gating is disabled
+    // Clock gate: the flag rises after exactly IDLE_GATE idle cycles, never
+    // while gating is disabled. Use is a training event, a probe offered or a
+    // probe result.
     if (pf_clk_gated === 1'b1) begin
       stat_gated++;
       if (cycle - clkgate_change <= 2 ? 0 : !regs_en_clkgate)
         fail("table clock gated with gating disabled");
-      if (cycle - last_activity <= IDLE_GATE + 1) fail("table clock gated too early");
+      if (cycle - last_activity <= IDLE_GATE) fail("table clock gated too early");
     end
-    if (regs_en_clkgate && cycle - clkgate_change > 2 && pf_clk_gated !== 1'b1 && cycle - last_activity > IDLE_GATE + 4)
+    if (regs_en_clkgate && cycle - clkgate_change > 2 && pf_clk_gated !== 1'b1 && cycle - last_activity > IDLE_GATE)
       fail($sformatf(
            "table clock not gated after the idle count (activity %0d, gating on %0d)",
            last_activity,
@@ -195,6 +196,8 @@ module tb_grf_pf;
       end
     end
     if (queued_events > 4) queued_events = 4;
+    if (dp_pf_train_valid_s3 != 0 || pf_req_valid === 1'b1 || dp_pf_issued || dp_pf_dropped)
+      active = 1;
     if (active) last_activity = cycle;
     en_last = regs_en_prefetch;
   endtask
