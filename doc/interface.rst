@@ -345,7 +345,9 @@ GRF_EXC_ACCESS; on a store it sets ERR_STATUS.DEV_ST.
 The APB port (``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_paddr``
 [11:0], ``apb_pwdata`` [31:0], ``apb_prdata``, ``apb_pready``,
 ``apb_pslverr``) runs on ``clk``. Every access completes in its access phase
-with no wait states. An unmapped address returns PSLVERR and reads zero.
+with no wait states. The address, PWRITE and PWDATA are sampled in the setup
+phase, and a write takes effect at the end of its access phase. An unmapped
+address returns PSLVERR and reads zero.
 ``lsu_irq`` is high while any ERR_STATUS bit enabled in IRQ_EN is set.
 
 The register map is listed below.

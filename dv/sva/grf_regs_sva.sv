@@ -25,6 +25,7 @@ module grf_regs_sva #(
     input logic [ 1:0] irq_en,
     input logic        cnt_run,
     input logic        cnt_clear,
+    input logic        write_committed,
     input logic [47:0] counts           [EVENTS]
 );
 
@@ -67,6 +68,11 @@ module grf_regs_sva #(
       rst_n
   ) && apb_psel && apb_penable |-> apb_pready)
   else $error("grf_regs: wait state in an access phase");
+
+  // Writes are decoded in the setup phase and commit in the next cycle
+  a_write_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) write_committed |-> apb_psel && apb_penable && apb_pready)
+  else $error("grf_regs: setup phase of a write not followed by its access phase");
 
   a_error_reads_zero :
   assert property (@(posedge clk) disable iff (!rst_n) apb_psel && apb_penable && apb_pslverr |-> apb_prdata == 0)
@@ -154,5 +160,6 @@ bind grf_regs grf_regs_sva #(
     .irq_en           (irq_en_q),
     .cnt_run          (cnt_run_q),
     .cnt_clear        (cnt_clear),
+    .write_committed  (|write_sel_q),
     .counts           (u_cnt.count_q)
 );

@@ -138,12 +138,22 @@ module grf_regs (
   // Decode
   // --------------------------------------------------------------------------
 
-  // Reads are taken in the setup phase so that PRDATA and PSLVERR come from
-  // flops in the access phase; writes take effect at the end of the access phase.
+  // Reads and the write decode are both taken in the setup phase, where APB
+  // already holds PADDR, PWRITE and PWDATA. A write then commits from flops
+  // in the access phase that always follows, so no APB input reaches the
+  // counters or the control registers combinationally.
+  localparam integer WR_MODE = 0;
+  localparam integer WR_ENABLE = 1;
+  localparam integer WR_POWER = 2;
+  localparam integer WR_ERR = 3;
+  localparam integer WR_IRQ_EN = 4;
+  localparam integer WR_CNT_CTRL = 5;
+  localparam integer WR_N = 6;
+  localparam integer WDATA_W = 4;
+
   wire setup = apb_psel & ~apb_penable;
+  wire setup_write = setup & apb_pwrite;
   wire unused_wdata = &apb_pwdata[PDW-1:4];
-  wire access = apb_psel & apb_penable & apb_pready;
-  wire write = access & apb_pwrite;
   wire aligned = (apb_paddr[1:0] == 2'b00);
   wire in_ctrl = aligned & (apb_paddr <= GRF_REG_CNT_CTRL);
   wire in_cnt = aligned & (apb_paddr >= GRF_REG_CNT_BASE) & (apb_paddr < CNT_END);
@@ -151,12 +161,37 @@ module grf_regs (
   wire [EV_IDX_W-1:0] cnt_idx = apb_paddr[EV_IDX_W+2:3];
   wire cnt_high = apb_paddr[2];
 
-  wire wr_mode = write & (apb_paddr == GRF_REG_MODE);
-  wire wr_enable = write & (apb_paddr == GRF_REG_ENABLE);
-  wire wr_power = write & (apb_paddr == GRF_REG_POWER);
-  wire wr_err = write & (apb_paddr == GRF_REG_ERR_STAT);
-  wire wr_irq_en = write & (apb_paddr == GRF_REG_IRQ_EN);
-  wire wr_cnt_ctrl = write & (apb_paddr == GRF_REG_CNT_CTRL);
+  wire [WR_N-1:0] write_decode;
+  assign write_decode[WR_MODE]     = setup_write & (apb_paddr == GRF_REG_MODE);
+  assign write_decode[WR_ENABLE]   = setup_write & (apb_paddr == GRF_REG_ENABLE);
+  assign write_decode[WR_POWER]    = setup_write & (apb_paddr == GRF_REG_POWER);
+  assign write_decode[WR_ERR]      = setup_write & (apb_paddr == GRF_REG_ERR_STAT);
+  assign write_decode[WR_IRQ_EN]   = setup_write & (apb_paddr == GRF_REG_IRQ_EN);
+  assign write_decode[WR_CNT_CTRL] = setup_write & (apb_paddr == GRF_REG_CNT_CTRL);
+
+  // Setup-phase write decode
+  reg [WR_N-1:0] write_sel_q;
+  reg [WDATA_W-1:0] wdata_q;
+  reg cnt_clear_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_sel_q <= {WR_N{1'b0}};
+      wdata_q     <= {WDATA_W{1'b0}};
+      cnt_clear_q <= 1'b0;
+    end else begin
+      write_sel_q <= write_decode;
+      cnt_clear_q <= write_decode[WR_CNT_CTRL] & apb_pwdata[1];
+      if (setup_write) wdata_q <= apb_pwdata[WDATA_W-1:0];
+    end
+  end
+
+  wire wr_mode = write_sel_q[WR_MODE];
+  wire wr_enable = write_sel_q[WR_ENABLE];
+  wire wr_power = write_sel_q[WR_POWER];
+  wire wr_err = write_sel_q[WR_ERR];
+  wire wr_irq_en = write_sel_q[WR_IRQ_EN];
+  wire wr_cnt_ctrl = write_sel_q[WR_CNT_CTRL];
 
   // --------------------------------------------------------------------------
   // Mode
@@ -164,8 +199,7 @@ module grf_regs (
 
   reg [1:0] mode_req_q;
 
-  wire [1:0] mode_req_next = (wr_mode & (apb_pwdata[1:0] != MODE_IGNORED)) ?
-      apb_pwdata[1:0] : mode_req_q;
+  wire [1:0] mode_req_next = (wr_mode & (wdata_q[1:0] != MODE_IGNORED)) ? wdata_q[1:0] : mode_req_q;
   wire mode_apply = (mode_req_q != regs_mode_active) & sb_empty & rrb_empty;
   wire [1:0] mode_active_next = mode_apply ? mode_req_q : regs_mode_active;
 
@@ -188,8 +222,8 @@ module grf_regs (
   reg [3:0] enable_q;
   reg power_force_q;
 
-  wire [3:0] enable_next = wr_enable ? apb_pwdata[3:0] : enable_q;
-  wire power_force_next = wr_power ? apb_pwdata[0] : power_force_q;
+  wire [3:0] enable_next = wr_enable ? wdata_q[3:0] : enable_q;
+  wire power_force_next = wr_power ? wdata_q[0] : power_force_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -227,13 +261,13 @@ module grf_regs (
   reg [AW-1:0] err_addr_q;
   reg [ERR_W-1:0] irq_en_q;
 
-  wire [ERR_W-1:0] err_clear = wr_err ? apb_pwdata[ERR_W-1:0] : {ERR_W{1'b0}};
+  wire [ERR_W-1:0] err_clear = wr_err ? wdata_q[ERR_W-1:0] : {ERR_W{1'b0}};
   wire [ERR_W-1:0] err_kept = err_status_q & ~err_clear;
   wire [ERR_W-1:0] err_set;
   assign err_set[GRF_ERR_ST_DROP] = sb_err_drop_valid;
   assign err_set[GRF_ERR_DEV_ST]  = atom_err_dev_valid;
   wire [ERR_W-1:0] err_next = err_kept | err_set;
-  wire [ERR_W-1:0] irq_en_next = wr_irq_en ? apb_pwdata[ERR_W-1:0] : irq_en_q;
+  wire [ERR_W-1:0] irq_en_next = wr_irq_en ? wdata_q[ERR_W-1:0] : irq_en_q;
 
   // The address is kept from the first error after ERR_STATUS was clear
   wire err_record = (err_kept == {ERR_W{1'b0}}) & (|err_set);
@@ -261,7 +295,7 @@ module grf_regs (
   reg cnt_run_q;
   reg [HIGH_W-1:0] cnt_latch_q;
   wire [CNT_W-1:0] cnt_value;
-  wire cnt_clear = wr_cnt_ctrl & apb_pwdata[1];
+  wire cnt_clear = cnt_clear_q;
   wire cnt_read_low = setup & ~apb_pwrite & in_cnt & ~cnt_high;
 
   always @(posedge clk or negedge rst_n) begin
@@ -269,7 +303,7 @@ module grf_regs (
       cnt_run_q   <= 1'b1;
       cnt_latch_q <= {HIGH_W{1'b0}};
     end else begin
-      if (wr_cnt_ctrl) cnt_run_q <= apb_pwdata[0];
+      if (wr_cnt_ctrl) cnt_run_q <= wdata_q[0];
       if (cnt_clear) begin
         cnt_latch_q <= {HIGH_W{1'b0}};
       end else if (cnt_read_low) begin

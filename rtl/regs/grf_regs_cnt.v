@@ -128,6 +128,10 @@ module grf_regs_cnt (
   wire [CNT_W-1:0] park_wide = {{(CNT_W - LAT_W) {1'b0}}, park_lat_q};
   wire [CNT_W-1:0] busy_wide = {{(CNT_W - BUSY_W) {1'b0}}, busy_q};
 
+  // Stopping masks the increments instead of holding every counter, so that
+  // cnt_run loads a few gates rather than the enable of every counter bit.
+  wire [EV_N*INC_W-1:0] inc_run = inc_q & {(EV_N * INC_W) {cnt_run}};
+
   integer ev;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,14 +142,14 @@ module grf_regs_cnt (
       for (ev = 0; ev < EV_N; ev = ev + 1) begin
         count_q[ev] <= {CNT_W{1'b0}};
       end
-    end else if (cnt_run) begin
+    end else begin
       for (ev = 0; ev < EV_N; ev = ev + 1) begin
         if (ev == GRF_EV_PARK_WORST) begin
-          if (park_lat_valid_q && count_q[ev] < park_wide) count_q[ev] <= park_wide;
+          if (cnt_run && park_lat_valid_q && count_q[ev] < park_wide) count_q[ev] <= park_wide;
         end else if (ev == GRF_EV_MISS_MAX) begin
-          if (count_q[ev] < busy_wide) count_q[ev] <= busy_wide;
+          if (cnt_run && count_q[ev] < busy_wide) count_q[ev] <= busy_wide;
         end else begin
-          count_q[ev] <= count_q[ev] + {{(CNT_W - INC_W) {1'b0}}, inc_q[ev*INC_W+:INC_W]};
+          count_q[ev] <= count_q[ev] + {{(CNT_W - INC_W) {1'b0}}, inc_run[ev*INC_W+:INC_W]};
         end
       end
     end
