@@ -128,6 +128,29 @@ module grf_regs_cnt (
   wire [CNT_W-1:0] park_wide = {{(CNT_W - LAT_W) {1'b0}}, park_lat_q};
   wire [CNT_W-1:0] busy_wide = {{(CNT_W - BUSY_W) {1'b0}}, busy_q};
 
+  // Counters add in three segments with the upper two incremented ahead and
+  // picked by the carry, to avoid a 48-bit ripple chain from the increment.
+  localparam integer SEG_W = 16;
+  localparam integer TOP_W = CNT_W - 2 * SEG_W;
+
+  function [CNT_W-1:0] count_add;
+    input [CNT_W-1:0] value;
+    input [INC_W-1:0] inc;
+    reg [SEG_W:0] low_sum;
+    reg [SEG_W-1:0] mid;
+    reg [TOP_W-1:0] top;
+    reg mid_carry;
+    begin
+      low_sum = {1'b0, value[SEG_W-1:0]} + {{(SEG_W + 1 - INC_W) {1'b0}}, inc};
+      mid = value[2*SEG_W-1:SEG_W];
+      top = value[CNT_W-1:2*SEG_W];
+      mid_carry = low_sum[SEG_W] & (&mid);
+      count_add = {
+        mid_carry ? top + 1'b1 : top, low_sum[SEG_W] ? mid + 1'b1 : mid, low_sum[SEG_W-1:0]
+      };
+    end
+  endfunction
+
   // Stopping masks the increments instead of holding every counter, so that
   // cnt_run loads a few gates rather than the enable of every counter bit.
   wire [EV_N*INC_W-1:0] inc_run = inc_q & {(EV_N * INC_W) {cnt_run}};
@@ -149,7 +172,7 @@ module grf_regs_cnt (
         end else if (ev == GRF_EV_MISS_MAX) begin
           if (cnt_run && count_q[ev] < busy_wide) count_q[ev] <= busy_wide;
         end else begin
-          count_q[ev] <= count_q[ev] + {{(CNT_W - INC_W) {1'b0}}, inc_run[ev*INC_W+:INC_W]};
+          count_q[ev] <= count_add(count_q[ev], inc_run[ev*INC_W+:INC_W]);
         end
       end
     end
