@@ -165,6 +165,7 @@ module grf_pf_table (
   integer lane;
   reg [N-1:0] match_entry;
   reg [N-1:0] moved_entry;
+  reg [N-1:0] confident_entry;
   reg [N-1:0] start_match_entry;
   reg [N-1:0] start_other_entry;
   reg [OFF_W-1:0] off_match_entry[0:N-1];
@@ -189,6 +190,9 @@ module grf_pf_table (
       expect_line = {1'b0, last_q[lane]} + stride_q[lane];
       match_entry[lane] = ({1'b0, off} == expect_line);
       moved_entry[lane] = (off != last_q[lane]);
+
+      // A matching stride saturates from a confidence of 2 or more
+      confident_entry[lane] = conf_q[lane][1];
 
       // Confidence and run
       conf_match = (conf_q[lane] == CONF_MAX) ? CONF_MAX : conf_q[lane] + 1'b1;
@@ -263,8 +267,9 @@ module grf_pf_table (
 
   wire match_fast = |(hit & match_entry);
   wire moved_fast = |(hit & moved_entry);
+  wire update_fast = train_hit & moved_fast;
 
-  assign start_valid = train_hit & moved_fast & (match_fast ? start_match : start_other);
+  assign start_valid = update_fast & (match_fast ? start_match : start_other);
   assign start_idx = hit_idx;
   assign start_page = page;
   assign start_off = match_fast ? off_match : off_other;
@@ -272,11 +277,11 @@ module grf_pf_table (
   assign start_count = match_fast ? count_match : count_other;
 
   // A changed stride or a reused entry ends the engine's run on that stream
-  assign engine_kill = engine_valid & ((update & ~match & (engine_idx == hit_idx)) |
+  assign engine_kill = engine_valid & ((update_fast & ~match_fast & (engine_idx == hit_idx)) |
       (allocate & (engine_idx == victim_idx)));
 
-  assign predict_hit = update & match & (new_conf == CONF_MAX);
-  assign predict_miss = update & ~match;
+  assign predict_hit = update_fast & (|(hit & match_entry & confident_entry));
+  assign predict_miss = update_fast & ~match_fast;
 
   // --------------------------------------------------------------------------
   // State update
