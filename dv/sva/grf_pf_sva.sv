@@ -18,6 +18,7 @@ module grf_pf_sva #(
     input logic               push0,
     input logic               push1,
     input logic               gate_enable,
+    input logic               used,
     input logic               engine_fire,
     input logic               start_valid,
     input logic [        2:0] engine_count,
@@ -31,8 +32,17 @@ module grf_pf_sva #(
 
   localparam int TQ_DEPTH = 4;
   localparam int DEGREE_MAX = 4;
+  localparam int IDLE_GATE = 16;
 
   logic ages_distinct;
+  int   idle_run;
+
+  // Cycles since the last use, this one included
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) idle_run <= 0;
+    else if (used) idle_run <= 1;
+    else if (idle_run < IDLE_GATE) idle_run <= idle_run + 1;
+  end
   logic runs_bounded;
 
   always_comb begin
@@ -140,6 +150,14 @@ module grf_pf_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !regs_en_clkgate |-> gate_enable)
   else $error("grf_pf: table clock gated with gating off");
 
+  a_gate_open_on_use :
+  assert property (@(posedge clk) disable iff (!rst_n) used |-> gate_enable)
+  else $error("grf_pf: table clock gated in a cycle of use");
+
+  a_gate_idle_count :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_en_clkgate && !used |-> gate_enable == (idle_run < IDLE_GATE))
+  else $error("grf_pf: table clock gate not closed after exactly the idle count");
+
   a_gated_flag :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 pf_clk_gated == !$past(gate_enable))
   else $error("grf_pf: gate status does not follow the gate");
@@ -162,6 +180,7 @@ bind grf_pf grf_pf_sva #(
     .push0           (push0),
     .push1           (push1),
     .gate_enable     (gate_enable),
+    .used            (used),
     .engine_fire     (engine_fire),
     .start_valid     (start_valid),
     .engine_count    (engine_count_q),
