@@ -369,6 +369,11 @@ At 80 rounds it showed 7, so the count was raised to 640. The rule that both
 runs order their lines alike was added at the same time. The loop itself has
 not changed since it was first written down.
 
+Both runs are in TSO modes, so the trace of this test leaves out control
+dependencies, which order nothing in TSO that program order does not. Every
+spin load feeds a branch, and the lists would otherwise grow with every round
+until the trace reached several gigabytes.
+
 5.2 Squash classes of the lock hand-off
 ---------------------------------------
 
