@@ -36,6 +36,7 @@ module grf_dpipe_sva (
     input logic         rrb_snp_park_m1,
     input logic         dp_park_valid_m1,
     input logic         rrb_rel_valid,
+    input logic [ 37:0] rrb_rel_line,
     input logic         dp_rel_ready,
     input logic         mshr_mpf_valid,
     input logic         dp_mpf_ready,
@@ -171,6 +172,10 @@ module grf_dpipe_sva (
                    !(dp_snp_line_valid_m1 && dp_snp_line_m1 == sb_drn_line_d0) &&
                    !(dp_snp_line_valid_m2 && dp_snp_line_m2 == sb_drn_line_d0))
   else $error("grf_dpipe: drain taken while a snoop holds its line");
+
+  a_drain_not_under_release :
+  assert property (drain_take |-> !(rrb_rel_valid && rrb_rel_line == sb_drn_line_d0))
+  else $error("grf_dpipe: drain taken while a released snoop of its line is offered to m0");
 
   // Maintenance pipe sources
   a_rel_taken_valid :
@@ -336,6 +341,7 @@ bind grf_dpipe grf_dpipe_sva u_grf_dpipe_sva (
     .rrb_snp_park_m1     (rrb_snp_park_m1),
     .dp_park_valid_m1    (dp_park_valid_m1),
     .rrb_rel_valid       (rrb_rel_valid),
+    .rrb_rel_line        (rrb_rel_line),
     .dp_rel_ready        (dp_rel_ready),
     .mshr_mpf_valid      (mshr_mpf_valid),
     .dp_mpf_ready        (dp_mpf_ready),
@@ -407,6 +413,7 @@ module grf_dpipe_mp_sva (
     input logic [ 5:0] evict_set,
     input logic        out_data_use,
     input logic        mp_retry_m1,
+    input logic [ 2:0] mp_op_m1,
     input logic        hold_valid_q,
     input logic        gnt_retry,
     input logic [ 2:0] resp_count,
@@ -437,6 +444,11 @@ module grf_dpipe_mp_sva (
   a_hold_free :
   assert property (mp_retry_m1 |-> !hold_valid_q || gnt_retry)
   else $error("grf_dpipe_mp: second snoop held while the first waits");
+
+  // Drains wait in d0 for a released snoop of their line, so it never meets one
+  a_release_no_retry :
+  assert property (mp_retry_m1 |-> mp_op_m1 != 3'd1)
+  else $error("grf_dpipe_mp: released snoop sent round the pipe again");
 
   a_answer_room :
   assert property ({1'b0, resp_count} + snoops_in_flight <= 4'd4)
@@ -503,6 +515,7 @@ bind grf_dpipe_mp grf_dpipe_mp_sva u_grf_dpipe_mp_sva (
     .evict_set         (evict_set),
     .out_data_use      (out_bank != 8'd0),
     .mp_retry_m1       (mp_retry_m1),
+    .mp_op_m1          (mp_op_m1),
     .hold_valid_q      (hold_valid_q),
     .gnt_retry         (gnt_retry),
     .resp_count        (resp_count),

@@ -759,6 +759,8 @@ module grf_dpipe (
       .mp_upd_state_m2(mp_wr_state_m2),
       .hold_valid     (hold_valid),
       .hold_line      (hold_line),
+      .rrb_rel_valid  (rrb_rel_valid),
+      .rrb_rel_line   (rrb_rel_line),
       .drn_valid_d1   (drn_valid_d1),
       .drn_line_d1    (drn_line_d1),
       .dr_bank        (dr_bank),

@@ -50,6 +50,8 @@ module grf_dpipe_st (
     mp_upd_state_m2,
     hold_valid,
     hold_line,
+    rrb_rel_valid,
+    rrb_rel_line,
     drn_valid_d1,
     drn_line_d1,
     dr_bank,
@@ -137,6 +139,10 @@ module grf_dpipe_st (
   // Snoop waiting to re-enter m0
   input wire hold_valid;
   input wire [GRF_LINE_ADDR_W-1:0] hold_line;
+
+  // Released snoop offered to m0
+  input wire rrb_rel_valid;
+  input wire [GRF_LINE_ADDR_W-1:0] rrb_rel_line;
 
   // d1 for the snoop interlock
   output reg drn_valid_d1;
@@ -330,8 +336,16 @@ module grf_dpipe_st (
 
   // The maintenance pipe's banks of the next cycle are known now, so a drain
   // is taken only when its d1 write cannot meet them.
-  assign dp_drn_ready_d0 = !(|(drn_banks_d0 & mp_bank_next)) &&
-      !(hold_valid && hold_line == sb_drn_line_d0);
+  wire drn_bank_free_d0 = !(|(drn_banks_d0 & mp_bank_next));
+  wire drn_meets_hold_d0 = hold_valid && hold_line == sb_drn_line_d0;
+
+  // A drain to the line of a released snoop waits while the snoop is offered
+  // to m0, whether or not it is granted. Taken into d1, it would meet the
+  // snoop in m1 and send it round again past its answer bound. The request
+  // is used instead of the late grant to keep the compare off the arbiter.
+  wire drn_meets_rel_d0 = rrb_rel_valid && rrb_rel_line == sb_drn_line_d0;
+
+  assign dp_drn_ready_d0 = drn_bank_free_d0 && !drn_meets_hold_d0 && !drn_meets_rel_d0;
 
   wire drn_take_d0 = sb_drn_valid_d0 && dp_drn_ready_d0 && (!sb_rrb_valid_d0 || rrb_sb_grant_d0);
 
