@@ -582,7 +582,8 @@ snoop path depends on. They are listed below.
 * The home sends a snoop only with an SNP credit, with an id that is not
   out, and to a line that has no snoop out.
 * The home returns each RSP-out and DAT-out credit one cycle after the flit,
-  and may return more. CompAck is held until it is sent.
+  and may return a credit it holds earlier, but never one it does not hold.
+  CompAck is held until it is sent.
 * The oldest incomplete SSN only moves forward, by at most three a cycle. A
   flush keeps every complete store.
 * A load makes no RRB entry for a line under a snoop in m1 or m2, and the SB
@@ -614,15 +615,17 @@ repetition within that depth and is not a proof for longer runs.
 The park task lets the oldest-SSN report move only in the cycle after a
 drain's write, as the SB reports it, so its count starts one cycle after the
 releasing write and a response may leave at most 7 cycles after the first
-satisfied cycle. The task fails. In its counterexample two snoops park in
-the two entries of one release group and a drain write satisfies both
-pointers. The RRB hands back the other snoop first. When the snoop of line 1
-is in m0, an in-order drain to line 1 enters d0, meets the snoop in m1 and
-sends it round the pipe again, so its response leaves 9 cycles after the
-write. This is case P-6 of the protocol models: a drain in d0 must wait
-while a released snoop of its line is in m0, and the RTL does not yet make it
-wait. The task is registered as the test ``formal-snoop-park`` and listed in
-``KNOWN_FAILING``. ``a_parked_answer`` did not fire in test-top-random4 or test-top-litmus-rrb.
+satisfied cycle. The store pipe stand-in keeps rule P-6 of the protocol models
+as the store pipe does: a drain in d0 waits while a released snoop of its line
+is offered to m0. With that line taken out of a copy of the harness the task
+fails at step 13. A released snoop is offered to m0 while a retried snoop
+holds the pipe, and an in-order drain to its line enters d0 in that cycle and
+in the next, when the snoop is granted. The snoop meets the second drain in m1
+and goes round the pipe again, so its response leaves past the bound. The task
+passes to depth 20 (``make test-formal-snoop-park``). The proof covers the
+rule as the stand-in states it, and the store pipe's own form is checked in
+simulation by ``a_drain_not_under_release`` and ``a_release_no_retry``.
+``a_parked_answer`` did not fire in test-top-random4 or test-top-litmus-rrb.
 
 8 Status
 ========

@@ -15,8 +15,7 @@ formal-snoop:
 	@mkdir -p $(BUILD)/snoop/formal
 	timeout $(SNOOP_LIMIT) $(SBY) -f --prefix $(BUILD)/snoop/formal/snoop dv/formal/snoop/snoop.sby once cover
 
-# The parked-answer bound. It fails on the RTL (see the test plan), so it is
-# registered as a test and listed in KNOWN_FAILING rather than in make formal.
+# The parked-answer bound, registered as a test of its own
 TESTS += formal-snoop-park
 test-formal-snoop-park:
 	@mkdir -p $(BUILD)/snoop/formal

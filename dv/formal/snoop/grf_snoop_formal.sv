@@ -240,15 +240,17 @@ module grf_snoop_formal (
   wire rrb_clk_gated;
 
   // Store pipe stand-in: a drain offered in d0 is taken unless a snoop holds
-  // its line, is written at the end of d1 if it passes the state check, and
-  // is reported in d2.
+  // its line or a released snoop of its line is offered to m0, as in
+  // grf_dpipe_st. It is written at the end of d1 if it passes the state check,
+  // and is reported in d2.
   reg d1_valid;
   reg [LINE_W-1:0] d1_line;
   reg d2_written;
 
   wire snoop_holds_line = (hold_valid && hold_line == drain_line) ||
       (dp_snp_line_valid_m1 && dp_snp_line_m1 == drain_line) ||
-      (dp_snp_line_valid_m2 && dp_snp_line_m2 == drain_line);
+      (dp_snp_line_valid_m2 && dp_snp_line_m2 == drain_line) ||
+      (rrb_rel_valid && rrb_rel_line == drain_line);
   wire drain_offer = drain_valid && !snoop_holds_line;
   wire sb_rrb_valid_d0 = drain_offer && drain_ooo;
   wire drain_take = drain_offer && (!drain_ooo || rrb_sb_grant_d0);
@@ -265,22 +267,29 @@ module grf_snoop_formal (
     end
   end
 
-  // The home returns each RSP and DAT credit one cycle after the flit
+  // The home returns each RSP and DAT credit one cycle after the flit, and
+  // may return a credit it holds at any time
   reg rsp_flit_last;
   reg dat_flit_last;
+  reg [3:0] rsp_held;
+  reg [3:0] dat_held;
+
+  wire home_rsp_credit = rsp_flit_last || home_rsp_credit_free;
+  wire home_dat_credit = dat_flit_last || home_dat_credit_free;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_flit_last <= 1'b0;
       dat_flit_last <= 1'b0;
+      rsp_held      <= 4'd0;
+      dat_held      <= 4'd0;
     end else begin
       rsp_flit_last <= lsu_rsp_valid;
       dat_flit_last <= lsu_dat_valid;
+      rsp_held      <= rsp_held + lsu_rsp_valid - home_rsp_credit;
+      dat_held      <= dat_held + lsu_dat_valid - home_dat_credit;
     end
   end
-
-  wire home_rsp_credit = rsp_flit_last || home_rsp_credit_free;
-  wire home_dat_credit = dat_flit_last || home_dat_credit_free;
 
   grf_coh u_coh (
       .clk                  (clk),
@@ -432,19 +441,19 @@ module grf_snoop_formal (
       .tag_wr_tag           (tag_wr_tag),
       .mesi_q               (mesi_q[GRF_SETS*GRF_WAYS*2-1:0]),
       .plru_q               (plru_q[GRF_SETS*GRF_PLRU_W-1:0]),
-      .m2_wr_valid          (m2_wr_valid),
-      .m2_wr_set            (m2_wr_set),
-      .m2_wr_way            (m2_wr_way),
-      .m2_wr_state          (m2_wr_state),
-      .m3_wr_valid          (m3_wr_valid),
-      .m3_wr_set            (m3_wr_set),
-      .m3_wr_way            (m3_wr_way),
-      .m3_wr_state          (m3_wr_state),
-      .m3_wr_hash           (m3_wr_hash),
-      .m3_wr_prefetch       (m3_wr_prefetch),
-      .m4_wr_valid          (m4_wr_valid),
-      .m4_wr_set            (m4_wr_set),
-      .m4_wr_way            (m4_wr_way),
+      .mp_wr_valid_m2       (m2_wr_valid),
+      .mp_wr_set_m2         (m2_wr_set),
+      .mp_wr_way_m2         (m2_wr_way),
+      .mp_wr_state_m2       (m2_wr_state),
+      .mp_wr_valid_m3       (m3_wr_valid),
+      .mp_wr_set_m3         (m3_wr_set),
+      .mp_wr_way_m3         (m3_wr_way),
+      .mp_wr_state_m3       (m3_wr_state),
+      .mp_wr_hash_m3        (m3_wr_hash),
+      .mp_wr_prefetch_m3    (m3_wr_prefetch),
+      .mp_wr_valid_m4       (m4_wr_valid),
+      .mp_wr_set_m4         (m4_wr_set),
+      .mp_wr_way_m4         (m4_wr_way),
       .use_valid            (3'd0),
       .use_set              ({(3 * GRF_SET_W) {1'b0}}),
       .use_way              ({(3 * GRF_WAY_W) {1'b0}}),
@@ -465,9 +474,9 @@ module grf_snoop_formal (
       .dp_park_idx_m1       (dp_park_idx_m1),
       .dp_park_snp_id_m1    (dp_park_snp_id_m1),
       .dp_park_unique_m1    (dp_park_unique_m1),
-      .d1_valid             (d1_valid),
-      .d1_line              (d1_line),
-      .d2_written           (d2_written),
+      .drn_valid_d1         (d1_valid),
+      .drn_line_d1          (d1_line),
+      .drn_written_d2       (d2_written),
       .hold_valid           (hold_valid),
       .hold_line            (hold_line),
       .dp_wbq_valid_m1      (dp_wbq_valid_m1),
@@ -694,6 +703,11 @@ module grf_snoop_formal (
         if (id_out[id]) assume (id_line[id] != home_snp_addr[0]);
       end
     end
+
+    // The home returns no credit it does not hold. Without this the unit's
+    // counters wrap to zero and every answer stalls.
+    if (home_rsp_credit_free && !rsp_flit_last) assume (rsp_held != 4'd0);
+    if (home_dat_credit_free && !dat_flit_last) assume (dat_held != 4'd0);
 
     // A write-back buffer hit is queued only if it hits
     if (mshr_wbq_queued) assume (mshr_wbq_hit);
