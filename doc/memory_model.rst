@@ -43,6 +43,11 @@ every mode an AMO, LR or SC waits until no older store to its line is left in
 the SQ or the SB. In the TSO modes a failed SC is a full fence as well. The
 LR/SC reservation covers one 64-byte line.
 
+An AMO, LR or SC takes the fence rules of the mode in force in the cycle in
+which its order check passes, and a pending change counts as TSO there. A
+MODE write that arrives later does not withdraw the request, which is already
+offered to the maintenance pipe and must be held until taken.
+
 2 Store sequence numbers
 ========================
 

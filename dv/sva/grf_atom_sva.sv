@@ -79,6 +79,7 @@ module grf_atom_sva (
   localparam int DEVQ_DEPTH = 4;
   localparam int HOLD_MAX = 64;
   localparam logic [2:0] S_IDLE = 3'd0;
+  localparam logic [2:0] S_ORDER = 3'd1;
   localparam logic [2:0] S_PIPE = 3'd3;
   localparam logic [2:0] E_IDLE = 3'd0;
   localparam logic [2:0] E_WRITE = 3'd1;
@@ -166,9 +167,25 @@ module grf_atom_sva (
   assert property (@(posedge clk) disable iff (!rst_n) atom_mp_valid |-> !sb_line_busy && !sq_line_busy)
   else $error("grf_atom: atomic sent while an older store to its line is pending");
 
+  // The fence is decided by the mode in force in the op's last ordering
+  // cycle. A MODE write that arrives after that does not recall an op already
+  // offered to the pipe, because the request must then be held.
+  logic order_fenced;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_fenced <= 1'b0;
+    end else if (seq_state == S_ORDER) begin
+      order_fenced <= strict || seq_rl;
+    end
+  end
+
   a_mp_older_done :
-  assert property (@(posedge clk) disable iff (!rst_n) atom_mp_valid && (strict || seq_rl) |-> own_oldest)
+  assert property (@(posedge clk) disable iff (!rst_n) atom_mp_valid && order_fenced |-> own_oldest)
   else $error("grf_atom: fenced atomic sent while an older store is incomplete");
+
+  c_mp_fence_late :
+  cover property (@(posedge clk) disable iff (!rst_n) atom_mp_valid && !order_fenced && strict && !own_oldest);
 
   a_old_in_pipe :
   assert property (@(posedge clk) disable iff (!rst_n) dp_amo_old_valid |-> seq_state == S_PIPE)
