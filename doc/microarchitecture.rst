@@ -151,7 +151,7 @@ because the drain's entry is already in the RRB. A snoop that meets an
 in-order drain to its line in d1 returns to m0 in the next cycle with top
 priority, so it reads the line after the drain's write. A drain in d0 whose
 line is held by a snoop in m1 or m2 waits, and so does one whose line has a
-released snoop in m0. A victim in m1 is matched against the RRB entries and a
+released snoop offered to m0, granted or not. A victim in m1 is matched against the RRB entries and a
 drain in d1 like a snoop. A snoop counts a drain in d1 only if the drain
 passes its state check.
 
