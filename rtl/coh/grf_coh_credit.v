@@ -6,13 +6,20 @@ module grf_coh_credit #(
     parameter integer CREDITS = 4,
     parameter integer WIDTH   = 4
 ) (
-    input  clk,
-    input  rst_n,
-    input  take,
-    input  give,
-    output available,
-    output spare
+    clk,
+    rst_n,
+    take,
+    give,
+    available,
+    spare
 );
+
+  input clk;
+  input rst_n;
+  input take;
+  input give;
+  output available;
+  output spare;
 
   localparam [WIDTH-1:0] RESET_COUNT = CREDITS[WIDTH-1:0];
 

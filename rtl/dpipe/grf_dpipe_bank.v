@@ -23,16 +23,16 @@ module grf_dpipe_bank (
   localparam integer IDLE_LIMIT_INT = GRF_IDLE_GATE_CYCLES;
   localparam [IDLE_W-1:0] IDLE_LIMIT = IDLE_LIMIT_INT[IDLE_W-1:0];
 
-  input wire clk;
-  input wire rst_n;
-  input wire regs_en_clkgate;
-  input wire wake;
-  input wire [GRF_LANES-1:0] ce;
-  input wire [GRF_LANES-1:0] we;
-  input wire [GRF_DATA_ROW_W-1:0] addr;
-  input wire [GRF_LANES*8-1:0] wdata;
-  output wire [GRF_LANES*8-1:0] rdata;
-  output wire gated;
+  input clk;
+  input rst_n;
+  input regs_en_clkgate;
+  input wake;
+  input [GRF_LANES-1:0] ce;
+  input [GRF_LANES-1:0] we;
+  input [GRF_DATA_ROW_W-1:0] addr;
+  input [GRF_LANES*8-1:0] wdata;
+  output [GRF_LANES*8-1:0] rdata;
+  output gated;
 
   // --------------------------------------------------------------------------
   // Idle clock gate

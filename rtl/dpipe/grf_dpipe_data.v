@@ -31,33 +31,33 @@ module grf_dpipe_data (
   localparam integer PIPES = GRF_LD_PORTS;
   localparam integer BANK_DATA_W = GRF_LANES * 8;
 
-  input wire clk;
-  input wire rst_n;
-  input wire regs_en_clkgate;
+  input clk;
+  input rst_n;
+  input regs_en_clkgate;
 
   // Maintenance pipe: banks held this cycle and the lanes it clocks
-  input wire [GRF_BANKS-1:0] mp_bank;
-  input wire [GRF_LINE_BYTES-1:0] mp_ce_lane;
-  input wire [GRF_LINE_BYTES-1:0] mp_we_lane;
-  input wire [GRF_DATA_ROW_W-1:0] mp_row;
-  input wire [GRF_LINE_W-1:0] mp_wdata;
+  input [GRF_BANKS-1:0] mp_bank;
+  input [GRF_LINE_BYTES-1:0] mp_ce_lane;
+  input [GRF_LINE_BYTES-1:0] mp_we_lane;
+  input [GRF_DATA_ROW_W-1:0] mp_row;
+  input [GRF_LINE_W-1:0] mp_wdata;
 
   // Drain in d1: banks held and lanes written
-  input wire [GRF_BANKS-1:0] dr_bank;
-  input wire [GRF_LINE_BYTES-1:0] dr_we_lane;
-  input wire [GRF_DATA_ROW_W-1:0] dr_row;
-  input wire [GRF_LINE_W-1:0] dr_wdata;
+  input [GRF_BANKS-1:0] dr_bank;
+  input [GRF_LINE_BYTES-1:0] dr_we_lane;
+  input [GRF_DATA_ROW_W-1:0] dr_row;
+  input [GRF_LINE_W-1:0] dr_wdata;
 
   // Load pipes in s1
-  input wire [PIPES-1:0] ld_req;
-  input wire [PIPES*GRF_BANK_W-1:0] ld_bank;
-  input wire [PIPES*GRF_DATA_ROW_W-1:0] ld_row;
-  output wire [PIPES-1:0] ld_gnt;
+  input [PIPES-1:0] ld_req;
+  input [PIPES*GRF_BANK_W-1:0] ld_bank;
+  input [PIPES*GRF_DATA_ROW_W-1:0] ld_row;
+  output [PIPES-1:0] ld_gnt;
   output reg [PIPES-1:0] ld_read;
 
-  input wire [GRF_BANKS-1:0] wake;
-  output wire [GRF_LINE_W-1:0] rdata;
-  output wire [GRF_BANKS-1:0] bank_gated;
+  input [GRF_BANKS-1:0] wake;
+  output [GRF_LINE_W-1:0] rdata;
+  output [GRF_BANKS-1:0] bank_gated;
 
   wire [GRF_BANK_W-1:0] bank_0 = ld_bank[0+:GRF_BANK_W];
   wire [GRF_BANK_W-1:0] bank_1 = ld_bank[GRF_BANK_W+:GRF_BANK_W];

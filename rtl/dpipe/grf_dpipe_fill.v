@@ -45,43 +45,43 @@ module grf_dpipe_fill (
   localparam [1:0] PHASE_FILLING = 2'd1;
   localparam [1:0] PHASE_FRESH = 2'd2;
 
-  input wire clk;
-  input wire rst_n;
+  input clk;
+  input rst_n;
 
   // Offer from the MSHR
-  input wire of_valid;
-  input wire [GRF_MSHR_IDX_W-1:0] of_idx;
-  input wire [GRF_LINE_ADDR_W-1:0] of_line;
-  input wire [GRF_BEATS-1:0] of_beats;
-  input wire [GRF_MSHR_ENTRIES-1:0] of_inflight;
+  input of_valid;
+  input [GRF_MSHR_IDX_W-1:0] of_idx;
+  input [GRF_LINE_ADDR_W-1:0] of_line;
+  input [GRF_BEATS-1:0] of_beats;
+  input [GRF_MSHR_ENTRIES-1:0] of_inflight;
   output reg of_ok;
-  output wire of_cont;
-  output wire [GRF_WAY_W-1:0] of_way;
-  output wire [GRF_BEATS-1:0] of_written;
+  output of_cont;
+  output [GRF_WAY_W-1:0] of_way;
+  output [GRF_BEATS-1:0] of_written;
 
   // Pass committed in m2
-  input wire cm_valid;
-  input wire [GRF_MSHR_IDX_W-1:0] cm_idx;
-  input wire cm_first;
-  input wire [GRF_LINE_ADDR_W-1:0] cm_line;
-  input wire [GRF_WAY_W-1:0] cm_way;
-  input wire [GRF_BEATS-1:0] cm_beats;
-  input wire cm_final;
+  input cm_valid;
+  input [GRF_MSHR_IDX_W-1:0] cm_idx;
+  input cm_first;
+  input [GRF_LINE_ADDR_W-1:0] cm_line;
+  input [GRF_WAY_W-1:0] cm_way;
+  input [GRF_BEATS-1:0] cm_beats;
+  input cm_final;
 
   // Ways of a set held by a fill in progress
-  input wire [GRF_SET_W-1:0] q_set;
+  input [GRF_SET_W-1:0] q_set;
   output reg [GRF_WAYS-1:0] q_reserved;
 
   // First use of a fresh line; sources 0 and 1 are the load pipes
-  input wire [USES-1:0] use_valid;
-  input wire [USES*GRF_SET_W-1:0] use_set;
-  input wire [USES*GRF_WAY_W-1:0] use_way;
+  input [USES-1:0] use_valid;
+  input [USES*GRF_SET_W-1:0] use_set;
+  input [USES*GRF_WAY_W-1:0] use_way;
   output reg [GRF_LD_PORTS-1:0] use_fresh;
   output reg used_valid;
   output reg [GRF_MSHR_IDX_W-1:0] used_mshr;
 
-  input wire lost_valid;
-  input wire [GRF_LINE_ADDR_W-1:0] lost_line;
+  input lost_valid;
+  input [GRF_LINE_ADDR_W-1:0] lost_line;
 
   reg [1:0] phase[0:GRF_MSHR_ENTRIES-1];
   reg [GRF_LINE_ADDR_W-1:0] line[0:GRF_MSHR_ENTRIES-1];

@@ -96,110 +96,110 @@ module grf_dpipe_ld (
   localparam integer ENTRIES = GRF_SETS * GRF_WAYS;
   localparam integer OFF_W = 3;
 
-  input wire clk;
-  input wire rst_n;
-  input wire regs_en_waypred;
+  input clk;
+  input rst_n;
+  input regs_en_waypred;
 
   // s0 from the LQ
-  input wire ld_valid_s0;
-  input wire [GRF_LQ_IDX_W-1:0] ld_idx_s0;
-  input wire [GRF_ROB_TAG_W-1:0] ld_rob_s0;
-  input wire flush_valid;
-  input wire [GRF_ROB_TAG_W-1:0] flush_rob;
-  input wire [GRF_ROB_TAG_W-1:0] rob_head;
-  input wire [GRF_PA_W-1:0] ld_addr_s0;
-  input wire [1:0] ld_size_s0;
-  input wire ld_signed_s0;
-  input wire [GRF_SSN_W-1:0] ld_ptr_s0;
-  input wire ld_way_known_s0;
-  input wire [GRF_WAY_W-1:0] ld_way_s0;
-  input wire ld_oldest_s0;
+  input ld_valid_s0;
+  input [GRF_LQ_IDX_W-1:0] ld_idx_s0;
+  input [GRF_ROB_TAG_W-1:0] ld_rob_s0;
+  input flush_valid;
+  input [GRF_ROB_TAG_W-1:0] flush_rob;
+  input [GRF_ROB_TAG_W-1:0] rob_head;
+  input [GRF_PA_W-1:0] ld_addr_s0;
+  input [1:0] ld_size_s0;
+  input ld_signed_s0;
+  input [GRF_SSN_W-1:0] ld_ptr_s0;
+  input ld_way_known_s0;
+  input [GRF_WAY_W-1:0] ld_way_s0;
+  input ld_oldest_s0;
 
   // Tag copy of this pipe
-  input wire tag_block;
-  output wire tag_rd_ce;
-  output wire [GRF_SET_W-1:0] tag_rd_set;
-  input wire [ROW_W-1:0] tag_row;
+  input tag_block;
+  output tag_rd_ce;
+  output [GRF_SET_W-1:0] tag_rd_set;
+  input [ROW_W-1:0] tag_row;
 
-  input wire [ENTRIES*2-1:0] mesi_q;
-  input wire [ENTRIES*GRF_WPRED_W-1:0] hash_q;
+  input [ENTRIES*2-1:0] mesi_q;
+  input [ENTRIES*GRF_WPRED_W-1:0] hash_q;
 
   // Data bank request in s1, data in s2
-  output wire bank_req;
-  output wire [GRF_BANK_W-1:0] bank_sel;
-  output wire [GRF_DATA_ROW_W-1:0] bank_row;
-  input wire bank_gnt;
-  input wire [GRF_LINE_W-1:0] bank_rdata;
+  output bank_req;
+  output [GRF_BANK_W-1:0] bank_sel;
+  output [GRF_DATA_ROW_W-1:0] bank_row;
+  input bank_gnt;
+  input [GRF_LINE_W-1:0] bank_rdata;
 
   // Forwarding
-  output wire fwd_valid_s1;
-  output wire [GRF_DW_ADDR_W-1:0] fwd_dw_addr_s1;
-  output wire [GRF_DW_BYTES-1:0] fwd_mask_s1;
-  output wire [GRF_SSN_W-1:0] fwd_ptr_s1;
-  input wire [GRF_DW_BYTES-1:0] sq_fwd_mask_s2;
-  input wire [GRF_DATA_W-1:0] sq_fwd_data_s2;
-  input wire sq_fwd_partial_s2;
-  input wire sq_fwd_nodata_s2;
-  input wire [GRF_SQ_IDX_W-1:0] sq_fwd_wait_idx_s2;
-  input wire [GRF_SSN_W-1:0] sq_fwd_ssn_s2;
-  input wire [GRF_DW_BYTES-1:0] sb_fwd_mask_s2;
-  input wire [GRF_DATA_W-1:0] sb_fwd_data_s2;
+  output fwd_valid_s1;
+  output [GRF_DW_ADDR_W-1:0] fwd_dw_addr_s1;
+  output [GRF_DW_BYTES-1:0] fwd_mask_s1;
+  output [GRF_SSN_W-1:0] fwd_ptr_s1;
+  input [GRF_DW_BYTES-1:0] sq_fwd_mask_s2;
+  input [GRF_DATA_W-1:0] sq_fwd_data_s2;
+  input sq_fwd_partial_s2;
+  input sq_fwd_nodata_s2;
+  input [GRF_SQ_IDX_W-1:0] sq_fwd_wait_idx_s2;
+  input [GRF_SSN_W-1:0] sq_fwd_ssn_s2;
+  input [GRF_DW_BYTES-1:0] sb_fwd_mask_s2;
+  input [GRF_DATA_W-1:0] sb_fwd_data_s2;
 
   // Broadcasts that overtake a load between its read and its result
-  input wire snoop_lost_valid;
-  input wire [GRF_LINE_ADDR_W-1:0] snoop_lost_line;
-  input wire evict_valid;
-  input wire [GRF_SET_W-1:0] evict_set;
-  input wire [GRF_WAY_W-1:0] evict_way;
-  input wire fill_valid;
-  input wire [GRF_LINE_ADDR_W-1:0] fill_line;
+  input snoop_lost_valid;
+  input [GRF_LINE_ADDR_W-1:0] snoop_lost_line;
+  input evict_valid;
+  input [GRF_SET_W-1:0] evict_set;
+  input [GRF_WAY_W-1:0] evict_way;
+  input fill_valid;
+  input [GRF_LINE_ADDR_W-1:0] fill_line;
 
   // MSHR port
-  output wire mreq_valid;
-  output wire [GRF_LINE_ADDR_W-1:0] mreq_line;
-  output wire mreq_oldest;
-  input wire mrsp_valid;
-  input wire mrsp_ok;
-  input wire [GRF_MSHR_IDX_W-1:0] mrsp_idx;
-  input wire mrsp_hazard;
+  output mreq_valid;
+  output [GRF_LINE_ADDR_W-1:0] mreq_line;
+  output mreq_oldest;
+  input mrsp_valid;
+  input mrsp_ok;
+  input [GRF_MSHR_IDX_W-1:0] mrsp_idx;
+  input mrsp_hazard;
 
   // Cache hit in s2, for PLRU and fresh-line markers
-  output wire use_valid;
-  output wire [GRF_SET_W-1:0] use_set;
-  output wire [GRF_WAY_W-1:0] use_way;
-  input wire use_fresh;
+  output use_valid;
+  output [GRF_SET_W-1:0] use_set;
+  output [GRF_WAY_W-1:0] use_way;
+  input use_fresh;
 
   // Device load data for the result port
-  input wire alt_valid;
-  input wire [GRF_ROB_TAG_W-1:0] alt_rob;
-  input wire [GRF_LQ_IDX_W-1:0] alt_idx;
-  input wire [GRF_DATA_W-1:0] alt_data;
-  output wire alt_ready;
+  input alt_valid;
+  input [GRF_ROB_TAG_W-1:0] alt_rob;
+  input [GRF_LQ_IDX_W-1:0] alt_idx;
+  input [GRF_DATA_W-1:0] alt_data;
+  output alt_ready;
 
   // s3 result
-  output wire res_valid;
-  output wire [GRF_LQ_IDX_W-1:0] res_idx;
-  output wire [1:0] res_kind;
-  output wire [2:0] res_cause;
-  output wire [1:0] res_exc;
-  output wire [GRF_WAY_W-1:0] res_way;
-  output wire res_hit;
-  output wire [GRF_MSHR_IDX_W-1:0] res_mshr;
-  output wire [GRF_SQ_IDX_W-1:0] res_sq_idx;
-  output wire res_fwd;
-  output wire [GRF_SSN_W-1:0] res_fwd_ssn;
-  output wire train_valid;
-  output wire [GRF_PA_W-1:0] train_addr;
-  output wire train_miss;
-  output wire data_valid;
-  output wire [GRF_ROB_TAG_W-1:0] data_rob;
-  output wire [GRF_LQ_IDX_W-1:0] data_idx;
-  output wire [GRF_DATA_W-1:0] data;
-  output wire ev_mispred;
-  output wire ev_hit;
+  output res_valid;
+  output [GRF_LQ_IDX_W-1:0] res_idx;
+  output [1:0] res_kind;
+  output [2:0] res_cause;
+  output [1:0] res_exc;
+  output [GRF_WAY_W-1:0] res_way;
+  output res_hit;
+  output [GRF_MSHR_IDX_W-1:0] res_mshr;
+  output [GRF_SQ_IDX_W-1:0] res_sq_idx;
+  output res_fwd;
+  output [GRF_SSN_W-1:0] res_fwd_ssn;
+  output train_valid;
+  output [GRF_PA_W-1:0] train_addr;
+  output train_miss;
+  output data_valid;
+  output [GRF_ROB_TAG_W-1:0] data_rob;
+  output [GRF_LQ_IDX_W-1:0] data_idx;
+  output [GRF_DATA_W-1:0] data;
+  output ev_mispred;
+  output ev_hit;
 
-  output wire wake_valid;
-  output wire [GRF_BANK_W-1:0] wake_bank;
+  output wake_valid;
+  output [GRF_BANK_W-1:0] wake_bank;
 
   // --------------------------------------------------------------------------
   // Helpers

@@ -184,205 +184,205 @@ module grf_dpipe_mp (
   localparam [2:0] OP_PRB = 3'd5;
 
 
-  input wire clk;
-  input wire rst_n;
+  input clk;
+  input rst_n;
 
   // Released snoops
-  input wire rrb_rel_valid;
-  input wire [GRF_LINE_ADDR_W-1:0] rrb_rel_line;
-  input wire [GRF_SNP_ID_W-1:0] rrb_rel_snp_id;
-  input wire rrb_rel_unique;
-  input wire [3:0] rrb_rel_age;
-  output wire dp_rel_ready;
+  input rrb_rel_valid;
+  input [GRF_LINE_ADDR_W-1:0] rrb_rel_line;
+  input [GRF_SNP_ID_W-1:0] rrb_rel_snp_id;
+  input rrb_rel_unique;
+  input [3:0] rrb_rel_age;
+  output dp_rel_ready;
 
   // Fill writes
-  input wire mshr_mpf_valid;
-  input wire [GRF_MSHR_IDX_W-1:0] mshr_mpf_idx;
-  input wire [GRF_LINE_ADDR_W-1:0] mshr_mpf_line;
-  input wire [GRF_BEATS-1:0] mshr_mpf_beat_mask;
-  input wire [GRF_LINE_W-1:0] mshr_mpf_data;
-  input wire [1:0] mshr_mpf_grant;
-  input wire mshr_mpf_prefetch;
-  output wire dp_mpf_ready;
+  input mshr_mpf_valid;
+  input [GRF_MSHR_IDX_W-1:0] mshr_mpf_idx;
+  input [GRF_LINE_ADDR_W-1:0] mshr_mpf_line;
+  input [GRF_BEATS-1:0] mshr_mpf_beat_mask;
+  input [GRF_LINE_W-1:0] mshr_mpf_data;
+  input [1:0] mshr_mpf_grant;
+  input mshr_mpf_prefetch;
+  output dp_mpf_ready;
 
   // New snoops
-  input wire coh_snp_valid;
-  input wire [GRF_SNP_ID_W-1:0] coh_snp_id;
-  input wire [GRF_LINE_ADDR_W-1:0] coh_snp_line;
-  input wire coh_snp_unique;
-  output wire dp_snp_ready;
+  input coh_snp_valid;
+  input [GRF_SNP_ID_W-1:0] coh_snp_id;
+  input [GRF_LINE_ADDR_W-1:0] coh_snp_line;
+  input coh_snp_unique;
+  output dp_snp_ready;
 
   // AMO, LR and SC
-  input wire atom_mp_valid;
-  input wire [2:0] atom_mp_type;
-  input wire [GRF_PA_W-1:0] atom_mp_addr;
-  input wire [1:0] atom_mp_size;
-  input wire atom_mp_oldest;
-  input wire [GRF_SSN_W-1:0] atom_mp_ssn;
-  output wire dp_mp_ready;
+  input atom_mp_valid;
+  input [2:0] atom_mp_type;
+  input [GRF_PA_W-1:0] atom_mp_addr;
+  input [1:0] atom_mp_size;
+  input atom_mp_oldest;
+  input [GRF_SSN_W-1:0] atom_mp_ssn;
+  output dp_mp_ready;
 
   // Prefetch and ownership probes
-  input wire pf_req_valid;
-  input wire [GRF_LINE_ADDR_W-1:0] pf_req_line;
-  output wire dp_pf_ready;
-  input wire sb_prb_valid;
-  input wire [GRF_SB_IDX_W-1:0] sb_prb_idx;
-  input wire [GRF_LINE_ADDR_W-1:0] sb_prb_line;
-  input wire sb_prb_oldest;
-  input wire [GRF_SSN_W-1:0] sb_prb_ssn;
-  output wire dp_prb_ready;
+  input pf_req_valid;
+  input [GRF_LINE_ADDR_W-1:0] pf_req_line;
+  output dp_pf_ready;
+  input sb_prb_valid;
+  input [GRF_SB_IDX_W-1:0] sb_prb_idx;
+  input [GRF_LINE_ADDR_W-1:0] sb_prb_line;
+  input sb_prb_oldest;
+  input [GRF_SSN_W-1:0] sb_prb_ssn;
+  output dp_prb_ready;
 
   // Tag copy of this pipe, and the write into all copies
-  output wire tag_rd_ce;
-  output wire [GRF_SET_W-1:0] tag_rd_set;
-  input wire [ROW_W-1:0] tag_row;
-  output wire tag_wr_valid;
-  output wire [GRF_SET_W-1:0] tag_wr_set;
+  output tag_rd_ce;
+  output [GRF_SET_W-1:0] tag_rd_set;
+  input [ROW_W-1:0] tag_row;
+  output tag_wr_valid;
+  output [GRF_SET_W-1:0] tag_wr_set;
   output reg [ROW_W-1:0] tag_wr_row;
-  output wire [GRF_WAY_W-1:0] tag_wr_way;
-  output wire [GRF_TAG_W-1:0] tag_wr_tag;
+  output [GRF_WAY_W-1:0] tag_wr_way;
+  output [GRF_TAG_W-1:0] tag_wr_tag;
 
   // Tag write possible this cycle, from registers only
-  output wire tag_busy;
+  output tag_busy;
 
-  input wire [ENTRIES*2-1:0] mesi_q;
-  input wire [GRF_SETS*GRF_PLRU_W-1:0] plru_q;
+  input [ENTRIES*2-1:0] mesi_q;
+  input [GRF_SETS*GRF_PLRU_W-1:0] plru_q;
 
   // State writes
-  output wire mp_wr_valid_m2;
-  output wire [GRF_SET_W-1:0] mp_wr_set_m2;
-  output wire [GRF_WAY_W-1:0] mp_wr_way_m2;
+  output mp_wr_valid_m2;
+  output [GRF_SET_W-1:0] mp_wr_set_m2;
+  output [GRF_WAY_W-1:0] mp_wr_way_m2;
   output reg [1:0] mp_wr_state_m2;
-  output wire mp_wr_valid_m3;
-  output wire [GRF_SET_W-1:0] mp_wr_set_m3;
-  output wire [GRF_WAY_W-1:0] mp_wr_way_m3;
-  output wire [1:0] mp_wr_state_m3;
-  output wire [GRF_WPRED_W-1:0] mp_wr_hash_m3;
-  output wire mp_wr_prefetch_m3;
-  output wire mp_wr_valid_m4;
-  output wire [GRF_SET_W-1:0] mp_wr_set_m4;
-  output wire [GRF_WAY_W-1:0] mp_wr_way_m4;
+  output mp_wr_valid_m3;
+  output [GRF_SET_W-1:0] mp_wr_set_m3;
+  output [GRF_WAY_W-1:0] mp_wr_way_m3;
+  output [1:0] mp_wr_state_m3;
+  output [GRF_WPRED_W-1:0] mp_wr_hash_m3;
+  output mp_wr_prefetch_m3;
+  output mp_wr_valid_m4;
+  output [GRF_SET_W-1:0] mp_wr_set_m4;
+  output [GRF_WAY_W-1:0] mp_wr_way_m4;
 
   // First use of fresh lines by loads and drains
-  input wire [USES-1:0] use_valid;
-  input wire [USES*GRF_SET_W-1:0] use_set;
-  input wire [USES*GRF_WAY_W-1:0] use_way;
-  output wire [GRF_LD_PORTS-1:0] use_fresh;
-  output wire used_valid;
-  output wire [GRF_MSHR_IDX_W-1:0] used_mshr;
-  output wire amo_use_valid;
-  output wire [GRF_SET_W-1:0] amo_use_set;
-  output wire [GRF_WAY_W-1:0] amo_use_way;
+  input [USES-1:0] use_valid;
+  input [USES*GRF_SET_W-1:0] use_set;
+  input [USES*GRF_WAY_W-1:0] use_way;
+  output [GRF_LD_PORTS-1:0] use_fresh;
+  output used_valid;
+  output [GRF_MSHR_IDX_W-1:0] used_mshr;
+  output amo_use_valid;
+  output [GRF_SET_W-1:0] amo_use_set;
+  output [GRF_WAY_W-1:0] amo_use_way;
 
   // RRB match and parking
-  input wire rrb_snp_park_m1;
-  input wire [GRF_RRB_IDX_W-1:0] rrb_snp_idx_m1;
-  output wire dp_snp_line_valid_m1;
-  output wire [GRF_LINE_ADDR_W-1:0] dp_snp_line_m1;
-  output wire dp_snp_unique_m1;
-  output wire dp_snp_line_valid_m2;
-  output wire [GRF_LINE_ADDR_W-1:0] dp_snp_line_m2;
-  output wire dp_park_valid_m1;
-  output wire [GRF_RRB_IDX_W-1:0] dp_park_idx_m1;
-  output wire [GRF_SNP_ID_W-1:0] dp_park_snp_id_m1;
-  output wire dp_park_unique_m1;
+  input rrb_snp_park_m1;
+  input [GRF_RRB_IDX_W-1:0] rrb_snp_idx_m1;
+  output dp_snp_line_valid_m1;
+  output [GRF_LINE_ADDR_W-1:0] dp_snp_line_m1;
+  output dp_snp_unique_m1;
+  output dp_snp_line_valid_m2;
+  output [GRF_LINE_ADDR_W-1:0] dp_snp_line_m2;
+  output dp_park_valid_m1;
+  output [GRF_RRB_IDX_W-1:0] dp_park_idx_m1;
+  output [GRF_SNP_ID_W-1:0] dp_park_snp_id_m1;
+  output dp_park_unique_m1;
 
   // Drain in d1, and the snoop held for a second pass
-  input wire drn_valid_d1;
-  input wire [GRF_LINE_ADDR_W-1:0] drn_line_d1;
-  input wire drn_written_d2;
-  output wire hold_valid;
-  output wire [GRF_LINE_ADDR_W-1:0] hold_line;
+  input drn_valid_d1;
+  input [GRF_LINE_ADDR_W-1:0] drn_line_d1;
+  input drn_written_d2;
+  output hold_valid;
+  output [GRF_LINE_ADDR_W-1:0] hold_line;
 
   // Write-back buffer check
-  output wire dp_wbq_valid_m1;
-  output wire [GRF_LINE_ADDR_W-1:0] dp_wbq_line_m1;
-  input wire mshr_wbq_hit;
-  input wire mshr_wbq_queued;
-  input wire [GRF_LINE_W-1:0] mshr_wbq_data;
-  output wire dp_wbq_cancel_m2;
+  output dp_wbq_valid_m1;
+  output [GRF_LINE_ADDR_W-1:0] dp_wbq_line_m1;
+  input mshr_wbq_hit;
+  input mshr_wbq_queued;
+  input [GRF_LINE_W-1:0] mshr_wbq_data;
+  output dp_wbq_cancel_m2;
 
   // Victim choice
-  output wire dp_vicq_valid_m1;
-  output wire [GRF_SET_W-1:0] dp_vicq_set_m1;
-  output wire [GRF_MSHR_IDX_W-1:0] dp_vicq_mshr_m1;
-  output wire [GRF_WAYS-1:0] dp_vicq_valid_ways_m1;
-  output wire [GRF_PLRU_W-1:0] dp_vicq_plru_m1;
-  output wire dp_vicq_prefetch_m1;
-  output wire [GRF_WAYS-1:0] dp_vicq_reserved_m1;
-  input wire coh_vic_valid_m2;
-  input wire [GRF_WAY_W-1:0] coh_vic_way_m2;
-  input wire coh_vic_park_m2;
-  input wire coh_vic_drop_m2;
-  input wire mshr_wbb_free;
-  output wire dp_vic_valid;
-  output wire [GRF_LINE_ADDR_W-1:0] dp_vic_line;
-  output wire [GRF_LINE_W-1:0] dp_vic_data;
+  output dp_vicq_valid_m1;
+  output [GRF_SET_W-1:0] dp_vicq_set_m1;
+  output [GRF_MSHR_IDX_W-1:0] dp_vicq_mshr_m1;
+  output [GRF_WAYS-1:0] dp_vicq_valid_ways_m1;
+  output [GRF_PLRU_W-1:0] dp_vicq_plru_m1;
+  output dp_vicq_prefetch_m1;
+  output [GRF_WAYS-1:0] dp_vicq_reserved_m1;
+  input coh_vic_valid_m2;
+  input [GRF_WAY_W-1:0] coh_vic_way_m2;
+  input coh_vic_park_m2;
+  input coh_vic_drop_m2;
+  input mshr_wbb_free;
+  output dp_vic_valid;
+  output [GRF_LINE_ADDR_W-1:0] dp_vic_line;
+  output [GRF_LINE_W-1:0] dp_vic_data;
 
   // Broadcasts
-  output wire dp_fill_valid;
-  output wire [GRF_LINE_ADDR_W-1:0] dp_fill_line;
-  output wire [GRF_WAY_W-1:0] dp_fill_way;
-  output wire [1:0] dp_fill_state;
-  output wire [GRF_MSHR_IDX_W-1:0] dp_fill_mshr;
-  output wire dp_mpf_done;
-  output wire dp_mpf_drop;
-  output wire [GRF_MSHR_IDX_W-1:0] dp_mpf_drop_idx;
-  output wire dp_lost_valid;
-  output wire [GRF_LINE_ADDR_W-1:0] dp_lost_line;
-  output wire [1:0] dp_lost_kind;
-  output wire snoop_lost_valid;
-  output wire [GRF_LINE_ADDR_W-1:0] snoop_lost_line;
-  output wire evict_valid;
-  output wire [GRF_SET_W-1:0] evict_set;
-  output wire [GRF_WAY_W-1:0] evict_way;
+  output dp_fill_valid;
+  output [GRF_LINE_ADDR_W-1:0] dp_fill_line;
+  output [GRF_WAY_W-1:0] dp_fill_way;
+  output [1:0] dp_fill_state;
+  output [GRF_MSHR_IDX_W-1:0] dp_fill_mshr;
+  output dp_mpf_done;
+  output dp_mpf_drop;
+  output [GRF_MSHR_IDX_W-1:0] dp_mpf_drop_idx;
+  output dp_lost_valid;
+  output [GRF_LINE_ADDR_W-1:0] dp_lost_line;
+  output [1:0] dp_lost_kind;
+  output snoop_lost_valid;
+  output [GRF_LINE_ADDR_W-1:0] snoop_lost_line;
+  output evict_valid;
+  output [GRF_SET_W-1:0] evict_set;
+  output [GRF_WAY_W-1:0] evict_way;
 
   // MSHR port 3 (m2), answer in m3
-  output wire mreq_valid;
-  output wire [GRF_LINE_ADDR_W-1:0] mreq_line;
+  output mreq_valid;
+  output [GRF_LINE_ADDR_W-1:0] mreq_line;
   output reg [1:0] mreq_kind;
   output reg mreq_oldest;
   output reg [GRF_SSN_W-1:0] mreq_ssn;
-  input wire mrsp_valid;
-  input wire mrsp_ok;
-  input wire [GRF_MSHR_IDX_W-1:0] mrsp_idx;
+  input mrsp_valid;
+  input mrsp_ok;
+  input [GRF_MSHR_IDX_W-1:0] mrsp_idx;
 
   // Snoop responses
-  input wire coh_snp_res_ready;
-  output wire dp_snp_res_valid_m3;
-  output wire [GRF_SNP_ID_W-1:0] dp_snp_res_id_m3;
-  output wire [2:0] dp_snp_res_resp_m3;
-  output wire [GRF_LINE_W-1:0] dp_snp_res_data_m3;
-  output wire dp_snp_res_rel_m3;
-  output wire [AGE_W-1:0] dp_snp_res_age_m3;
+  input coh_snp_res_ready;
+  output dp_snp_res_valid_m3;
+  output [GRF_SNP_ID_W-1:0] dp_snp_res_id_m3;
+  output [2:0] dp_snp_res_resp_m3;
+  output [GRF_LINE_W-1:0] dp_snp_res_data_m3;
+  output dp_snp_res_rel_m3;
+  output [AGE_W-1:0] dp_snp_res_age_m3;
 
   // AMO results
-  output wire dp_amo_old_valid;
+  output dp_amo_old_valid;
   output reg [GRF_DATA_W-1:0] dp_amo_old_data;
-  output wire [1:0] dp_amo_status;
-  output wire [GRF_MSHR_IDX_W-1:0] dp_amo_mshr;
-  input wire atom_amo_new_valid;
-  input wire [GRF_DATA_W-1:0] atom_amo_new_data;
-  input wire atom_amo_new_write;
+  output [1:0] dp_amo_status;
+  output [GRF_MSHR_IDX_W-1:0] dp_amo_mshr;
+  input atom_amo_new_valid;
+  input [GRF_DATA_W-1:0] atom_amo_new_data;
+  input atom_amo_new_write;
 
   // Probe results
-  output wire dp_pf_issued;
-  output wire dp_pf_dropped;
-  output wire dp_prb_res_valid;
-  output wire [GRF_SB_IDX_W-1:0] dp_prb_res_idx;
-  output wire dp_prb_res_owned;
-  output wire [GRF_WAY_W-1:0] dp_prb_res_way;
-  output wire dp_prb_res_mshr;
-  output wire dp_prb_res_retry;
+  output dp_pf_issued;
+  output dp_pf_dropped;
+  output dp_prb_res_valid;
+  output [GRF_SB_IDX_W-1:0] dp_prb_res_idx;
+  output dp_prb_res_owned;
+  output [GRF_WAY_W-1:0] dp_prb_res_way;
+  output dp_prb_res_mshr;
+  output dp_prb_res_retry;
 
   // Data banks
-  input wire [GRF_LINE_W-1:0] bank_rdata;
-  output wire [GRF_BANKS-1:0] mp_bank;
+  input [GRF_LINE_W-1:0] bank_rdata;
+  output [GRF_BANKS-1:0] mp_bank;
   output reg [GRF_LINE_BYTES-1:0] mp_ce_lane;
   output reg [GRF_LINE_BYTES-1:0] mp_we_lane;
   output reg [GRF_DATA_ROW_W-1:0] mp_row;
   output reg [GRF_LINE_W-1:0] mp_wdata;
-  output wire [GRF_BANKS-1:0] mp_bank_next;
+  output [GRF_BANKS-1:0] mp_bank_next;
 
   // --------------------------------------------------------------------------
   // Helpers

@@ -112,103 +112,103 @@ module grf_dpipe_mp_out #(
   localparam [1:0] AMO_RETRY = 2'd2;
   localparam [1:0] AMO_FAULT = 2'd3;
 
-  input wire clk;
-  input wire rst_n;
+  input clk;
+  input rst_n;
 
   // m2 outcome, registered here
-  input wire mp_go_m2;
-  input wire mp_valid_m2;
-  input wire [2:0] mp_op_m2;
-  input wire mp_amo_read_m2;
-  input wire [GRF_LINE_ADDR_W-1:0] mp_line_m2;
-  input wire [GRF_WAY_W-1:0] mp_way_m2;
-  input wire [GRF_SNP_ID_W-1:0] mp_id_m2;
-  input wire [AGE_W-1:0] mp_age_m2;
-  input wire [GRF_MSHR_IDX_W-1:0] mp_mshr_m2;
-  input wire [GRF_BEATS-1:0] mp_beats_m2;
-  input wire mp_final_m2;
-  input wire [1:0] mp_grant_m2;
-  input wire mp_prefetch_m2;
-  input wire [OFF_W-1:0] mp_off_m2;
-  input wire [1:0] mp_size_m2;
-  input wire [GRF_SB_IDX_W-1:0] mp_sbidx_m2;
-  input wire [2:0] mp_resp_m2;
-  input wire mp_from_wbq_m2;
-  input wire [GRF_LINE_W-1:0] mp_wbq_data_m2;
-  input wire mp_vic_dirty_m2;
-  input wire [GRF_LINE_ADDR_W-1:0] mp_vic_line_m2;
-  input wire mp_asked_m2;
-  input wire mp_owned_m2;
-  input wire mp_present_m2;
-  input wire mp_fault_m2;
-  input wire [GRF_LINE_W-1:0] fill_data;
-  input wire [GRF_LINE_W-1:0] bank_rdata;
+  input mp_go_m2;
+  input mp_valid_m2;
+  input [2:0] mp_op_m2;
+  input mp_amo_read_m2;
+  input [GRF_LINE_ADDR_W-1:0] mp_line_m2;
+  input [GRF_WAY_W-1:0] mp_way_m2;
+  input [GRF_SNP_ID_W-1:0] mp_id_m2;
+  input [AGE_W-1:0] mp_age_m2;
+  input [GRF_MSHR_IDX_W-1:0] mp_mshr_m2;
+  input [GRF_BEATS-1:0] mp_beats_m2;
+  input mp_final_m2;
+  input [1:0] mp_grant_m2;
+  input mp_prefetch_m2;
+  input [OFF_W-1:0] mp_off_m2;
+  input [1:0] mp_size_m2;
+  input [GRF_SB_IDX_W-1:0] mp_sbidx_m2;
+  input [2:0] mp_resp_m2;
+  input mp_from_wbq_m2;
+  input [GRF_LINE_W-1:0] mp_wbq_data_m2;
+  input mp_vic_dirty_m2;
+  input [GRF_LINE_ADDR_W-1:0] mp_vic_line_m2;
+  input mp_asked_m2;
+  input mp_owned_m2;
+  input mp_present_m2;
+  input mp_fault_m2;
+  input [GRF_LINE_W-1:0] fill_data;
+  input [GRF_LINE_W-1:0] bank_rdata;
 
   // MSHR answer to the m2 request
-  input wire mrsp_valid;
-  input wire mrsp_ok;
-  input wire [GRF_MSHR_IDX_W-1:0] mrsp_idx;
+  input mrsp_valid;
+  input mrsp_ok;
+  input [GRF_MSHR_IDX_W-1:0] mrsp_idx;
 
   // Snoop answers
-  input wire coh_snp_res_ready;
-  output wire dp_snp_res_valid_m3;
-  output wire [GRF_SNP_ID_W-1:0] dp_snp_res_id_m3;
-  output wire [2:0] dp_snp_res_resp_m3;
-  output wire [GRF_LINE_W-1:0] dp_snp_res_data_m3;
-  output wire dp_snp_res_rel_m3;
-  output wire [AGE_W-1:0] dp_snp_res_age_m3;
-  output wire [COUNT_W-1:0] resp_count;
+  input coh_snp_res_ready;
+  output dp_snp_res_valid_m3;
+  output [GRF_SNP_ID_W-1:0] dp_snp_res_id_m3;
+  output [2:0] dp_snp_res_resp_m3;
+  output [GRF_LINE_W-1:0] dp_snp_res_data_m3;
+  output dp_snp_res_rel_m3;
+  output [AGE_W-1:0] dp_snp_res_age_m3;
+  output [COUNT_W-1:0] resp_count;
 
   // Fill install
-  output wire mp_wr_valid_m3;
-  output wire [GRF_SET_W-1:0] mp_wr_set_m3;
-  output wire [GRF_WAY_W-1:0] mp_wr_way_m3;
-  output wire [1:0] mp_wr_state_m3;
-  output wire [GRF_WPRED_W-1:0] mp_wr_hash_m3;
-  output wire mp_wr_prefetch_m3;
-  output wire dp_fill_valid;
-  output wire [GRF_LINE_ADDR_W-1:0] dp_fill_line;
-  output wire [GRF_WAY_W-1:0] dp_fill_way;
-  output wire [1:0] dp_fill_state;
-  output wire [GRF_MSHR_IDX_W-1:0] dp_fill_mshr;
-  output wire dp_mpf_done;
-  output wire dp_vic_valid;
-  output wire [GRF_LINE_ADDR_W-1:0] dp_vic_line;
-  output wire [GRF_LINE_W-1:0] dp_vic_data;
+  output mp_wr_valid_m3;
+  output [GRF_SET_W-1:0] mp_wr_set_m3;
+  output [GRF_WAY_W-1:0] mp_wr_way_m3;
+  output [1:0] mp_wr_state_m3;
+  output [GRF_WPRED_W-1:0] mp_wr_hash_m3;
+  output mp_wr_prefetch_m3;
+  output dp_fill_valid;
+  output [GRF_LINE_ADDR_W-1:0] dp_fill_line;
+  output [GRF_WAY_W-1:0] dp_fill_way;
+  output [1:0] dp_fill_state;
+  output [GRF_MSHR_IDX_W-1:0] dp_fill_mshr;
+  output dp_mpf_done;
+  output dp_vic_valid;
+  output [GRF_LINE_ADDR_W-1:0] dp_vic_line;
+  output [GRF_LINE_W-1:0] dp_vic_data;
 
   // AMO
-  output wire dp_amo_old_valid;
+  output dp_amo_old_valid;
   output reg [GRF_DATA_W-1:0] dp_amo_old_data;
-  output wire [1:0] dp_amo_status;
-  output wire [GRF_MSHR_IDX_W-1:0] dp_amo_mshr;
-  input wire atom_amo_new_valid;
-  input wire [GRF_DATA_W-1:0] atom_amo_new_data;
-  input wire atom_amo_new_write;
-  output wire amo_use_valid;
-  output wire [GRF_SET_W-1:0] amo_use_set;
-  output wire [GRF_WAY_W-1:0] amo_use_way;
+  output [1:0] dp_amo_status;
+  output [GRF_MSHR_IDX_W-1:0] dp_amo_mshr;
+  input atom_amo_new_valid;
+  input [GRF_DATA_W-1:0] atom_amo_new_data;
+  input atom_amo_new_write;
+  output amo_use_valid;
+  output [GRF_SET_W-1:0] amo_use_set;
+  output [GRF_WAY_W-1:0] amo_use_way;
 
   // Probes
-  output wire dp_pf_issued;
-  output wire dp_pf_dropped;
-  output wire dp_prb_res_valid;
-  output wire [GRF_SB_IDX_W-1:0] dp_prb_res_idx;
-  output wire dp_prb_res_owned;
-  output wire [GRF_WAY_W-1:0] dp_prb_res_way;
-  output wire dp_prb_res_mshr;
-  output wire dp_prb_res_retry;
+  output dp_pf_issued;
+  output dp_pf_dropped;
+  output dp_prb_res_valid;
+  output [GRF_SB_IDX_W-1:0] dp_prb_res_idx;
+  output dp_prb_res_owned;
+  output [GRF_WAY_W-1:0] dp_prb_res_way;
+  output dp_prb_res_mshr;
+  output dp_prb_res_retry;
 
   // AMO write
-  output wire mp_wr_valid_m4;
-  output wire [GRF_SET_W-1:0] mp_wr_set_m4;
-  output wire [GRF_WAY_W-1:0] mp_wr_way_m4;
+  output mp_wr_valid_m4;
+  output [GRF_SET_W-1:0] mp_wr_set_m4;
+  output [GRF_WAY_W-1:0] mp_wr_way_m4;
 
   // Stage status and bank use for m2
-  output wire mp_snoop_m3;
-  output wire mp_fill_m3;
+  output mp_snoop_m3;
+  output mp_fill_m3;
   output reg [GRF_MSHR_IDX_W-1:0] mp_mshr_m3;
-  output wire [GRF_BANKS-1:0] bank_use;
-  output wire [GRF_BANKS-1:0] bank_next;
+  output [GRF_BANKS-1:0] bank_use;
+  output [GRF_BANKS-1:0] bank_next;
   output reg [GRF_LINE_BYTES-1:0] ce_lane;
   output reg [GRF_LINE_BYTES-1:0] we_lane;
   output reg [GRF_DATA_ROW_W-1:0] row;

@@ -34,17 +34,17 @@ module grf_dpipe_mp_sel (
   localparam integer WAIT_W = 5;
   localparam [WAIT_W-1:0] STARVE_LIMIT = 5'd16;
 
-  input wire clk;
-  input wire rst_n;
-  input wire block;
-  input wire rel_soon;
-  input wire req_retry;
-  input wire req_rel;
-  input wire req_fill;
-  input wire req_snp;
-  input wire req_amo;
-  input wire req_pf;
-  input wire req_prb;
+  input clk;
+  input rst_n;
+  input block;
+  input rel_soon;
+  input req_retry;
+  input req_rel;
+  input req_fill;
+  input req_snp;
+  input req_amo;
+  input req_pf;
+  input req_prb;
   output reg gnt_retry;
   output reg gnt_rel;
   output reg gnt_fill;

@@ -21,14 +21,14 @@ module grf_dpipe_pfm (
   localparam integer ENTRIES = GRF_SETS * GRF_WAYS;
   localparam integer ENTRY_W = GRF_SET_W + GRF_WAY_W;
 
-  input wire clk;
-  input wire rst_n;
+  input clk;
+  input rst_n;
 
   // Uses in source order: load pipes, drain, AMO
-  input wire [SOURCES-1:0] use_valid;
-  input wire [SOURCES*GRF_SET_W-1:0] use_set;
-  input wire [SOURCES*GRF_WAY_W-1:0] use_way;
-  input wire [ENTRIES-1:0] pfm_q;
+  input [SOURCES-1:0] use_valid;
+  input [SOURCES*GRF_SET_W-1:0] use_set;
+  input [SOURCES*GRF_WAY_W-1:0] use_way;
+  input [ENTRIES-1:0] pfm_q;
 
   // Marker clear, one cycle after the use
   output reg clr_valid;

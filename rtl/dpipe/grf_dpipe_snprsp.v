@@ -30,21 +30,21 @@ module grf_dpipe_snprsp #(
   localparam integer COUNT_W = PTR_W + 1;
   localparam integer AGE_W = 5;
 
-  input wire clk;
-  input wire rst_n;
-  input wire in_valid;
-  input wire [GRF_SNP_ID_W-1:0] in_id;
-  input wire [2:0] in_resp;
-  input wire [GRF_LINE_W-1:0] in_data;
-  input wire in_rel;
-  input wire [AGE_W-1:0] in_age;
-  input wire out_ready;
-  output wire out_valid;
-  output wire [GRF_SNP_ID_W-1:0] out_id;
-  output wire [2:0] out_resp;
-  output wire [GRF_LINE_W-1:0] out_data;
-  output wire out_rel;
-  output wire [AGE_W-1:0] out_age;
+  input clk;
+  input rst_n;
+  input in_valid;
+  input [GRF_SNP_ID_W-1:0] in_id;
+  input [2:0] in_resp;
+  input [GRF_LINE_W-1:0] in_data;
+  input in_rel;
+  input [AGE_W-1:0] in_age;
+  input out_ready;
+  output out_valid;
+  output [GRF_SNP_ID_W-1:0] out_id;
+  output [2:0] out_resp;
+  output [GRF_LINE_W-1:0] out_data;
+  output out_rel;
+  output [AGE_W-1:0] out_age;
   output reg [COUNT_W-1:0] count;
 
   reg [GRF_SNP_ID_W-1:0] entry_id[0:DEPTH-1];

@@ -74,98 +74,98 @@ module grf_dpipe_st (
   localparam integer ROW_W = GRF_WAYS * GRF_TAG_W;
   localparam integer ENTRIES = GRF_SETS * GRF_WAYS;
 
-  input wire clk;
-  input wire rst_n;
+  input clk;
+  input rst_n;
 
   // Lookup of an issued store
-  input wire sq_lkp_valid_t0;
-  input wire [GRF_SQ_IDX_W-1:0] sq_lkp_idx_t0;
-  input wire [GRF_LINE_ADDR_W-1:0] sq_lkp_line_t0;
-  input wire [GRF_SSN_W-1:0] sq_lkp_ssn_t0;
-  output wire dp_lkp_ready_t0;
+  input sq_lkp_valid_t0;
+  input [GRF_SQ_IDX_W-1:0] sq_lkp_idx_t0;
+  input [GRF_LINE_ADDR_W-1:0] sq_lkp_line_t0;
+  input [GRF_SSN_W-1:0] sq_lkp_ssn_t0;
+  output dp_lkp_ready_t0;
 
   // Tag copy and the fill's tag write. A lookup waits while a write is
   // possible, which is known from registers, and only the write itself is
   // folded into the match.
-  input wire tag_busy;
-  input wire tag_block;
-  input wire [GRF_SET_W-1:0] tag_wr_set;
-  input wire [GRF_WAY_W-1:0] tag_wr_way;
-  input wire [GRF_TAG_W-1:0] tag_wr_tag;
-  output wire tag_rd_ce;
-  output wire [GRF_SET_W-1:0] tag_rd_set;
-  input wire [ROW_W-1:0] tag_row;
+  input tag_busy;
+  input tag_block;
+  input [GRF_SET_W-1:0] tag_wr_set;
+  input [GRF_WAY_W-1:0] tag_wr_way;
+  input [GRF_TAG_W-1:0] tag_wr_tag;
+  output tag_rd_ce;
+  output [GRF_SET_W-1:0] tag_rd_set;
+  input [ROW_W-1:0] tag_row;
 
-  input wire [ENTRIES*2-1:0] mesi_q;
-  input wire [ENTRIES*GRF_WPRED_W-1:0] hash_q;
+  input [ENTRIES*2-1:0] mesi_q;
+  input [ENTRIES*GRF_WPRED_W-1:0] hash_q;
 
-  input wire fill_valid;
-  input wire [GRF_LINE_ADDR_W-1:0] fill_line_next;
-  input wire [GRF_WAY_W-1:0] fill_way;
-  input wire [1:0] fill_state;
+  input fill_valid;
+  input [GRF_LINE_ADDR_W-1:0] fill_line_next;
+  input [GRF_WAY_W-1:0] fill_way;
+  input [1:0] fill_state;
 
   // Hint in t2
-  output wire hint_valid;
-  output wire [GRF_SQ_IDX_W-1:0] hint_idx;
+  output hint_valid;
+  output [GRF_SQ_IDX_W-1:0] hint_idx;
   output reg hint_hit;
   output reg [GRF_WAY_W-1:0] hint_way;
   output reg hint_owned;
 
   // Ownership request on MSHR port 2 (t1)
-  input wire sb_prb_valid;
-  output wire mreq_valid;
-  output wire [GRF_LINE_ADDR_W-1:0] mreq_line;
-  output wire [GRF_SSN_W-1:0] mreq_ssn;
+  input sb_prb_valid;
+  output mreq_valid;
+  output [GRF_LINE_ADDR_W-1:0] mreq_line;
+  output [GRF_SSN_W-1:0] mreq_ssn;
 
   // Drain
-  input wire sb_drn_valid_d0;
-  input wire [GRF_SB_IDX_W-1:0] sb_drn_idx_d0;
-  input wire [GRF_LINE_ADDR_W-1:0] sb_drn_line_d0;
-  input wire [GRF_WAY_W-1:0] sb_drn_way_d0;
-  input wire [GRF_LINE_W-1:0] sb_drn_data_d0;
-  input wire [GRF_LINE_BYTES-1:0] sb_drn_mask_d0;
-  input wire sb_drn_chain_d0;
-  input wire sb_rrb_valid_d0;
-  input wire rrb_sb_grant_d0;
-  output wire dp_drn_ready_d0;
+  input sb_drn_valid_d0;
+  input [GRF_SB_IDX_W-1:0] sb_drn_idx_d0;
+  input [GRF_LINE_ADDR_W-1:0] sb_drn_line_d0;
+  input [GRF_WAY_W-1:0] sb_drn_way_d0;
+  input [GRF_LINE_W-1:0] sb_drn_data_d0;
+  input [GRF_LINE_BYTES-1:0] sb_drn_mask_d0;
+  input sb_drn_chain_d0;
+  input sb_rrb_valid_d0;
+  input rrb_sb_grant_d0;
+  output dp_drn_ready_d0;
 
   // Maintenance pipe banks of the next cycle and its pending state update
-  input wire [GRF_BANKS-1:0] mp_bank_next;
-  input wire mp_upd_valid_m2;
-  input wire [GRF_SET_W-1:0] mp_upd_set_m2;
-  input wire [GRF_WAY_W-1:0] mp_upd_way_m2;
-  input wire [1:0] mp_upd_state_m2;
+  input [GRF_BANKS-1:0] mp_bank_next;
+  input mp_upd_valid_m2;
+  input [GRF_SET_W-1:0] mp_upd_set_m2;
+  input [GRF_WAY_W-1:0] mp_upd_way_m2;
+  input [1:0] mp_upd_state_m2;
 
   // Snoop waiting to re-enter m0
-  input wire hold_valid;
-  input wire [GRF_LINE_ADDR_W-1:0] hold_line;
+  input hold_valid;
+  input [GRF_LINE_ADDR_W-1:0] hold_line;
 
   // Released snoop offered to m0
-  input wire rrb_rel_valid;
-  input wire [GRF_LINE_ADDR_W-1:0] rrb_rel_line;
+  input rrb_rel_valid;
+  input [GRF_LINE_ADDR_W-1:0] rrb_rel_line;
 
   // d1 for the snoop interlock
   output reg drn_valid_d1;
   output reg [GRF_LINE_ADDR_W-1:0] drn_line_d1;
 
   // d1 bank write
-  output wire [GRF_BANKS-1:0] dr_bank;
-  output wire [GRF_LINE_BYTES-1:0] dr_we_lane;
-  output wire [GRF_DATA_ROW_W-1:0] dr_row;
-  output wire [GRF_LINE_W-1:0] dr_wdata;
+  output [GRF_BANKS-1:0] dr_bank;
+  output [GRF_LINE_BYTES-1:0] dr_we_lane;
+  output [GRF_DATA_ROW_W-1:0] dr_row;
+  output [GRF_LINE_W-1:0] dr_wdata;
 
   // d1 state write, PLRU touch and first use
-  output wire wr_valid;
-  output wire [GRF_SET_W-1:0] wr_set;
-  output wire [GRF_WAY_W-1:0] wr_way;
+  output wr_valid;
+  output [GRF_SET_W-1:0] wr_set;
+  output [GRF_WAY_W-1:0] wr_way;
 
   // d2
-  output wire done_valid;
-  output wire [GRF_SB_IDX_W-1:0] done_idx;
-  output wire done_ok;
-  output wire done_lost;
+  output done_valid;
+  output [GRF_SB_IDX_W-1:0] done_idx;
+  output done_ok;
+  output done_lost;
 
-  output wire [GRF_BANKS-1:0] wake;
+  output [GRF_BANKS-1:0] wake;
 
   function [GRF_WPRED_W-1:0] hash_fold;
     input [GRF_TAG_W-1:0] tag;

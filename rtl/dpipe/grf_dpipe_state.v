@@ -39,45 +39,45 @@ module grf_dpipe_state (
   localparam integer ENTRIES = GRF_SETS * GRF_WAYS;
   localparam integer PLRU_SOURCES = 4;
 
-  input wire clk;
-  input wire rst_n;
+  input clk;
+  input rst_n;
 
   // Snoop and eviction updates (m2)
-  input wire mp_wr_valid_m2;
-  input wire [GRF_SET_W-1:0] mp_wr_set_m2;
-  input wire [GRF_WAY_W-1:0] mp_wr_way_m2;
-  input wire [1:0] mp_wr_state_m2;
+  input mp_wr_valid_m2;
+  input [GRF_SET_W-1:0] mp_wr_set_m2;
+  input [GRF_WAY_W-1:0] mp_wr_way_m2;
+  input [1:0] mp_wr_state_m2;
 
   // Fill install (m3)
-  input wire mp_wr_valid_m3;
-  input wire [GRF_SET_W-1:0] mp_wr_set_m3;
-  input wire [GRF_WAY_W-1:0] mp_wr_way_m3;
-  input wire [1:0] mp_wr_state_m3;
-  input wire [GRF_WPRED_W-1:0] mp_wr_hash_m3;
-  input wire mp_wr_prefetch_m3;
+  input mp_wr_valid_m3;
+  input [GRF_SET_W-1:0] mp_wr_set_m3;
+  input [GRF_WAY_W-1:0] mp_wr_way_m3;
+  input [1:0] mp_wr_state_m3;
+  input [GRF_WPRED_W-1:0] mp_wr_hash_m3;
+  input mp_wr_prefetch_m3;
 
   // AMO write (m4) and drain write (d1), both E to M
-  input wire mp_wr_valid_m4;
-  input wire [GRF_SET_W-1:0] mp_wr_set_m4;
-  input wire [GRF_WAY_W-1:0] mp_wr_way_m4;
-  input wire drn_wr_valid_d1;
-  input wire [GRF_SET_W-1:0] drn_wr_set_d1;
-  input wire [GRF_WAY_W-1:0] drn_wr_way_d1;
+  input mp_wr_valid_m4;
+  input [GRF_SET_W-1:0] mp_wr_set_m4;
+  input [GRF_WAY_W-1:0] mp_wr_way_m4;
+  input drn_wr_valid_d1;
+  input [GRF_SET_W-1:0] drn_wr_set_d1;
+  input [GRF_WAY_W-1:0] drn_wr_way_d1;
 
   // PLRU touches, source 0 first
-  input wire [PLRU_SOURCES-1:0] plru_up_valid;
-  input wire [PLRU_SOURCES*GRF_SET_W-1:0] plru_up_set;
-  input wire [PLRU_SOURCES*GRF_WAY_W-1:0] plru_up_way;
+  input [PLRU_SOURCES-1:0] plru_up_valid;
+  input [PLRU_SOURCES*GRF_SET_W-1:0] plru_up_set;
+  input [PLRU_SOURCES*GRF_WAY_W-1:0] plru_up_way;
 
   // Prefetched-line marker clear on first demand use
-  input wire pfm_clr_valid;
-  input wire [GRF_SET_W-1:0] pfm_clr_set;
-  input wire [GRF_WAY_W-1:0] pfm_clr_way;
+  input pfm_clr_valid;
+  input [GRF_SET_W-1:0] pfm_clr_set;
+  input [GRF_WAY_W-1:0] pfm_clr_way;
 
-  output wire [ENTRIES*2-1:0] mesi_q;
-  output wire [ENTRIES*GRF_WPRED_W-1:0] hash_q;
-  output wire [GRF_SETS*GRF_PLRU_W-1:0] plru_q;
-  output wire [ENTRIES-1:0] pfm_q;
+  output [ENTRIES*2-1:0] mesi_q;
+  output [ENTRIES*GRF_WPRED_W-1:0] hash_q;
+  output [GRF_SETS*GRF_PLRU_W-1:0] plru_q;
+  output [ENTRIES-1:0] pfm_q;
 
   // --------------------------------------------------------------------------
   // PLRU tree

@@ -17,13 +17,13 @@ module grf_dpipe_tags (
 
   localparam integer ROW_W = GRF_WAYS * GRF_TAG_W;
 
-  input wire clk;
-  input wire [GRF_TAG_COPIES-1:0] rd_ce;
-  input wire [GRF_TAG_COPIES*GRF_SET_W-1:0] rd_set;
-  input wire wr_valid;
-  input wire [GRF_SET_W-1:0] wr_set;
-  input wire [ROW_W-1:0] wr_row;
-  output wire [GRF_TAG_COPIES*ROW_W-1:0] rd_row;
+  input clk;
+  input [GRF_TAG_COPIES-1:0] rd_ce;
+  input [GRF_TAG_COPIES*GRF_SET_W-1:0] rd_set;
+  input wr_valid;
+  input [GRF_SET_W-1:0] wr_set;
+  input [ROW_W-1:0] wr_row;
+  output [GRF_TAG_COPIES*ROW_W-1:0] rd_row;
 
   // A fill writes every copy in one cycle, so reads of that cycle are lost and
   // their pipes replay.

@@ -392,10 +392,10 @@ module grf_lq_cpl (
 
   // A candidate held back by a full release group is reported for RRB_FULL
   assign lq_rrb_valid = rrb_want && !rrb_group_full;
-  assign lq_rrb_held = rrb_want && rrb_group_full;
-  assign lq_rrb_line = cand_line_q;
-  assign lq_rrb_way = cand_way_q;
-  assign lq_rrb_ptr = cand_ptr_q;
+  assign lq_rrb_held  = rrb_want && rrb_group_full;
+  assign lq_rrb_line  = cand_line_q;
+  assign lq_rrb_way   = cand_way_q;
+  assign lq_rrb_ptr   = cand_ptr_q;
 
   wire rrb_done = lq_rrb_valid && rrb_lq_grant;
   wire query_answer = query_wait_q && !core_flush_valid && sq_rrbq_ok && sb_rrbq_ok;
