@@ -163,9 +163,8 @@ TESTS          += $(filter $(TB_VLT_TESTS),$(TB_VLT_IN_TEST))
 
 # Tests that fail for a reason listed in doc/known_issues.rst. Every
 # top-level Verilator test fails at its first clock edge from a random start
-# state (dv/tests/cases/tb_bug_11.txt), and coh_vlt on its registered seeds
-# (dv/tests/cases/tb_bug_10.txt).
-KNOWN_FAILING ?= top-fig-lock top-rrb-full formal-snoop-park coh_vlt $(TB_VLT_TESTS)
+# state (dv/tests/cases/tb_bug_11.txt).
+KNOWN_FAILING ?= top-fig-lock top-rrb-full formal-snoop-park $(TB_VLT_TESTS)
 
 test:
 	@KNOWN_FAILING="$(KNOWN_FAILING)" TEST_JOBS=$(TEST_JOBS) MAKE="$(MAKE)" bash dv/run_tests.sh $(BUILD)/test $(TESTS)

@@ -391,6 +391,10 @@ n   Name              Counts
 17  MISS_MAX          largest number of MSHRs in use
 ==  ================  =======================================================
 
+The parked-answer latency behind PARK_WORST is measured in 8 bits and
+saturates at 255 cycles, so a snoop answered later than that is counted as
+255.
+
 8 Port timing
 =============
 

@@ -488,6 +488,7 @@ module tb_grf_coh;
         n_ck++;
       end else begin
         res_t r;
+        int   park_latency;
         if (res_expect.size() == 0) begin
           fail("snoop response with none accepted");
         end else begin
@@ -501,11 +502,13 @@ module tb_grf_coh;
                  r.resp
                  ));
           end
+          // The latency field saturates at 255 cycles
+          park_latency = r.age + cycle - r.accept;
+          if (park_latency > 255) park_latency = 255;
           if (coh_park_lat_valid != r.rel) fail("parked latency flag wrong");
-          else if (r.rel && coh_park_lat != 8'((r.age + cycle - r.accept > 255) ? 255 :
-                                                r.age + cycle - r.accept)) begin
-            fail($sformatf(
-                 "parked latency %0d, expected %0d", coh_park_lat, r.age + cycle - r.accept));
+          else if (r.rel && int'(coh_park_lat) != park_latency) begin
+            fail($sformatf("parked latency %0d, expected %0d (true latency %0d)", coh_park_lat,
+                           park_latency, r.age + cycle - r.accept));
           end
           if (r.rel) n_park_lat++;
           if (r.resp == R_I_D || r.resp == R_S_D) begin
