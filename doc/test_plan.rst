@@ -52,6 +52,16 @@ can keep a unit's reads of one line out of its directory, or hold them
 unstarted, until the test lets them go, so that the order in which units get
 a line and the time of each fill are fixed by the test.
 
+Every run starts with ``rst_n`` high at time 0 and drives it low 1 ps later,
+before the first rising clock edge. The checks that outputs are low in reset
+(``a_reset_quiet`` of the port checker and ``a_quiet_in_reset`` of the agent
+and RRB checkers) start one cycle after the first fall of ``rst_n``. A random
+start state can leave the output of a unit's reset synchronizer low from
+time 0, and a simulated flop with an asynchronous reset then sees no falling
+edge and is cleared only by the first clock edge, whereas the flop in silicon
+is held by the level. Every later reset, in mid-traffic or not, is checked
+from its first clock edge.
+
 Programs come from three sources. Litmus tests are read from
 ``dv/tests/cases/litmus`` and packed for the testbench by ``dv/tb/tb_litmus.py``.
 Random programs mix loads, stores, AMOs, LR/SC pairs, fences, FENCE.TSO and

@@ -157,9 +157,18 @@ module grf_coh_sva #(
   // Reset and handshakes
   // --------------------------------------------------------------------------
 
+  // Checked from one cycle after the first fall of rst_n, because a random
+  // start state can hold the synchronized reset low from time 0 with no
+  // falling edge, and the flops are then cleared by the first clock edge
+  logic reset_applied = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
   a_quiet_in_reset :
   assert property (@(posedge clk)
-      !rst_n |-> !lsu_req_valid && !lsu_rsp_valid && !lsu_dat_valid && !lsu_snp_credit &&
+      !rst_n && reset_applied |-> !lsu_req_valid && !lsu_rsp_valid && !lsu_dat_valid && !lsu_snp_credit &&
                  !lsu_rspin_credit && !lsu_datin_credit)
   else $error("grf_coh: valid or credit output during reset");
 

@@ -414,9 +414,18 @@ module grf_rrb_sva #(
       sq_flush_valid || dp_park_valid_m1 |-> gate_open)
   else $error("grf_rrb: payload written while its clock is gated");
 
+  // Checked from one cycle after the first fall of rst_n, because a random
+  // start state can hold the synchronized reset low from time 0 with no
+  // falling edge, and the flops are then cleared by the first clock edge
+  logic reset_applied = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
   a_quiet_in_reset :
   assert property (@(posedge clk)
-      !rst_n |-> !rrb_sb_grant_d0 && !rrb_lq_grant && !rrb_snp_park_m1 && !rrb_rel_valid &&
+      !rst_n && reset_applied |-> !rrb_sb_grant_d0 && !rrb_lq_grant && !rrb_snp_park_m1 && !rrb_rel_valid &&
                  !rrb_repl_rel_valid && !rrb_ev_park && !rrb_ev_full && rrb_empty)
   else $error("grf_rrb: output active during reset");
 

@@ -28,6 +28,17 @@ module tb_grf_port_check (
   // Reset
   // --------------------------------------------------------------------------
 
+  // The reset checks start one cycle after the first fall of rst_n. A random
+  // start state can leave the unit's synchronized reset low from time 0, and
+  // a simulated flop with an asynchronous reset then sees no falling edge and
+  // is cleared only by the first clock edge. Later resets are checked from
+  // their first edge.
+  logic reset_applied = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
   wire [18:0] handshake_outputs = {
     bus.lsu_core_ready,
     bus.lsu_ld_data_valid,
@@ -49,7 +60,7 @@ module tb_grf_port_check (
   };
 
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> handshake_outputs == '0)
+  assert property (@(posedge clk) !rst_n && reset_applied |-> handshake_outputs == '0)
   else
     $error("grf_top %m: a valid, ready or credit output is high in reset: %b", handshake_outputs);
 
