@@ -191,9 +191,11 @@ error. The list follows the tests of the simulator. Only top-random4-vlt and
 top-reset-vlt are part of ``make test``, because the others add more time
 than its share. All of them run in ``make coverage`` (section 6), and each
 can be run alone with its make target. The variable ``TB_VLT_IN_TEST``
-chooses the ones in ``make test``. A test whose sources set a define other
-than ``TB_NCORES`` (top-rrb-pin7, top-rrb-dr5 and top-rrb-full) needs a
-Verilator build of its own, so its Verilator test fails without running.
+chooses the ones in ``make test``. The tests built with release groups of 16
+entries (top-rrb-pin7, top-rrb-dr5 and top-rrb-full) share a second
+Verilator build with that define, which only they and ``make coverage``
+build. A test whose sources set any other define than ``TB_NCORES`` would
+need a build of its own, so its Verilator test fails without running.
 
 The tests ``top-rrb-*`` and ``top-dr19`` run in TSO with the RRB and with the
 prefetcher off, except where they turn it on. ``top-rrb-pin7``,

@@ -41,6 +41,17 @@ $(TB_VLT_EXE): $(TB_VLT_DEPS)
 	$(call vlt_build,tb_grf_top,$(TB_SOURCES4),$(TB_VLT_DIR),$(TB_VLT_JOBS))
 	@touch $@
 
+# A second build with release groups of 16 entries, for the tests that set
+# GRF_RRB_GROUP_CFG. Only those tests and make coverage build it.
+TB_VLT_GROUP16       := +define+GRF_RRB_GROUP_CFG=16
+TB_VLT_GROUP16_DIR   := $(BUILD)/vlt/tb_grf_top_group16
+TB_VLT_GROUP16_EXE   := $(TB_VLT_GROUP16_DIR)/Vtb_grf_top
+TB_VLT_GROUP16_TESTS := top-rrb-pin7 top-rrb-dr5 top-rrb-full
+
+$(TB_VLT_GROUP16_EXE): $(TB_VLT_DEPS)
+	$(call vlt_build,tb_grf_top,$(TB_VLT_GROUP16) $(TB_SOURCES4),$(TB_VLT_GROUP16_DIR),$(TB_VLT_JOBS))
+	@touch $@
+
 # test-NAME-vlt runs test-NAME in that build, with its own trace folder.
 # TB_VLT names the run and its coverage data. Tests started in parallel
 # wait for one another at the build.
@@ -51,17 +62,22 @@ TB_VLT ?=
 TB_VLT_ERROR_LIMIT ?= 1000
 
 # $(call tb_sim,SOURCES,SEED)
-# A test whose sources set a define other than TB_NCORES would check another
-# design in the shared build, so its Verilator run fails without running.
-tb_vlt_defines = $(filter-out +define+TB_NCORES=4,$(filter +define+%,$(1)))
-tb_sim = $(if $(TB_VLT),$(if $(call tb_vlt_defines,$(1)),{ echo "tb: $(call tb_vlt_defines,$(1)) \
-           needs a Verilator build of its own"; exit 1; } && )$(call vlt_exec,tb_grf_top,$(TB_VLT_DIR),$(2),$(TB_VLT)) \
+# The build is chosen from the defines of the test's own sources. Any other
+# define would check another design, so such a Verilator run fails without
+# running.
+tb_vlt_defines = $(strip $(filter-out +define+TB_NCORES=4,$(filter +define+%,$(1))))
+tb_vlt_dir     = $(if $(call tb_vlt_defines,$(1)),$(if $(filter $(TB_VLT_GROUP16),$(call tb_vlt_defines,$(1))),$(if \
+                   $(filter-out $(TB_VLT_GROUP16),$(call tb_vlt_defines,$(1))),,$(TB_VLT_GROUP16_DIR))),$(TB_VLT_DIR))
+tb_sim = $(if $(TB_VLT),$(if $(call tb_vlt_dir,$(1)),,{ echo "tb: $(call tb_vlt_defines,$(1)) \
+           needs a Verilator build of its own"; exit 1; } && )$(call vlt_exec,tb_grf_top,$(call tb_vlt_dir,$(1)),$(2),$(TB_VLT)) \
            +units=$(if $(findstring TB_NCORES=4,$(1)),4,2) +verilator+error+limit+$(TB_VLT_ERROR_LIMIT), \
            $(call sim_run,tb_grf_top,$(1),$(2)))
 
 test-top-%-vlt:
 	@mkdir -p $(BUILD)/vlt
-	flock $(BUILD)/vlt/tb_grf_top.lock $(MAKE) --no-print-directory $(TB_VLT_EXE)
+	$(if $(filter top-$*,$(TB_VLT_GROUP16_TESTS)),flock $(BUILD)/vlt/tb_grf_top_group16.lock $(MAKE) \
+	  --no-print-directory $(TB_VLT_GROUP16_EXE),flock $(BUILD)/vlt/tb_grf_top.lock $(MAKE) \
+	  --no-print-directory $(TB_VLT_EXE))
 	$(MAKE) --no-print-directory test-top-$* TB_VLT=top-$*-vlt TB_BUILD=$(BUILD)/vlt/top-$* 2>&1 \
 	  | tee $(BUILD)/vlt/top-$*.log
 	@test -s $(COV_DATA)/top-$*-vlt.dat || { echo "tb: test-top-$* left no Verilator data"; exit 1; }
