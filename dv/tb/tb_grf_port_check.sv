@@ -12,13 +12,15 @@ module tb_grf_port_check (
 
   logic clk;
   logic rst_n;
-  logic out_of_reset;
+  logic out_of_reset = 1'b0;
 
   assign clk   = bus.clk;
   assign rst_n = bus.rst_n;
 
   // High from the second cycle after reset release, so that checks of
-  // registered outputs never see the cycle of the release itself
+  // registered outputs never see the cycle of the release itself. It starts
+  // low because the fall of rst_n just after time 0 is not always seen as an
+  // edge from a random start state.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) out_of_reset <= 1'b0;
     else out_of_reset <= 1'b1;
