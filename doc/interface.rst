@@ -152,6 +152,10 @@ lsu_squash_rob            8          out   its ROB tag
 Retirement of a store-type op commits it. A flush removes every allocated,
 unretired LQ and SQ entry whose ROB tag is at or younger than
 ``core_flush_rob``; ages are compared against ``core_rob_head`` modulo 256.
+The ROB tag is a 7-bit index and a wrap bit, so the core must hold at most 128
+unretired ops. Any two live tags then differ by less than 128, and the unit
+orders an entry against ``core_flush_rob`` by the sign of their difference,
+which gives the same result as the comparison of ages.
 An AMO, LR or SC that the unit has already taken to perform is not removed;
 it finishes and its SSN is not reused. One refused at issue (misaligned, or
 to a device address) is removed like any other op. After a flush ``lsu_sq_tail`` and
@@ -341,7 +345,9 @@ GRF_EXC_ACCESS; on a store it sets ERR_STATUS.DEV_ST.
 The APB port (``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_paddr``
 [11:0], ``apb_pwdata`` [31:0], ``apb_prdata``, ``apb_pready``,
 ``apb_pslverr``) runs on ``clk``. Every access completes in its access phase
-with no wait states. An unmapped address returns PSLVERR and reads zero.
+with no wait states. The address, PWRITE and PWDATA are sampled in the setup
+phase, and a write takes effect at the end of its access phase. An unmapped
+address returns PSLVERR and reads zero.
 ``lsu_irq`` is high while any ERR_STATUS bit enabled in IRQ_EN is set.
 
 The register map is listed below.
@@ -390,6 +396,12 @@ n   Name              Counts
 16  CYCLES            cycles
 17  MISS_MAX          largest number of MSHRs in use
 ==  ================  =======================================================
+
+RRB_FULL counts every cycle in which an SB drain or a load wanted an RRB
+entry, or a change to one, and did not get it, for any of the reasons that
+make an operation wait (memory model, section 3.1). The cycle in which a drain
+is made a release-group boundary counts as well. A cycle counts once when both
+requests wait.
 
 The parked-answer latency behind PARK_WORST is measured in 8 bits and
 saturates at 255 cycles, so a snoop answered later than that is counted as

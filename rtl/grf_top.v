@@ -323,6 +323,7 @@ module grf_top (
   wire [5:0] lq_ld_way_s0;
   wire [1:0] lq_ld_oldest_s0;
   wire lq_rrb_valid;
+  wire lq_rrb_held;
   wire [37:0] lq_rrb_line;
   wire [2:0] lq_rrb_way;
   wire [7:0] lq_rrb_ptr;
@@ -432,7 +433,6 @@ module grf_top (
   wire [127:0] sb_fwd_data_s2;
   wire sb_rrbq_ok;
   wire sb_ev_drain;
-  wire sb_ev_rrb_full;
   wire sb_clk_gated;
 
   // --------------------------------------------------------------------------
@@ -791,6 +791,7 @@ module grf_top (
       .dp_vicq_valid_m1(dp_vicq_valid_m1),
       .dp_vicq_set_m1(dp_vicq_set_m1),
       .lq_rrb_valid(lq_rrb_valid),
+      .lq_rrb_held(lq_rrb_held),
       .lq_rrb_line(lq_rrb_line),
       .lq_rrb_way(lq_rrb_way),
       .lq_rrb_ptr(lq_rrb_ptr),
@@ -1031,7 +1032,6 @@ module grf_top (
       .lq_rrbq_line(lq_rrbq_line),
       .sb_rrbq_ok(sb_rrbq_ok),
       .sb_ev_drain(sb_ev_drain),
-      .sb_ev_rrb_full(sb_ev_rrb_full),
       .sb_clk_gated(sb_clk_gated)
   );
 
@@ -1053,6 +1053,7 @@ module grf_top (
       .rrb_sb_grant_d0(rrb_sb_grant_d0),
       .sb_boundary_valid(sb_boundary_valid),
       .lq_rrb_valid(lq_rrb_valid),
+      .lq_rrb_held(lq_rrb_held),
       .lq_rrb_line(lq_rrb_line),
       .lq_rrb_way(lq_rrb_way),
       .lq_rrb_ptr(lq_rrb_ptr),
@@ -1684,7 +1685,7 @@ module grf_top (
       .coh_park_lat_valid(coh_park_lat_valid),
       .coh_park_lat(coh_park_lat),
       .lq_ev_snp_squash(lq_ev_snp_squash),
-      .sb_ev_rrb_full(sb_ev_rrb_full),
+      .sb_ev_rrb_full(rrb_ev_full),
       .mshr_ev_full(mshr_ev_full),
       .dp_pf_issued(dp_pf_issued),
       .dp_pf_used_valid(dp_pf_used_valid)

@@ -204,6 +204,33 @@ module grf_lq_sva #(
         |-> older_perf[k])
     else $error("grf_lq: TSO completion of entry %0d before an older load performed", k);
 
+    a_unperf_view :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(u_state.g_entry[k].state_base inside {ST_FREE, ST_PERF, ST_CPL}) |-> u_state.unperf_scan[k])
+    else $error("grf_lq: entry %0d seen as performed before it is", k);
+
+    a_unissued_view :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (u_state.g_entry[k].state_base == ST_ALLOC) |-> u_state.unissued_scan[k])
+    else $error("grf_lq: entry %0d seen as issued before it is", k);
+
+    a_from_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      u_alloc.from_head[k] == ((k == N - 1) || (IW'(k) >= head)))
+    else $error("grf_lq: ring split at entry %0d disagrees with the head", k);
+
+    a_wr_ok_late :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (entry_valid[k] && entry_wr_ok[k]) |->
+        (!u_alloc.g_entry[k].wr_valid_q || u_alloc.g_entry[k].wr_done))
+    else $error("grf_lq: entry %0d released from a W-R barrier that still holds", k);
+
+    a_rr_ok_late :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (entry_valid[k] && u_alloc.entry_rr_ok[k]) |->
+        (!u_alloc.g_entry[k].rr_valid_q || u_alloc.g_entry[k].rr_done))
+    else $error("grf_lq: entry %0d released from an R-R barrier that still holds", k);
+
     a_rr_target :
     assert property (@(posedge clk) disable iff (!rst_n)
       (entry_valid[k] && rr_valid[k]) |->
@@ -230,6 +257,27 @@ module grf_lq_sva #(
       end
     end
   end
+
+  // Replay pick against the present ready set
+  logic [N-1:0] ready_open;
+  logic [N-1:0] ready_older;
+  assign ready_open = u_state.entry_ready & ~sqb_mask;
+  always_comb begin
+    for (int k = 0; k < N; k++) begin
+      ready_older[k] = 1'b0;
+      for (int j = 0; j < N; j++) begin
+        if (ready_open[j] && (own_age[j] < own_age[k])) ready_older[k] = 1'b1;
+      end
+    end
+  end
+
+  a_replay_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) (u_sel.replay_first & ready_older) == '0)
+  else $error("grf_lq: replay pick passed over an older ready load");
+
+  a_replay_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) |ready_open |-> |u_sel.replay_first)
+  else $error("grf_lq: ready load left without a replay pick");
 
   a_pipe_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -263,6 +311,16 @@ module grf_lq_sva #(
   // --------------------------------------------------------------------------
   // Completion, squash, RRB path and device loads
   // --------------------------------------------------------------------------
+
+  a_oldest_unperf :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    |(entry_valid & u_state.entry_unperf) |-> u_state.oldest_unperf_any)
+  else $error("grf_lq: unperformed load missed by the oldest-unperformed flag");
+
+  a_oldest_unperf_idx :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    u_state.oldest_unperf_any |-> older_perf[u_state.oldest_unperf_idx])
+  else $error("grf_lq: oldest unperformed index names entry %0d", u_state.oldest_unperf_idx);
 
   a_cpl_packed :
   assert property (@(posedge clk) disable iff (!rst_n) lsu_ld_cpl_valid != 2'b10)
@@ -348,6 +406,6 @@ bind grf_lq grf_lq_sva #(
     .entry_wr_ok         (entry_wr_ok),
     .sqb_mask            (sqb_mask),
     .cpl_set             (cpl_set),
-    .result_ok           (result_ok),
+    .result_ok           (u_sel.result_ok),
     .issue_clock_enable  (u_cam.gate_enable)
 );

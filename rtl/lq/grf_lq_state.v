@@ -6,7 +6,7 @@ module grf_lq_state (
     clk,
     rst_n,
     mode_tso,
-    head_next,
+    from_head,
     entry_valid,
     entry_alloc,
     entry_retire,
@@ -20,8 +20,7 @@ module grf_lq_state (
     issue_misaligned,
     issue_bypass,
     sel_pick,
-    result_ok,
-    dp_ld_res_idx_s3,
+    result_entry,
     dp_ld_res_kind_s3,
     dp_ld_res_cause_s3,
     dp_ld_res_exc_s3,
@@ -55,7 +54,8 @@ module grf_lq_state (
     entry_ready,
     entry_dev_wait,
     entry_perf_open,
-    entry_cpl_ready,
+    entry_cpl_tso,
+    entry_cpl_wmo,
     entry_rrb_elig,
     entry_squash_cand,
     entry_mark_snp,
@@ -98,7 +98,7 @@ module grf_lq_state (
   input clk;
   input rst_n;
   input mode_tso;
-  input [IDX_W-1:0] head_next;
+  input [ENTRIES-1:0] from_head;
 
   input [ENTRIES-1:0] entry_valid;
   input [ENTRIES-1:0] entry_alloc;
@@ -115,8 +115,7 @@ module grf_lq_state (
   input [1:0] issue_bypass;
   input [ENTRIES-1:0] sel_pick;
 
-  input [1:0] result_ok;
-  input [2*IDX_W-1:0] dp_ld_res_idx_s3;
+  input [2*ENTRIES-1:0] result_entry;
   input [3:0] dp_ld_res_kind_s3;
   input [5:0] dp_ld_res_cause_s3;
   input [3:0] dp_ld_res_exc_s3;
@@ -154,7 +153,8 @@ module grf_lq_state (
   output [ENTRIES-1:0] entry_ready;
   output [ENTRIES-1:0] entry_dev_wait;
   output [ENTRIES-1:0] entry_perf_open;
-  output [ENTRIES-1:0] entry_cpl_ready;
+  output [ENTRIES-1:0] entry_cpl_tso;
+  output [ENTRIES-1:0] entry_cpl_wmo;
   output [ENTRIES-1:0] entry_rrb_elig;
   output [ENTRIES-1:0] entry_squash_cand;
   output [ENTRIES-1:0] entry_mark_snp;
@@ -241,9 +241,8 @@ module grf_lq_state (
   reg [ENTRIES-1:0] older_perf_q;
   reg [ENTRIES-1:0] older_unissued_q;
 
-  wire [ENTRIES-1:0] state_free_next;
-  wire [ENTRIES-1:0] state_perf_next;
-  wire [ENTRIES-1:0] state_unissued_next;
+  wire [ENTRIES-1:0] unperf_scan;
+  wire [ENTRIES-1:0] unissued_scan;
 
   // --------------------------------------------------------------------------
   // Entries
@@ -255,6 +254,8 @@ module grf_lq_state (
       localparam [IDX_W-1:0] INDEX = entry;
 
       reg [2:0] state_q;
+      reg [2:0] state_base;
+      reg [2:0] state_run;
       reg [2:0] state_next;
       reg [1:0] exc_q;
       reg [1:0] exc_next;
@@ -292,8 +293,8 @@ module grf_lq_state (
       wire issue_dev = issue_0 ? core_ld_issue_device[0] : core_ld_issue_device[1];
       wire issue_direct = issue_0 ? issue_bypass[0] : issue_bypass[1];
 
-      wire result_0 = result_ok[0] && (dp_ld_res_idx_s3[0+:IDX_W] == INDEX);
-      wire result_1 = result_ok[1] && (dp_ld_res_idx_s3[IDX_W+:IDX_W] == INDEX);
+      wire result_0 = result_entry[entry];
+      wire result_1 = result_entry[ENTRIES+entry];
       wire result_hit = result_0 || result_1;
       wire port = result_1;
       wire [1:0] res_kind = dp_ld_res_kind_s3[port*2+:2];
@@ -338,7 +339,7 @@ module grf_lq_state (
       // ----------------------------------------------------------------------
 
       always @(*) begin
-        state_next        = state_q;
+        state_base        = state_q;
         exc_next          = exc_q;
         wake_next         = wake_q;
         tag_next          = tag_q;
@@ -353,7 +354,7 @@ module grf_lq_state (
         pipe_snoop_next   = pipe_snoop_q;
 
         if (entry_alloc[entry]) begin
-          state_next     = ST_ALLOC;
+          state_base     = ST_ALLOC;
           exc_next       = GRF_EXC_NONE;
           way_known_next = 1'b0;
           hit_next       = 1'b0;
@@ -362,25 +363,19 @@ module grf_lq_state (
           pipe_lost_next = 1'b0;
         end
 
-        if (entry_remove[entry] || entry_retire[entry]) begin
-          state_next = ST_FREE;
-        end else if (issue_hit && ((state_q == ST_ALLOC) || entry_alloc[entry])) begin
+        if (issue_hit && ((state_q == ST_ALLOC) || entry_alloc[entry])) begin
           if (issue_mis) begin
-            state_next = ST_PERF;
+            state_base = ST_PERF;
             exc_next   = GRF_EXC_MISALIGN;
           end else if (issue_dev) begin
-            state_next = ST_DEV;
+            state_base = ST_DEV;
           end else if (issue_direct) begin
-            state_next = ST_PIPE;
+            state_base = ST_PIPE;
           end else begin
-            state_next = ST_READY;
+            state_base = ST_READY;
           end
         end else begin
           case (state_q)
-            ST_READY: begin
-              if (sel_pick[entry]) state_next = ST_PIPE;
-            end
-
             ST_PIPE: begin
               if (store_match) begin
                 pipe_vio_next = 1'b1;
@@ -398,18 +393,18 @@ module grf_lq_state (
                 pipe_lost_next = 1'b0;
                 case (res_kind)
                   GRF_LDRES_DONE: begin
-                    state_next   = ST_PERF;
+                    state_base   = ST_PERF;
                     hit_next     = res_line_hit;
                     way_next     = res_way;
                     fwd_next     = res_fwd;
                     fwd_ssn_next = res_fwd_ssn;
                   end
                   GRF_LDRES_FAULT: begin
-                    state_next = ST_PERF;
+                    state_base = ST_PERF;
                     exc_next   = (res_exc == GRF_EXC_NONE) ? GRF_EXC_ACCESS : res_exc;
                   end
                   default: begin
-                    state_next = ST_READY;
+                    state_base = ST_READY;
                     if (res_cause != GRF_RPL_BANK) way_known_next = 1'b0;
                     case (res_cause)
                       GRF_RPL_WAY: begin
@@ -418,30 +413,30 @@ module grf_lq_state (
                       end
                       GRF_RPL_PARTIAL: begin
                         if (!leave_recent[res_sq]) begin
-                          state_next = ST_WAIT;
+                          state_base = ST_WAIT;
                           wake_next  = WAKE_LEAVE;
                           tag_next   = res_sq;
                         end
                       end
                       GRF_RPL_STDATA: begin
                         if (!stdata_recent[res_sq]) begin
-                          state_next = ST_WAIT;
+                          state_base = ST_WAIT;
                           wake_next  = WAKE_DATA;
                           tag_next   = res_sq;
                         end
                       end
                       GRF_RPL_MSHR_FULL: begin
                         if (!free_recent) begin
-                          state_next = ST_WAIT;
+                          state_base = ST_WAIT;
                           wake_next  = WAKE_FREE;
                         end
                       end
                       GRF_RPL_FILL: begin
                         if (err_now[res_mshr]) begin
-                          state_next = ST_PERF;
+                          state_base = ST_PERF;
                           exc_next   = GRF_EXC_ACCESS;
                         end else if (!fill_recent[res_mshr]) begin
-                          state_next = ST_WAIT;
+                          state_base = ST_WAIT;
                           wake_next  = WAKE_FILL;
                           tag_next   = {{(TAG_W - MSHR_W) {1'b0}}, res_mshr};
                         end
@@ -455,19 +450,19 @@ module grf_lq_state (
 
             ST_WAIT: begin
               case (wake_q)
-                WAKE_LEAVE: if (leave_now[tag_q[SQ_W-1:0]]) state_next = ST_READY;
+                WAKE_LEAVE: if (leave_now[tag_q[SQ_W-1:0]]) state_base = ST_READY;
                 WAKE_DATA: begin
                   if (stdata_now[tag_q[SQ_W-1:0]] || leave_now[tag_q[SQ_W-1:0]]) begin
-                    state_next = ST_READY;
+                    state_base = ST_READY;
                   end
                 end
-                WAKE_FREE:  if (mshr_free_valid) state_next = ST_READY;
+                WAKE_FREE:  if (mshr_free_valid) state_base = ST_READY;
                 default: begin
                   if (err_now[tag_q[MSHR_W-1:0]]) begin
-                    state_next = ST_PERF;
+                    state_base = ST_PERF;
                     exc_next   = GRF_EXC_ACCESS;
                   end else if (fill_now[tag_q[MSHR_W-1:0]]) begin
-                    state_next = ST_READY;
+                    state_base = ST_READY;
                   end
                 end
               endcase
@@ -475,18 +470,27 @@ module grf_lq_state (
 
             ST_DEV: begin
               if (dev_done[entry]) begin
-                state_next = ST_PERF;
+                state_base = ST_PERF;
                 exc_next   = dev_done_exc;
               end
-            end
-
-            ST_PERF: begin
-              if (cpl_set[entry]) state_next = ST_CPL;
             end
 
             default: ;
           endcase
         end
+      end
+
+      // Moves into the pipe and into completion change neither the issued nor
+      // the performed view, so they are added after the scans take the state.
+      always @(*) begin
+        state_run = state_base;
+        if ((state_q == ST_READY) && sel_pick[entry]) state_run = ST_PIPE;
+        if ((state_q == ST_PERF) && cpl_set[entry]) state_run = ST_CPL;
+      end
+
+      always @(*) begin
+        state_next = state_run;
+        if (entry_remove[entry] || entry_retire[entry]) state_next = ST_FREE;
       end
 
       // ----------------------------------------------------------------------
@@ -542,20 +546,36 @@ module grf_lq_state (
       // ----------------------------------------------------------------------
 
       wire marked = vio_q || lost_q;
-      wire order_ok = mode_tso ? (older_perf && entry_wr_ok[entry]) :
-                                 (!order_block && entry_rr_ok[entry] && entry_wr_ok[entry]);
+      wire order_tso = older_perf && entry_wr_ok[entry];
+      wire order_wmo = !order_block && entry_rr_ok[entry] && entry_wr_ok[entry];
+      wire cpl_base = (state_q == ST_PERF) && !marked;
+      wire cpl_exc = (exc_q != GRF_EXC_NONE);
 
-      assign state_free_next[entry] = (state_next == ST_FREE);
-      assign state_perf_next[entry] = (state_next == ST_PERF) || (state_next == ST_CPL);
-      assign state_unissued_next[entry] = (state_next == ST_ALLOC);
+      // The scans take the issued and performed views of the next state,
+      // formed from their causes, because the encoded state hides that
+      // wake-ups, replays and the choice of pipe change neither view. An
+      // issue of this cycle is left out, so a load counts as unissued, and a
+      // misaligned one as unperformed, for one cycle more. That only delays
+      // younger loads and keeps the core's issue port off the scans.
+      wire res_perf = result_hit && ((res_kind == GRF_LDRES_DONE) ||
+                                     (res_kind == GRF_LDRES_FAULT) ||
+                                     ((res_cause == GRF_RPL_FILL) && err_now[res_mshr]));
+      wire wait_perf = (wake_q == WAKE_FILL) && err_now[tag_q[MSHR_W-1:0]];
+      wire perf_scan = !entry_alloc[entry] && ((state_q == ST_PERF) || (state_q == ST_CPL) ||
+                                               ((state_q == ST_PIPE) && res_perf) ||
+                                               ((state_q == ST_WAIT) && wait_perf) ||
+                                               ((state_q == ST_DEV) && dev_done[entry]));
+
+      assign unperf_scan[entry] = (entry_alloc[entry] || (state_q != ST_FREE)) && !perf_scan;
+      assign unissued_scan[entry] = entry_alloc[entry] || (state_q == ST_ALLOC);
 
       assign entry_issued[entry] = (state_q != ST_FREE) && (state_q != ST_ALLOC);
       assign entry_unperf[entry] = (state_q != ST_FREE) && (state_q != ST_PERF) && (state_q != ST_CPL);
       assign entry_ready[entry] = (state_q == ST_READY);
       assign entry_dev_wait[entry] = (state_q == ST_DEV);
       assign entry_perf_open[entry] = (state_q == ST_PERF) && !marked;
-      assign entry_cpl_ready[entry] = (state_q == ST_PERF) && !marked &&
-                                      ((exc_q != GRF_EXC_NONE) || order_ok);
+      assign entry_cpl_tso[entry] = cpl_base && (cpl_exc || order_tso);
+      assign entry_cpl_wmo[entry] = cpl_base && (cpl_exc || order_wmo);
       assign entry_rrb_elig[entry] = (state_q == ST_PERF) && !marked && (exc_q == GRF_EXC_NONE) &&
                                      hit_q && older_perf && !entry_wr_ok[entry];
 
@@ -574,23 +594,27 @@ module grf_lq_state (
   // Order scans
   // --------------------------------------------------------------------------
 
-  wire [ENTRIES-1:0] unperf_next = ~state_free_next & ~state_perf_next;
-  wire [ENTRIES-1:0] older_unperf_next;
-  wire [ENTRIES-1:0] older_unissued_next;
+  // The scans run on the views of the next state before retirement and
+  // flush, from the present head. A retiring load has performed and a removed one is younger
+  // than every load that stays, so neither changes the view of a survivor.
+  // When the oldest unperformed load is a removed one, no survivor is
+  // unperformed.
+  wire [ENTRIES-1:0] older_unperf_scan;
+  wire [ENTRIES-1:0] older_unissued_scan;
 
   grf_lq_older u_older_unperf (
-      .request(unperf_next),
-      .head   (head_next),
-      .older  (older_unperf_next)
+      .request(unperf_scan),
+      .from_head(from_head),
+      .older(older_unperf_scan)
   );
 
   grf_lq_older u_older_unissued (
-      .request(state_unissued_next),
-      .head   (head_next),
-      .older  (older_unissued_next)
+      .request(unissued_scan),
+      .from_head(from_head),
+      .older(older_unissued_scan)
   );
 
-  wire [ENTRIES-1:0] oldest_unperf = unperf_next & ~older_unperf_next;
+  wire [ENTRIES-1:0] oldest_unperf = unperf_scan & ~older_unperf_scan;
   reg [IDX_W-1:0] oldest_unperf_enc;
   integer scan;
   always @(*) begin
@@ -607,9 +631,9 @@ module grf_lq_state (
       oldest_unperf_any <= 1'b0;
       oldest_unperf_idx <= {IDX_W{1'b0}};
     end else begin
-      older_perf_q      <= ~older_unperf_next;
-      older_unissued_q  <= older_unissued_next;
-      oldest_unperf_any <= |unperf_next;
+      older_perf_q      <= ~older_unperf_scan;
+      older_unissued_q  <= older_unissued_scan;
+      oldest_unperf_any <= |(unperf_scan & ~entry_remove);
       oldest_unperf_idx <= oldest_unperf_enc;
     end
   end

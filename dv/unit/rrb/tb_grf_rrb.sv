@@ -46,6 +46,7 @@ module tb_grf_rrb;
   logic                  rrb_sb_grant_d0;
   logic                  sb_boundary_valid;
   logic                  lq_rrb_valid;
+  logic                  lq_rrb_held;
   logic [    LINE_W-1:0] lq_rrb_line;
   logic [     WAY_W-1:0] lq_rrb_way;
   logic [     SSN_W-1:0] lq_rrb_ptr;
@@ -302,6 +303,7 @@ module tb_grf_rrb;
     sb_rrb_ptr_d0          = in.sb_ptr;
     sb_boundary_valid      = in.boundary;
     lq_rrb_valid           = in.lq_valid;
+    lq_rrb_held            = in.lq_held;
     lq_rrb_line            = in.lq_line;
     lq_rrb_way             = in.lq_way;
     lq_rrb_ptr             = in.lq_ptr;
@@ -646,6 +648,7 @@ module tb_grf_rrb;
       "boundary",
       "group reopened",
       "refused for lack of an entry",
+      "refused with the group full",
       "all entries in use",
       "pointer clamped by a flush",
       "several released together",
