@@ -304,8 +304,13 @@ TB_GATE_RUNS := on enable_off force_on
 
 # $(call tb_gate_run,RUN): every run and comparison is made; a failure is
 # recorded and reported at the end
+# In the Verilator build each run keeps its own coverage data, and the run
+# with gating on takes the name of the test.
+tb_gate_sim = $(if $(TB_VLT),$(call vlt_exec,tb_grf_top,$(TB_VLT_DIR),46,$(TB_VLT)$(if $(filter on,$(1)),,.$(1))) \
+                +units=2 +verilator+error+limit+$(TB_VLT_ERROR_LIMIT),$(call sim_run,tb_grf_top,$(TB_SOURCES),46))
+
 define tb_gate_run
-	$(call sim_run,tb_grf_top,$(TB_SOURCES),46) +test=clock_gate +gating=$(1) +log \
+	$(call tb_gate_sim,$(1)) +test=clock_gate +gating=$(1) +log \
 	  +trace=$(TB_BUILD)/clock-gate-$(1).trace > $(TB_BUILD)/clock-gate-$(1).log 2>&1 \
 	  || echo "run $(1) failed" >> $(TB_BUILD)/clock-gate.failed
 	grep -v '^log ' $(TB_BUILD)/clock-gate-$(1).log
