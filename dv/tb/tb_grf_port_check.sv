@@ -110,11 +110,14 @@ module tb_grf_port_check (
   )))
   else $error("grf_top %m: unknown completion fields");
 
+  // The Verilator build applied the disable condition late at the first
+  // clock edge, so out_of_reset is also the antecedent, and the three rules
+  // are one expression.
   a_exc_code :
-  assert property (@(posedge clk) disable iff (!out_of_reset)
-    (bus.lsu_ld_cpl_valid[0] |-> bus.lsu_ld_cpl_exc[1:0] != 2'd3) and
-    (bus.lsu_ld_cpl_valid[1] |-> bus.lsu_ld_cpl_exc[3:2] != 2'd3) and
-    (bus.lsu_st_cpl_valid |-> bus.lsu_st_cpl_exc != 2'd3))
+  assert property (@(posedge clk) disable iff (!out_of_reset) out_of_reset |->
+      !(bus.lsu_ld_cpl_valid[0] && bus.lsu_ld_cpl_exc[1:0] == 2'd3) &&
+      !(bus.lsu_ld_cpl_valid[1] && bus.lsu_ld_cpl_exc[3:2] == 2'd3) &&
+      !(bus.lsu_st_cpl_valid && bus.lsu_st_cpl_exc == 2'd3))
   else $error("grf_top %m: exception code 3 is not defined");
 
   // --------------------------------------------------------------------------
