@@ -161,10 +161,11 @@ TB_VLT_TESTS   := $(addsuffix -vlt,$(TB_TESTS))
 TB_VLT_IN_TEST ?= top-random4-vlt top-reset-vlt
 TESTS          += $(filter $(TB_VLT_TESTS),$(TB_VLT_IN_TEST))
 
-# Tests that fail for a reason listed in doc/known_issues.rst. Every
-# top-level Verilator test fails at its first clock edge from a random start
-# state (dv/tests/cases/tb_bug_11.txt).
-KNOWN_FAILING ?= top-fig-lock formal-snoop-park $(TB_VLT_TESTS)
+# Tests that fail for a reason listed in doc/known_issues.rst. In the
+# Verilator build, top-random4-wmo-vlt fails a_mp_older_done
+# (dv/tests/cases/tb_bug_12.txt), and top-fig-lock-vlt shares the missed
+# target of top-fig-lock and did not finish in 30 minutes.
+KNOWN_FAILING ?= top-fig-lock formal-snoop-park top-random4-wmo-vlt top-fig-lock-vlt
 
 test:
 	@KNOWN_FAILING="$(KNOWN_FAILING)" TEST_JOBS=$(TEST_JOBS) MAKE="$(MAKE)" bash dv/run_tests.sh $(BUILD)/test $(TESTS)
