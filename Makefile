@@ -161,11 +161,11 @@ TB_VLT_TESTS   := $(addsuffix -vlt,$(TB_TESTS))
 TB_VLT_IN_TEST ?= top-random4-vlt top-reset-vlt
 TESTS          += $(filter $(TB_VLT_TESTS),$(TB_VLT_IN_TEST))
 
-# Tests that fail for a reason listed in doc/known_issues.rst. Every
-# top-level Verilator test fails at its first clock edge from a random start
-# state (dv/tests/cases/tb_bug_11.txt), and coh_vlt on its registered seeds
-# (dv/tests/cases/tb_bug_10.txt).
-KNOWN_FAILING ?= top-fig-lock coh_vlt $(TB_VLT_TESTS)
+# Tests that fail for a reason listed in doc/known_issues.rst. In the
+# Verilator build, top-random4-wmo-vlt fails a_mp_older_done
+# (dv/tests/cases/tb_bug_12.txt), and top-fig-lock-vlt shares the missed
+# target of top-fig-lock.
+KNOWN_FAILING ?= top-fig-lock top-random4-wmo-vlt top-fig-lock-vlt
 
 test:
 	@KNOWN_FAILING="$(KNOWN_FAILING)" TEST_JOBS=$(TEST_JOBS) MAKE="$(MAKE)" bash dv/run_tests.sh $(BUILD)/test $(TESTS)
@@ -175,8 +175,9 @@ test:
 # ----------------------------------------------------------------------------
 
 # Line and branch points of rtl/ and the cover properties, from every
-# Verilator run of the unit and top-level tests
-COVERAGE_TESTS   ?= $(filter %_vlt,$(TESTS)) $(TB_VLT_TESTS)
+# Verilator run of the unit and top-level tests. The lock hand-off is left
+# out: its 640 rounds take over half an hour in the Verilator build.
+COVERAGE_TESTS   ?= $(filter %_vlt,$(TESTS)) $(filter-out top-fig-lock-vlt,$(TB_VLT_TESTS))
 COVERAGE_EXCLUDE := dv/coverage/exclusions.tsv
 COVERAGE_MIN     ?= 90
 

@@ -403,6 +403,10 @@ make an operation wait (memory model, section 3.1). The cycle in which a drain
 is made a release-group boundary counts as well. A cycle counts once when both
 requests wait.
 
+The parked-answer latency behind PARK_WORST is measured in 8 bits and
+saturates at 255 cycles, so a snoop answered later than that is counted as
+255.
+
 8 Port timing
 =============
 

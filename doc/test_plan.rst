@@ -57,6 +57,16 @@ can keep a unit's reads of one line out of its directory, or hold them
 unstarted, until the test lets them go, so that the order in which units get
 a line and the time of each fill are fixed by the test.
 
+Every run starts with ``rst_n`` high at time 0 and drives it low 1 ps later,
+before the first rising clock edge. The checks that outputs are low in reset
+(``a_reset_quiet`` of the port checker and ``a_quiet_in_reset`` of the agent
+and RRB checkers) start one cycle after the first fall of ``rst_n``. A random
+start state can leave the output of a unit's reset synchronizer low from
+time 0, and a simulated flop with an asynchronous reset then sees no falling
+edge and is cleared only by the first clock edge, whereas the flop in silicon
+is held by the level. Every later reset, in mid-traffic or not, is checked
+from its first clock edge.
+
 Programs come from three sources. Litmus tests are read from
 ``dv/tests/cases/litmus`` and packed for the testbench by ``dv/tb/tb_litmus.py``.
 Random programs mix loads, stores, AMOs, LR/SC pairs, fences, FENCE.TSO and
@@ -193,9 +203,11 @@ error. The list follows the tests of the simulator. Only top-random4-vlt and
 top-reset-vlt are part of ``make test``, because the others add more time
 than its share. All of them run in ``make coverage`` (section 6), and each
 can be run alone with its make target. The variable ``TB_VLT_IN_TEST``
-chooses the ones in ``make test``. A test whose sources set a define other
-than ``TB_NCORES`` (top-rrb-pin7, top-rrb-dr5 and top-rrb-full) needs a
-Verilator build of its own, so its Verilator test fails without running.
+chooses the ones in ``make test``. The tests built with release groups of 16
+entries (top-rrb-pin7, top-rrb-dr5 and top-rrb-full) share a second
+Verilator build with that define, which only they and ``make coverage``
+build. A test whose sources set any other define than ``TB_NCORES`` would
+need a build of its own, so its Verilator test fails without running.
 
 The tests ``top-rrb-*`` and ``top-dr19`` run in TSO with the RRB and with the
 prefetcher off, except where they turn it on. ``top-rrb-pin7``,

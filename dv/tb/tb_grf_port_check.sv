@@ -12,13 +12,15 @@ module tb_grf_port_check (
 
   logic clk;
   logic rst_n;
-  logic out_of_reset;
+  logic out_of_reset = 1'b0;
 
   assign clk   = bus.clk;
   assign rst_n = bus.rst_n;
 
   // High from the second cycle after reset release, so that checks of
-  // registered outputs never see the cycle of the release itself
+  // registered outputs never see the cycle of the release itself. It starts
+  // low because the fall of rst_n just after time 0 is not always seen as an
+  // edge from a random start state.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) out_of_reset <= 1'b0;
     else out_of_reset <= 1'b1;
@@ -27,6 +29,17 @@ module tb_grf_port_check (
   // --------------------------------------------------------------------------
   // Reset
   // --------------------------------------------------------------------------
+
+  // The reset checks start one cycle after the first fall of rst_n. A random
+  // start state can leave the unit's synchronized reset low from time 0, and
+  // a simulated flop with an asynchronous reset then sees no falling edge and
+  // is cleared only by the first clock edge. Later resets are checked from
+  // their first edge.
+  logic reset_applied = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
 
   wire [18:0] handshake_outputs = {
     bus.lsu_core_ready,
@@ -49,7 +62,7 @@ module tb_grf_port_check (
   };
 
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> handshake_outputs == '0)
+  assert property (@(posedge clk) !rst_n && reset_applied |-> handshake_outputs == '0)
   else
     $error("grf_top %m: a valid, ready or credit output is high in reset: %b", handshake_outputs);
 
@@ -97,11 +110,14 @@ module tb_grf_port_check (
   )))
   else $error("grf_top %m: unknown completion fields");
 
+  // The Verilator build applied the disable condition late at the first
+  // clock edge, so out_of_reset is also the antecedent, and the three rules
+  // are one expression.
   a_exc_code :
-  assert property (@(posedge clk) disable iff (!out_of_reset)
-    (bus.lsu_ld_cpl_valid[0] |-> bus.lsu_ld_cpl_exc[1:0] != 2'd3) and
-    (bus.lsu_ld_cpl_valid[1] |-> bus.lsu_ld_cpl_exc[3:2] != 2'd3) and
-    (bus.lsu_st_cpl_valid |-> bus.lsu_st_cpl_exc != 2'd3))
+  assert property (@(posedge clk) disable iff (!out_of_reset) out_of_reset |->
+      !(bus.lsu_ld_cpl_valid[0] && bus.lsu_ld_cpl_exc[1:0] == 2'd3) &&
+      !(bus.lsu_ld_cpl_valid[1] && bus.lsu_ld_cpl_exc[3:2] == 2'd3) &&
+      !(bus.lsu_st_cpl_valid && bus.lsu_st_cpl_exc == 2'd3))
   else $error("grf_top %m: exception code 3 is not defined");
 
   // --------------------------------------------------------------------------
