@@ -162,10 +162,9 @@ TB_VLT_IN_TEST ?= top-random4-vlt top-reset-vlt
 TESTS          += $(filter $(TB_VLT_TESTS),$(TB_VLT_IN_TEST))
 
 # Tests that fail for a reason listed in doc/known_issues.rst. In the
-# Verilator build, top-random4-wmo-vlt fails a_mp_older_done
-# (dv/tests/cases/tb_bug_12.txt), and top-fig-lock-vlt shares the missed
-# target of top-fig-lock.
-KNOWN_FAILING ?= top-fig-lock top-random4-wmo-vlt top-fig-lock-vlt
+# Verilator build, top-fig-lock-vlt runs the program of top-fig-lock, which
+# misses its target.
+KNOWN_FAILING ?= top-fig-lock top-fig-lock-vlt
 
 test:
 	@KNOWN_FAILING="$(KNOWN_FAILING)" TEST_JOBS=$(TEST_JOBS) MAKE="$(MAKE)" bash dv/run_tests.sh $(BUILD)/test $(TESTS)

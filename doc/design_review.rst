@@ -222,11 +222,12 @@ timing work on the landed design.
        of its line entering d0 while it was in m0, went round the
        maintenance pipe again, and was answered 9 cycles after the write.
      - medium
-     - The pipe model's rule that a d0 drain waits for a released snoop of
-       its line in m0 is not yet in the RTL (known issues).
+     - A drain in d0 waits while a released snoop of its line is offered to
+       m0 (the pipe model's rule P-6), and a released snoop never goes round
+       the pipe again.
      - Cross-unit proof of the parked-answer bound (make
-       test-formal-snoop-park); parked-answer assertion in every top-level
-       test
+       test-formal-snoop-park, depth 20); drain and release assertions in
+       make test-dpipe; parked-answer assertion in every top-level test
    * - DR-22
      - The SB's oldest-SSN report, ranked a cycle ahead for timing, could
        name a store that merged into an open entry or whose commit was
@@ -236,3 +237,19 @@ timing work on the landed design.
        shows, because its entry is open and cannot drain in the next cycle.
      - Ranking invariants in the SB proof (make formal-sb); report
        assertions in make test-sb and every top-level test
+   * - DR-23
+     - With the LQ's RRB request formed from registered address and atomic
+       checks, a load made its entry a cycle after its older stores were
+       written, and a snoop parked on it was answered 9 cycles after the
+       write.
+     - high
+     - The request uses the address and atomic checks and the W-R barrier of
+       its own cycle.
+     - make test-top-random4 (PARK_WORST target and parked-answer assertion)
+   * - DR-24
+     - The prefetcher's clock gate closed 14 to 18 cycles after its last use,
+       because its use was not defined.
+     - low
+     - Use is a training input, a probe offered or a probe result, and the
+       gate closes exactly 16 idle cycles after the last one.
+     - make test-top-clock-gate; gate assertions in make test-pf

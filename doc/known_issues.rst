@@ -13,6 +13,8 @@ does not fail ``make test``.
 1.1 Failing tests
 -----------------
 
+The failing tests are listed below.
+
 .. list-table::
    :header-rows: 1
    :widths: 28 72
@@ -20,34 +22,21 @@ does not fail ``make test``.
    * - Test
      - Reason
    * - top-fig-lock
-     - Misses the snoop-squash target: in the four-core lock hand-off run
-       (12 rounds) TSO with the RRB squashed 6 loads against 2 in plain TSO,
-       and a 48-round run of the same test by hand gave 15 against 9. The RRB
-       path cannot help loads behind the lock's AMO, which it may never pass,
-       and why it squashes more has not been studied yet.
-   * - top-random-set
-     - With every line in one set, CompAck comes up to 280 cycles after the
-       second fill beat, past the 200 cycles that the interface lets a
-       testbench assume. Two causes were found: the victim query does not
-       exclude ways reserved by an unfinished fill, so such fills are aborted
-       and retried, and a fill whose eviction legally parks in an RRB
-       replacement slot waits about 200 cycles for the entry's release. The
-       first has a fix that was not landed because it disturbed the agent's
-       Verilator unit test; the second needs the interface either to exclude
-       parked fills from the bound or to limit how long a park may last.
-   * - top-random4-vlt (not registered)
-     - The Verilator build of the four-core random run takes over ten
-       minutes, so it is run by hand with make test-top-random4-vlt and has
-       not completed a run yet.
-   * - mshr unit test, seed 8
-     - Not a registered seed. The model reports a read passing a queued
-       WriteBack of the same line; seen on the RTL by a probe run and not yet
-       explained.
+     - Misses the snoop-squash target (section 1.2). Every squash of the
+       lock hand-off is of the spin loop's test load, and all but one are
+       load-load squashes, which the RRB's rules do not cover (test plan,
+       section 5.2). The trace check of this test never runs, because the
+       test stops on the missed target first.
+   * - top-fig-lock-vlt
+     - The same run in the Verilator build did not finish within 35
+       minutes and was stopped, so it has no figure there. It is listed
+       because it runs the program that misses the target in the simulator.
+       make coverage leaves it out.
 
 1.2 Targets
 -----------
 
-The targets of the specification and the figures measured so far are listed
+The targets of the specification and the figures measured now are listed
 below. A figure names the make target that measured it.
 
 .. list-table::
@@ -58,58 +47,50 @@ below. A figure names the make target that measured it.
      - Figure
      - Measured
      - Make target
-   * - Load-to-use of a predicted hit
-     - 4 cycles
-     - 4 cycles
-     - make test-dpipe
-   * - Data-way reads per load, strided, pointer-chasing, random
-     - at most 1.25
-     - 1.000 to 1.065
-     - make test-dpipe
-   * - Stores drained per cycle on hits, coalescing off
-     - 1
-     - 1.00
-     - make test-dpipe, make test-sb
-   * - Stores drained per cycle, 100-cycle home, 8 stores a line
-     - at least 0.45
-     - 0.483
-     - make test-top-fig-store
-   * - Line misses in flight in the same run
-     - at least 6
-     - 6.9 mean, 7 peak
-     - make test-top-fig-store
-   * - Parked request answered after its last older store
-     - within 8 cycles
-     - at most 8 in every random run that uses the RRB and in the lock
-       run (PARK_WORST, checked as a target)
-     - make test-top-random4, make test-top-random4-wmo,
-       make test-top-random-set, make test-top-fig-lock
-   * - Snoop squashes, lock hand-off, TSO with RRB over TSO
+   * - Snoop squashes, four-core lock hand-off, TSO with RRB over TSO
      - at most 0.5
-     - 3.0 (missed; 6 against 2 in a short run)
+     - missed: 1.09 (63 with the RRB against 58 in plain TSO, 640
+       rounds); best seen 0.93 (70 against 75) on an earlier state of the
+       design. Two attempts made: the classification of every squash
+       found no squash that the RRB's rules could avoid. The remedies
+       (a TSO load-load rule that squashes only while an older load is
+       unperformed or a fence holds the load, or an RRB entry for a load
+       that performed ahead of an older load) change the memory model
+       specification and are not made.
      - make test-top-fig-lock
-   * - Clock at the slow corner
-     - 400 MHz
-     - -789 ps before buffering, +101 ps layout estimate (see 1.3)
+   * - Clock at the slow corner, 400 MHz, whole top
+     - no negative slack register to register before buffering, and at
+       least 250 ps in the layout estimate
+     - missed: -224.3 ps register to register, from an RRB entry's valid
+       bit to the pointer of another entry. The path appeared when rule P-6
+       added the drain's compare against the released snoop's line, which
+       feeds the drain's ready and so the RRB grant; the full path report
+       was not read. +127.5 ps in
+       the layout estimate; worst from a port -282.3 ps (core issue and
+       flush ports into grf_sq, grf_rrb and grf_lq). Before rule P-6 was
+       added the best figures were -65.3 ps and +81.9 ps. Before this work:
+       -262.2 ps, +101.3 ps and -788.8 ps with 40 % port budgets. Two
+       attempts were made on the paths of each unit.
      - make synth-top
+   * - The same criterion for every unit synthesized alone
+     - as above
+     - missed in most units on paths that cross a unit from port to port,
+       which the unit budgets leave no time for (section 1.4); register to
+       register: grf_lq -162.7 ps in its last run, the other units positive
+       in their last runs
+     - make synth
+   * - CompAck after the second fill beat
+     - within GRF_COMPACK_BOUND (128) credit cycles
+     - longest seen 62 in make test-top-random-set; the bound is shown for one fill on its own (119
+       cycles, microarchitecture section 4.13.1), not with all eight MSHRs
+       contending, where offer and CompAck turns can add up to 105 cycles
+     - checked in every top-level test by the home model;
+       make test-top-random-set
 
-1.3 Timing
-----------
+1.3 Weaknesses found by tests, proofs and reasoning
+---------------------------------------------------
 
-Synthesis of the whole top level at the slow corner (``make synth-top``)
-gives 298,013 cells, 47,970 registers, 68 macros and 58,114 um2. Timed on the
-netlist before any buffering, with an ideal clock, the worst slack is -789 ps
-(from ``core_rob_head`` into the LQ's age vectors) and -262 ps from register
-to register (from the SB's live vector into the LQ's RRB candidate). The
-synthesis tool's layout estimate, which adds buffers, wires and the clock
-tree, gives +101 ps. The clock is therefore not yet shown to be met: that
-needs place and route (make pnr, not written), and the paths above are the
-first to shorten in the RTL. Each unit synthesized alone with 40 % of the
-clock given to every port (``make synth``) misses by up to 714 ps, which is
-pessimistic for paths between units.
-
-1.4 Not yet built or run
-------------------------
+The weaknesses below are known and not fixed.
 
 .. list-table::
    :header-rows: 1
@@ -117,27 +98,78 @@ pessimistic for paths between units.
 
    * - Item
      - Reason
-   * - Coverage target (make coverage)
-     - Not written yet.
-   * - make formal in CI
-     - The proofs of the RRB, the store buffer and the agent pass (make
-       formal, about 6 minutes) but are not yet part of CI. Proofs of the
-       other units, and a top-level proof that every snoop is answered
-       exactly once, are not written.
-   * - Directed top-level tests named in the review table
-     - Not written yet: store buffering with fences and a full SB (DR-1), a
-       snoop and an out-of-order drain to one line in adjacent cycles (DR-3),
-       a set with 7 ways pinned and a store merging into a load miss (DR-5),
-       and the two-core case of DR-13. The random and litmus runs, unit tests
-       and protocol models named in the review table cover the rules so far.
-   * - Pipe-model rules P-3, P-5 and P-6 in the RTL
-     - The pipe model's rules that a snoop counts a d1 drain only if it passes
-       its state check, that d1 repeats the RRB entry check, and that a d0
-       drain waits for a released snoop of its line in m0 are in the
-       specification, but no directed test shows them in the RTL yet.
+   * - Release groups of two
+     - With the default GRF_RRB_GROUP of two, at most two RRB entries live
+       at once, so the sixteen entries, a full RRB and seven pinned ways of
+       one set are reached only in a build with GRF_RRB_GROUP_CFG=16. The
+       tests top-rrb-pin7, top-rrb-dr5 and top-rrb-full use that build.
+   * - RRB grants
+     - rrb_lq_grant and rrb_sb_grant_d0 are formed combinationally through
+       about 650 and 580 ps of logic, mostly the 38-bit line compare.
+       Registering them changes the LQ and SB interfaces. Two attempts at
+       restructuring them made no gain.
+   * - Paths through a unit
+     - A core input that crosses a unit into another without a register (the
+       load issue port through grf_lq to the load pipes, core_flush_rob
+       through grf_sq to the RRB's pointer clamp) gets no time in the first
+       unit under the unit budgets. Registering it would add a cycle to
+       load-to-use or move the flush clamp a cycle.
+   * - Prefetcher alone
+     - make synth-pf: -189.8 ps from dp_pf_ready into the training queue's
+       entry writes, which depend on a same-cycle pop when the queue is
+       full.
+   * - Pipe-model rules P-3 and P-5 at the top
+     - No top-level test builds P-3 (a snoop counts a d1 drain only if the
+       drain passes its state check); top-rrb-p5 parks 4 cycles after the
+       joining drain's d0, not in its d1.
+   * - Protocol model run time
+     - On a loaded machine both models ran past the 300 s limit of make
+       model. Run without the limit, the message model took 482 s of CPU
+       (3,048,109 states) and the pipe model 414 s (5,131,320 states), with
+       no error. make model is outside CI.
+   * - Coverage figures
+     - Verilator places line points only in procedural blocks, and toggle
+       coverage is not counted, so the line and branch figures are coarse.
+   * - Port declarations
+     - rtl/dpipe declares ports as ``input wire`` and ``output wire``, and
+       grf_coh_credit has an ANSI port list, while the other units use
+       plain ``input`` and ``output``.
+   * - Rule P-6 in the proof
+     - The cross-unit snoop proof replaces the store pipe with a stand-in
+       that has its own copy of rule P-6, so the proof shows the rule's
+       effect, not grf_dpipe_st's implementation of it. The implementation
+       is checked by assertions in the simulator runs.
+   * - Drain ready after rule P-6
+     - The compare of a drain's line against the released snoop offered to
+       m0 adds a path from rrb_rel_line to dp_drn_ready_d0 that is -264 ps
+       against the unit budgets. A registered per-entry match in the RRB
+       would remove it.
+   * - Cases that passed without a fix aimed at them
+     - top-random4-vlt showed PARK_WORST 10 (case tb_bug_13) and
+       top-random-set-vlt a core without retirement for 20,000 cycles (case
+       tb_bug_14) before the last retiming merges. Both pass now, but their
+       causes were not found, so they may only be hidden. The firings of the
+       atomic checker in top-random4-wmo-vlt (case tb_bug_12) were a checker
+       fault and are gone with its fix.
+   * - Load-to-use convention
+     - The figure of 4 counts the issue cycle and the cycle of the data on
+       the port. Data is on the port three cycles after the issue cycle.
+
+1.4 Not yet built or run
+------------------------
+
+The items below are not built or not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
    * - make pnr and equivalence of the routed netlist
      - Not written yet.
    * - Gate-level run of the synthesized netlist from X
      - Not run yet.
-   * - Clock gating in grf_mshr and grf_coh
-     - Neither unit gates its clock.
+   * - Clock gating in grf_coh
+     - grf_coh does not gate its clock. grf_mshr gates its entry lines
+       (POWER_STAT bit 13).

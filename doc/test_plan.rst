@@ -769,21 +769,18 @@ listed in the known issues.
 Random initial state is run only in the Verilator build. The simulator's own
 option for it needs a hook in the tool make include.
 
-The coverage measured by ``make coverage`` is listed below. The runs of
-top-random4-vlt, top-random-set-vlt, top-fig-lock-vlt and coh_vlt stop with a
-fatal error and leave no data, so the figures come from the other runs. The
-run covered the unit tests and the top-level tests of section 3 up to
-top-fig-wayreads; the top-litmus2, top-dr19 and top-rrb tests were not part
-of it.
+The coverage measured by ``make coverage`` is listed below. The run covered
+every unit test in Verilator and every top-level test of section 3 in the
+Verilator build except top-fig-lock-vlt, which the target leaves out because
+its 640 rounds take over half an hour there. Every run that was made passed.
 
 ============================  ===========  =======================
 Figure                        Goal         Measured
 ============================  ===========  =======================
-Line points of ``rtl/``       >= 90 %      99.5 % (663 of 666)
-Branch points of ``rtl/``     >= 90 %      99.7 % (1146 of 1150)
-Cover points of section 4     reported     40 of 41 hit
+Line points of ``rtl/``       >= 90 %      99.9 % (701 of 702)
+Branch points of ``rtl/``     >= 90 %      99.5 % (1206 of 1212)
+Cover points of section 4     reported     41 of 41 hit
 ============================  ===========  =======================
 
-The cover point missed is snoop_resp_4 (a snoop answered I_WB). Verilator
-places line points only in procedural blocks, so continuous assignments are
-not counted.
+Verilator places line points only in procedural blocks, so continuous
+assignments are not counted, and toggle coverage is not measured.
