@@ -419,7 +419,6 @@ the same rule before it completed. Under the current rules the RRB and the SB
 cannot act on classes A and B, so the ratio of 70 to 75 misses the target of
 one half for this program.
 
-=======
 5.3 Throughput
 --------------
 
