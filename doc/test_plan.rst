@@ -52,7 +52,10 @@ and the clock-gate status signals of section 4.17 of the microarchitecture.
 Directed tests of the RRB also watch a few unit-to-unit signals of the
 microarchitecture (section 4) through ``tb_rrb_probe``, which is bound into
 every ``grf_top``: load hits and their ways, entries made, snoops and
-replacements parked, victim choices, drains and snoops in the pipes. The home
+replacements parked, victim choices, drains and snoops in the pipes, the
+outcome of each drain in d2 and the snoop responses on RSP out. The answer
+time of a parked snoop is measured from the d1 write of its last older store
+to its response flit. The home
 can keep a unit's reads of one line out of its directory, or hold them
 unstarted, until the test lets them go, so that the order in which units get
 a line and the time of each fill are fixed by the test.
@@ -179,8 +182,8 @@ top-rrb-dr5               2      Seven ways pinned, a store merges into a load m
                                  parks (DR-5)
 top-rrb-full              2      Sixteen entries made; the next store drains in order and the
                                  fenced loads wait
-top-rrb-group-full        2      Release group full: the next store drains in order and the
-                                 fenced load waits
+top-rrb-group-full        2      Release group full: the next store becomes its boundary, the
+                                 fenced loads fill the next group and the last one waits
 top-rrb-atomic-parked     2      AMO, then LR and SC, on a line with a parked snoop
 top-rrb-flush-parked      2      Flush of the store an entry's pointer names, its number
                                  reused by a store that waits, with a snoop parked
@@ -192,6 +195,15 @@ top-rrb-p5                2      A drain joins an entry as a SnpShared parks the
 top-rrb-p6                2      Released snoop meeting 1 to 4 in-order drains of its line
 top-rrb-load-past         2      Fenced load behind a store that waits for an unperformed load,
                                  two units (memory model 4, rule 1)
+top-rrb-groups16          2      Sixteen entries in eight groups of the default size, stores and
+                                 fenced loads; in-order drain while full; each parked answer
+                                 within 8 cycles of its last older store
+top-rrb-dr25              2      A store older than an open boundary drains in order and makes
+                                 no entry; one write releases one group (DR-25)
+top-rrb-p3                2      An out-of-order drain cancelled by an eviction of its line while
+                                 a snoop of the line is in m1 (P-3)
+top-rrb-p5-d1             2      A snoop parks in the joining drain's d1 (P-5), swept one cycle
+                                 at a time
 ========================  =====  ================================================================
 
 Every test above also runs in the Verilator build as ``top-NAME-vlt``, with
@@ -253,11 +265,12 @@ DR-11   top-fig-wayreads with random page placement
 DR-12   top-fig-store, stores alternating between two owned lines
 DR-19   top-dr19, fills parked on two units behind each other's stores
 MM 4.1  top-rrb-load-past
-P-3     top-rrb-dr3 only: the snoop meets the drains, but no drain is made
-        to fail its state check in that cycle
-P-5     top-rrb-p5. The nearest park seen is four cycles after the joining
-        drain's d0, not in its d1: a snoop timed any closer held the drain
-        back instead. The entry's release is swept across the park.
+DR-25   top-rrb-dr25, per-answer bound and in-order drain of the older store
+P-3     top-rrb-p3, which fails unless the snoop reaches m1 in the d1 cycle of
+        a drain of its line that the eviction cancels
+P-5     top-rrb-p5, which sweeps the entry's release across a park four
+        cycles after the joining drain's d0, and top-rrb-p5-d1, which fails
+        unless a snoop parks in the joining drain's d1
 P-6     top-rrb-p6, released snoop and in-order drains of its line
 ======  ==========================================================================
 

@@ -281,6 +281,29 @@ test-top-rrb-p6:
 test-top-rrb-load-past:
 	$(call tb_run,rrb-load-past,$(TB_SOURCES),73,tso,+test=load_past_store)
 
+# ----------------------------------------------------------------------------
+# Release groups and pipe-model rules, default build
+# ----------------------------------------------------------------------------
+
+TB_TESTS_RRB_GROUPS := top-rrb-groups16 top-rrb-dr25 top-rrb-p3 top-rrb-p5-d1
+
+TB_TESTS += $(TB_TESTS_RRB_GROUPS)
+TESTS    += $(TB_TESTS_RRB_GROUPS)
+
+.PHONY: $(addprefix test-,$(TB_TESTS_RRB_GROUPS))
+
+test-top-rrb-groups16:
+	$(call tb_run,rrb-groups16,$(TB_SOURCES),75,tso,+test=groups16)
+
+test-top-rrb-dr25:
+	$(call tb_run,rrb-dr25,$(TB_SOURCES),76,tso,+test=dr25)
+
+test-top-rrb-p3:
+	$(call tb_run,rrb-p3,$(TB_SOURCES),77,tso,+test=p3_cancel)
+
+test-top-rrb-p5-d1:
+	$(call tb_run,rrb-p5-d1,$(TB_SOURCES),78,tso,+test=drain_join_d1)
+
 # ============================================================================
 # Throughput, load-to-use and idle clock gating at the top level
 # ============================================================================

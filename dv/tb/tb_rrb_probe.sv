@@ -32,6 +32,8 @@ package tb_rrb_probe_pkg;
     bit     mode_pending;
     longint full_cycles;       // cycles with every entry taken
     longint group_full_cycles;
+    longint ooo_while_full;    // out-of-order drains offered while rrb_full
+    longint rel_pending_cycles;
   } tb_rrb_view_t;
 
   typedef struct {
@@ -40,12 +42,75 @@ package tb_rrb_probe_pkg;
     bit          ooo;
   } tb_rrb_event_t;
 
+  typedef struct {
+    longint      cycle;
+    logic [37:0] line;
+    int          id;
+    bit          unique_snoop;
+  } tb_rrb_snoop_t;
+
+  // A drain taken in d0 and its outcome in d2; write_cycle is its d1
+  typedef struct {
+    longint      d0_cycle;
+    longint      write_cycle;
+    logic [37:0] line;
+    bit          ooo;
+    bit          entry;
+    bit          ok;
+    bit          lost;
+  } tb_rrb_drain_t;
+
+  typedef struct {
+    longint cycle;
+    int     id;
+    int     resp;
+  } tb_rrb_answer_t;
+
+  typedef struct {
+    longint cycle;
+    int     way;
+    bit     drop;
+  } tb_rrb_victim_t;
+
   tb_rrb_view_t  view[UNITS];
   logic [37:0]   entry_lines[UNITS][$];  // line of every entry made by a drain
   tb_rrb_event_t drains     [UNITS][$];  // drains in d0
-  tb_rrb_event_t snoops_m1  [UNITS][$];  // snoops in m1
+  tb_rrb_snoop_t snoops_m1  [UNITS][$];  // snoops in m1
   tb_rrb_event_t parks_m1   [UNITS][$];  // snoops parked in m1
   tb_rrb_event_t releases   [UNITS][$];  // released snoops taken by the pipe
+  tb_rrb_snoop_t parked     [UNITS][$];  // snoops parked in m1, with their ids
+  tb_rrb_drain_t finished   [UNITS][$];  // drains written or cancelled, in d2 order
+  tb_rrb_answer_t answers   [UNITS][$];  // snoop responses on RSP out
+  tb_rrb_victim_t victim_log[UNITS][$];  // victim choices in m2
+
+  // Forgets the event logs of one unit before a measured run
+  function automatic void clear_logs(int unit);
+    entry_lines[unit].delete();
+    drains[unit].delete();
+    snoops_m1[unit].delete();
+    parks_m1[unit].delete();
+    releases[unit].delete();
+    parked[unit].delete();
+    finished[unit].delete();
+    answers[unit].delete();
+    victim_log[unit].delete();
+  endfunction
+
+  // Cycle in which a line was first written after CYCLE, or -1
+  function automatic longint write_of(int unit, logic [37:0] line, longint after = 0);
+    for (int k = 0; k < finished[unit].size(); k++)
+      if (finished[unit][k].ok && finished[unit][k].line == line &&
+          finished[unit][k].write_cycle >= after)
+        return finished[unit][k].write_cycle;
+    return -1;
+  endfunction
+
+  // Cycle of the first response on RSP out with snoop ID after CYCLE, or -1
+  function automatic longint answer_of(int unit, int id, longint after);
+    for (int k = 0; k < answers[unit].size(); k++)
+      if (answers[unit][k].id == id && answers[unit][k].cycle > after) return answers[unit][k].cycle;
+    return -1;
+  endfunction
 
   // Unit number from the instance path (g_unit[N])
   function automatic int unit_of(string path);
@@ -70,7 +135,9 @@ module tb_rrb_probe #(
     parameter int LQ_IDX_W = 5,
     parameter int WAY_W    = 3,
     parameter int LINE_W   = 38,
-    parameter int IDX_W    = 4
+    parameter int IDX_W    = 4,
+    parameter int SB_IDX_W = 4,
+    parameter int SNP_ID_W = 6
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -85,6 +152,19 @@ module tb_rrb_probe #(
     input logic                  sb_drn_valid_d0,
     input logic                  sb_drn_ooo_d0,
     input logic [      LINE_W-1:0] sb_drn_line_d0,
+    input logic [    SB_IDX_W-1:0] sb_drn_idx_d0,
+    input logic                  dp_drn_ready_d0,
+    input logic                  dp_drn_done_valid_d2,
+    input logic [    SB_IDX_W-1:0] dp_drn_done_idx_d2,
+    input logic                  dp_drn_done_ok_d2,
+    input logic                  dp_drn_done_lost_d2,
+    input logic                  dp_snp_unique_m1,
+    input logic [    SNP_ID_W-1:0] dp_park_snp_id_m1,
+    input logic                  lsu_rsp_valid,
+    input logic                  lsu_rsp_opcode,
+    input logic [           2:0] lsu_rsp_resp,
+    input logic [    SNP_ID_W-1:0] lsu_rsp_id,
+    input logic                  rrb_rel_pending,
     input logic                  dp_snp_line_valid_m1,
     input logic [      LINE_W-1:0] dp_snp_line_m1,
     input logic                  sb_boundary_valid,
@@ -111,6 +191,9 @@ module tb_rrb_probe #(
 
   int unit;
 
+  // Drains between d0 and d2, by SB entry
+  tb_rrb_drain_t in_flight[1 << SB_IDX_W];
+
   initial unit = unit_of($sformatf("%m"));
 
   always @(posedge clk) begin
@@ -130,13 +213,41 @@ module tb_rrb_probe #(
         entry_lines[unit].push_back(sb_rrb_line_d0);
       end
       if (sb_drn_valid_d0 && sb_drn_ooo_d0) view[unit].ooo_drains++;
+      if (sb_drn_valid_d0 && sb_drn_ooo_d0 && rrb_full) view[unit].ooo_while_full++;
+      if (rrb_rel_pending) view[unit].rel_pending_cycles++;
+
+      // Drain outcome, matched to its d0 by SB entry
+      if (dp_drn_done_valid_d2) begin
+        tb_rrb_drain_t done;
+        done             = in_flight[dp_drn_done_idx_d2];
+        done.write_cycle = view[unit].cycles - 1;
+        done.ok          = dp_drn_done_ok_d2;
+        done.lost        = dp_drn_done_lost_d2;
+        finished[unit].push_back(done);
+      end
+      if (sb_drn_valid_d0 && dp_drn_ready_d0) begin
+        in_flight[sb_drn_idx_d0] = '{
+            d0_cycle: view[unit].cycles,
+            write_cycle: 0,
+            line: sb_drn_line_d0,
+            ooo: sb_drn_ooo_d0,
+            entry: sb_rrb_valid_d0 && rrb_sb_grant_d0,
+            ok: 1'b0,
+            lost: 1'b0
+        };
+      end
+      if (lsu_rsp_valid && lsu_rsp_opcode == 1'b0)
+        answers[unit].push_back('{view[unit].cycles, int'(lsu_rsp_id), int'(lsu_rsp_resp)});
       if (sb_drn_valid_d0) drains[unit].push_back('{view[unit].cycles, sb_drn_line_d0, sb_drn_ooo_d0});
-      if (dp_snp_line_valid_m1) snoops_m1[unit].push_back('{view[unit].cycles, dp_snp_line_m1, 1'b0});
+      if (dp_snp_line_valid_m1)
+        snoops_m1[unit].push_back('{view[unit].cycles, dp_snp_line_m1, -1, dp_snp_unique_m1});
       if (sb_boundary_valid) view[unit].boundaries++;
       if (lq_rrb_valid && rrb_lq_grant) view[unit].load_entries++;
       if (dp_park_valid_m1) begin
         view[unit].snoop_parks++;
         parks_m1[unit].push_back('{view[unit].cycles, dp_snp_line_m1, 1'b0});
+        parked[unit].push_back('{view[unit].cycles, dp_snp_line_m1, int'(dp_park_snp_id_m1),
+                                 dp_snp_unique_m1});
       end
       if (rrb_rel_valid && dp_rel_ready) releases[unit].push_back('{view[unit].cycles, rrb_rel_line, 1'b0});
       if (coh_repl_park_valid) view[unit].repl_parks++;
@@ -145,6 +256,7 @@ module tb_rrb_probe #(
       if (coh_vic_valid_m2) begin
         view[unit].victims++;
         view[unit].victim_way = int'(coh_vic_way_m2);
+        victim_log[unit].push_back('{view[unit].cycles, int'(coh_vic_way_m2), coh_vic_drop_m2});
         if (coh_vic_drop_m2) view[unit].victim_drops++;
       end
       if (sq_flush_valid) view[unit].flush_clamps++;
@@ -163,7 +275,9 @@ bind grf_top tb_rrb_probe #(
     .LQ_IDX_W(GRF_LQ_IDX_W),
     .WAY_W   (GRF_WAY_W),
     .LINE_W  (GRF_LINE_ADDR_W),
-    .IDX_W   (GRF_RRB_IDX_W)
+    .IDX_W   (GRF_RRB_IDX_W),
+    .SB_IDX_W(GRF_SB_IDX_W),
+    .SNP_ID_W(GRF_SNP_ID_W)
 ) u_tb_rrb_probe (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -178,6 +292,19 @@ bind grf_top tb_rrb_probe #(
     .sb_drn_valid_d0    (sb_drn_valid_d0),
     .sb_drn_ooo_d0      (sb_drn_ooo_d0),
     .sb_drn_line_d0     (sb_drn_line_d0),
+    .sb_drn_idx_d0      (sb_drn_idx_d0),
+    .dp_drn_ready_d0    (dp_drn_ready_d0),
+    .dp_drn_done_valid_d2(dp_drn_done_valid_d2),
+    .dp_drn_done_idx_d2 (dp_drn_done_idx_d2),
+    .dp_drn_done_ok_d2  (dp_drn_done_ok_d2),
+    .dp_drn_done_lost_d2(dp_drn_done_lost_d2),
+    .dp_snp_unique_m1   (dp_snp_unique_m1),
+    .dp_park_snp_id_m1  (dp_park_snp_id_m1),
+    .lsu_rsp_valid      (lsu_rsp_valid),
+    .lsu_rsp_opcode     (lsu_rsp_opcode),
+    .lsu_rsp_resp       (lsu_rsp_resp),
+    .lsu_rsp_id         (lsu_rsp_id),
+    .rrb_rel_pending    (rrb_rel_pending),
     .dp_snp_line_valid_m1(dp_snp_line_valid_m1),
     .dp_snp_line_m1     (dp_snp_line_m1),
     .sb_boundary_valid  (sb_boundary_valid),

@@ -13,7 +13,7 @@ typedef enum int {
   TB_PLACE_LOW
 } tb_place_e;
 
-class tb_tests_rrb extends tb_env;
+class tb_tests_rrb_base extends tb_env;
 
   longint unsigned next_rrb_page;
   longint unsigned next_low_page;
@@ -495,7 +495,9 @@ class tb_tests_rrb extends tb_env;
 
   // Stores to X1..X7 drain past a store to C, whose read the home keeps
   // back, and pin seven ways of set S; the store to X8 (the eighth way)
-  // waits. A load miss M in S then takes the free way without parking, and a
+  // waits. After every full release group a store to a line of another set
+  // follows, which becomes the group's boundary, so that the pins reach
+  // seven with groups of any size. A load miss M in S then takes the free way without parking, and a
   // prefetch into S whose PLRU victim is pinned is dropped. With MERGE, a
   // second load miss in S is followed by a store to the same line that
   // merges into its MSHR; that fill parks behind a pinned way and must be
@@ -504,6 +506,7 @@ class tb_tests_rrb extends tb_env;
     int       set_s;
     int       loc_c;
     int       loc_x   [8];
+    int       loc_b   [8];
     int       loc_m;
     int       loc_m2;
     int       train   [6];
@@ -526,7 +529,12 @@ class tb_tests_rrb extends tb_env;
     rrb_prog = new(merge ? "dr5_pin7" : "pin7", ncores);
     set_s    = 21;
     loc_c    = line_in_set("C", 9, TB_PLACE_LOW);
-    for (int k = 0; k < 8; k++) loc_x[k] = line_in_set($sformatf("X%0d", k + 1), set_s);
+    for (int k = 0; k < 8; k++) begin
+      loc_x[k] = line_in_set($sformatf("X%0d", k + 1), set_s, TB_PLACE_HIGH);
+      loc_b[k] = TB_NONE;
+      if ((k + 1) % GRF_RRB_GROUP == 0 && k + 1 < GRF_MAX_PINNED)
+        loc_b[k] = line_in_set($sformatf("B%0d", k + 1), 40 + k, TB_PLACE_HIGH);
+    end
     loc_m  = line_in_set("M", set_s);
     loc_m2 = line_in_set("M2", set_s);
     pf_va  = dtlb.fresh_page();
@@ -550,11 +558,17 @@ class tb_tests_rrb extends tb_env;
       way_loc[way_x[k]]  = loc_x[k];
     end
 
+    foreach (loc_b[k]) if (loc_b[k] != TB_NONE) rrb_prog.code[0].push_back(gen.load(30, loc_b[k], 1'b0));
+    run_code("pin7 boundary lines");
+
     // Seven pins; the eighth store waits
     home.hidden_reads[line_c] = 8'b01;
     base = probe(0, "entries");
     rrb_prog.code[0].push_back(store_to(loc_c));
-    for (int k = 0; k < (merge ? 7 : 8); k++) rrb_prog.code[0].push_back(store_to(loc_x[k]));
+    for (int k = 0; k < (merge ? 7 : 8); k++) begin
+      rrb_prog.code[0].push_back(store_to(loc_x[k]));
+      if (loc_b[k] != TB_NONE) rrb_prog.code[0].push_back(store_to(loc_b[k]));
+    end
     run_code("pin7 stores");
     wait_probe(0, "entries", base + GRF_MAX_PINNED, "seven pins", ok);
     if (!ok) return;
@@ -675,9 +689,10 @@ class tb_tests_rrb extends tb_env;
   // --------------------------------------------------------------------------
 
   // Stores to X1..Xn, each in its own set and owned, follow a store to C
-  // whose read the home keeps back; then a fence and loads of Y1..Ym, placed
-  // above every other line so that they may complete past every store. The
-  // first ENTRIES of these make entries. The stores left drain only in
+  // whose read the home keeps back; then a fence and loads of Y1..Ym. The
+  // lines ascend in program order, so that each may complete past every
+  // older store, and a store that closes a release group as its boundary
+  // leaves the next group open. The first ENTRIES of these make entries. The stores left drain only in
   // order and the last load, which would make an entry, waits until C is
   // written; every load then returns its location's value.
   task held_behind_c(string name, int stores, int loads, int entries, output bit ok);
@@ -697,8 +712,9 @@ class tb_tests_rrb extends tb_env;
     rrb_setup();
     rrb_prog = new(name, ncores);
     loc_c    = line_in_set("C", 9, TB_PLACE_LOW);
-    trigger  = line_in_set("T", 5, TB_PLACE_HIGH);
-    for (int k = 0; k < stores; k++) loc_x.push_back(line_in_set($sformatf("X%0d", k + 1), 10 + k));
+    for (int k = 0; k < stores; k++)
+      loc_x.push_back(line_in_set($sformatf("X%0d", k + 1), 10 + k, TB_PLACE_HIGH));
+    trigger = line_in_set("T", 5, TB_PLACE_HIGH);
     for (int k = 0; k < loads; k++) begin
       loc_y.push_back(line_in_set($sformatf("Y%0d", k + 1), 40 + k, TB_PLACE_HIGH));
       rrb_prog.locs[loc_y[k]].init = 64'h7900_0001 + k;
@@ -761,7 +777,9 @@ class tb_tests_rrb extends tb_env;
     bit              ok;
     longint unsigned full;
     apbs[0].write(GRF_REG_CNT_CTRL, 32'h3);
-    held_behind_c("rrb_full", GRF_RRB_ENTRIES + 1, 3, GRF_RRB_ENTRIES, ok);
+    held_behind_c("rrb_full",
+                  GRF_RRB_ENTRIES + (GRF_RRB_ENTRIES + GRF_RRB_GROUP - 1) / GRF_RRB_GROUP, 3,
+                  GRF_RRB_ENTRIES, ok);
     if (!ok) return;
     if (probe(0, "full_cycles") == 0) fail("rrb_full never seen high with every entry made");
     read_counter(0, GRF_EV_RRB_FULL, full);
@@ -772,15 +790,16 @@ class tb_tests_rrb extends tb_env;
     report_counters();
   endtask
 
-  // The SB's boundary pulse is only reported: the interface states the
-  // waiting drain and load, which are checked.
+  // The store after a full group becomes its boundary and opens the next
+  // group, which the fenced loads fill; the last fenced load waits.
   task test_group_full();
     bit     ok;
     longint boundaries;
     boundaries = probe(0, "boundaries");
-    held_behind_c("group_full", GRF_RRB_GROUP + 1, 1, GRF_RRB_GROUP, ok);
+    held_behind_c("group_full", GRF_RRB_GROUP + 1, GRF_RRB_GROUP, 2 * GRF_RRB_GROUP, ok);
     if (!ok) return;
     if (probe(0, "group_full") == 0) fail("rrb_group_full never seen high");
+    if (probe(0, "boundaries") == boundaries) fail("no release-group boundary made (sb_boundary_valid)");
     wait_finished("group_full", TB_RRB_WAIT);
     $display("tb: group_full: %0d release-group boundaries seen (sb_boundary_valid)",
              probe(0, "boundaries") - boundaries);
@@ -1488,3 +1507,5 @@ class tb_tests_rrb extends tb_env;
   endtask
 
 endclass
+
+`include "tb_tests_rrb_groups.svh"
