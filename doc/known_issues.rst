@@ -32,6 +32,15 @@ The failing tests are listed below.
        minutes and was stopped, so it has no figure there. It is listed
        because it runs the program that misses the target in the simulator.
        make coverage leaves it out.
+   * - top-rrb-p3, top-rrb-p3-vlt
+     - The case of rule P-3 is not reached, so the test fails as built.
+       Over 60 release times of the evicting fill, the out-of-order drain
+       of the evicted line never entered d0 within 16 cycles of the victim
+       choice of its way (nearest 17). The drain waits while the fill is in
+       flight and drains after the line is fetched again, so no drain is
+       cancelled in d1 by the eviction. A cancel by a snoop is ruled out by
+       the drain's wait on a snoop of its line in m1 or m2. The Verilator
+       twin was not run.
 
 1.2 Targets
 -----------
@@ -118,10 +127,11 @@ The weaknesses below are known and not fixed.
      - make synth-pf: -189.8 ps from dp_pf_ready into the training queue's
        entry writes, which depend on a same-cycle pop when the queue is
        full.
-   * - Pipe-model rules P-3 and P-5 at the top
+   * - Pipe-model rule P-3 at the top
      - No top-level test builds P-3 (a snoop counts a d1 drain only if the
-       drain passes its state check); top-rrb-p5 parks 4 cycles after the
-       joining drain's d0, not in its d1.
+       drain passes its state check). top-rrb-p3 tries and fails (section
+       1.1). Rule P-5 is built by top-rrb-p5-d1, which parks a snoop in the
+       joining drain's d1 in one of its 40 runs.
    * - Protocol model run time
      - On a loaded machine both models ran past the 300 s limit of make
        model. Run without the limit, the message model took 482 s of CPU
