@@ -65,8 +65,9 @@ lsu_ssn_next              8          out   SSN of the next store-type op
 ========================  =========  ====  =================================================
 
 Slot 0 takes index ``lsu_lq_tail`` and slot 1 the next index, modulo
-GRF_LQ_ENTRIES. The counts and indices are registered and already reflect a
-flush or retirement of the previous cycle. Every store-type op takes one SSN.
+GRF_LQ_ENTRIES. The counts and indices are registered. They reflect a
+retirement of the previous cycle and a flush from the second cycle after it on
+(section 3.4). Every store-type op takes one SSN.
 
 3.2 Issue
 ---------
@@ -151,22 +152,47 @@ lsu_squash_rob            8          out   its ROB tag
 
 Retirement of a store-type op commits it. A flush removes every allocated,
 unretired LQ and SQ entry whose ROB tag is at or younger than
-``core_flush_rob``; ages are compared against ``core_rob_head`` modulo 256.
-The ROB tag is a 7-bit index and a wrap bit, so the core must hold at most 128
-unretired ops. Any two live tags then differ by less than 128, and the unit
-orders an entry against ``core_flush_rob`` by the sign of their difference,
-which gives the same result as the comparison of ages.
-An AMO, LR or SC that the unit has already taken to perform is not removed;
-it finishes and its SSN is not reused. One refused at issue (misaligned, or
-to a device address) is removed like any other op. After a flush ``lsu_sq_tail`` and
-``lsu_ssn_next`` point one past the youngest store-type op left.
-The core allocates nothing in a flush cycle. From the cycle after a flush on,
-no data, completion or squash request names an op that the flush removed;
-outputs in the flush cycle itself may still name such ops and are ignored by
-the core. A squash request names the oldest load to re-execute. The core answers with a flush at or before that tag; until
-then the unit reports no completion for that load or any younger one. A
-completed load is never named by a squash, and no load at or younger than a
-squashed load completes in the squash cycle.
+``core_flush_rob``. The ROB tag is a 7-bit index and a wrap bit, so the core
+must hold at most 128 unretired ops. Any two live tags then differ by less
+than 128, and the unit orders an entry against ``core_flush_rob`` by the sign
+of their difference, which gives the same result as a comparison of ages
+against ``core_rob_head``.
+
+The unit registers ``core_flush_valid`` and ``core_flush_rob`` at the port and
+applies the flush one cycle later, in every unit in the same cycle. The
+cycle in which ``core_flush_valid`` is high is called the flush cycle F and
+the next one the apply cycle F+1. What the core may do in these two cycles is
+listed below.
+
+==========================  ====================================  ====================================
+Action                      Flush cycle F                         Apply cycle F+1
+==========================  ====================================  ====================================
+Allocation                  not allowed                           not allowed
+Issue                       any allocated op; one that the flush  any allocated op; one that the flush
+                            removes is dropped                    removes is dropped
+Retirement                  only ops older than the flush tag     only ops older than the flush tag
+Outputs that name an op     may occur and are ignored by the      may occur and are ignored by the
+the flush removes           core                                  core
+==========================  ====================================  ====================================
+
+From F+2 on, ``lsu_lq_free``, ``lsu_lq_tail``, ``lsu_sq_free``,
+``lsu_sq_tail`` and ``lsu_ssn_next`` reflect the flush, and the core may
+allocate again. ``lsu_sq_tail`` and ``lsu_ssn_next`` then point one past the
+youngest store-type op left. From F+2 on, no data, completion or squash
+request names an op that the flush removed. A second flush may be given in
+F+1. It is applied in F+2, and allocation then waits until F+3.
+
+An AMO, LR or SC that the unit took to perform in F or earlier is not removed.
+It finishes and completes on the port, and its SSN is not reused. One refused
+at issue (misaligned, or to a device address) is removed like any other op. A
+device load that has reached the AXI master by F+1 may still be performed on
+the bus, but it returns no data and no completion.
+
+A squash request names the oldest load to re-execute. The core answers with a
+flush at or before that tag. Until that flush is applied, the unit reports no
+completion for that load or any younger one. A completed load is never named
+by a squash, and no load at or younger than a squashed load completes in the
+squash cycle.
 
 4 Memory ordering seen at the port
 ==================================
