@@ -14,6 +14,7 @@ module grf_lq_sva #(
     input logic [2*IDX_W-1:0] core_ld_issue_lq_idx,
     input logic [        1:0] core_retire_ld,
     input logic               core_flush_valid,
+    input logic               flush_valid_q,
     input logic [  CNT_W-1:0] lsu_lq_free,
     input logic [  IDX_W-1:0] lsu_lq_tail,
     input logic [        1:0] lsu_ld_cpl_valid,
@@ -100,7 +101,7 @@ module grf_lq_sva #(
     dev_idx_q   <= lq_dev_idx;
     head_q      <= head;
   end
-  assign squash_due = |u_cpl.squash_pool && !core_flush_valid;
+  assign squash_due = |u_cpl.squash_pool && !flush_valid_q;
   for (genvar k = 0; k < N; k++) begin : g_age
     assign rr_age[k]  = rr_idx[k] - head;
     assign own_age[k] = IW'(k) - head;
@@ -131,8 +132,8 @@ module grf_lq_sva #(
 
   a_alloc_not_in_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
-    core_flush_valid |-> (core_ld_alloc_valid == 2'b00))
-  else $error("grf_lq: allocation in a flush cycle");
+    (core_flush_valid || flush_valid_q) |-> (core_ld_alloc_valid == 2'b00))
+  else $error("grf_lq: allocation in a flush cycle or the cycle after it");
 
   a_retire_code :
   assert property (@(posedge clk) disable iff (!rst_n) core_retire_ld != 2'b10)
@@ -327,8 +328,8 @@ module grf_lq_sva #(
   else $error("grf_lq: completion on port 1 alone");
 
   a_cpl_not_in_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) core_flush_valid |-> (cpl_set == '0))
-  else $error("grf_lq: completion decided in a flush cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) flush_valid_q |-> (cpl_set == '0))
+  else $error("grf_lq: completion decided in the cycle that applies a flush");
 
   a_squash_from_mark :
   assert property (@(posedge clk) disable iff (!rst_n) lsu_squash_valid |-> $past(squash_due))
@@ -337,7 +338,7 @@ module grf_lq_sva #(
   a_rrb_conditions :
   assert property (@(posedge clk) disable iff (!rst_n)
     lq_rrb_valid |-> ((regs_mode_active == GRF_MODE_TSO_RRB) && regs_en_rrb && !regs_mode_pending &&
-                      !rrb_group_full && !core_flush_valid))
+                      !rrb_group_full && !flush_valid_q))
   else $error("grf_lq: RRB request outside TSO with the RRB");
 
   a_rrb_older_performed :
@@ -379,6 +380,7 @@ bind grf_lq grf_lq_sva #(
     .core_ld_issue_lq_idx(core_ld_issue_lq_idx),
     .core_retire_ld      (core_retire_ld),
     .core_flush_valid    (core_flush_valid),
+    .flush_valid_q       (flush_valid_q),
     .lsu_lq_free         (lsu_lq_free),
     .lsu_lq_tail         (lsu_lq_tail),
     .lsu_ld_cpl_valid    (lsu_ld_cpl_valid),

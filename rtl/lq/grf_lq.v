@@ -312,6 +312,25 @@ module grf_lq (
   wire mode_tso = (regs_mode_active != GRF_MODE_RVWMO);
 
   // --------------------------------------------------------------------------
+  // Flush register
+  // --------------------------------------------------------------------------
+
+  // The flush is applied one cycle after the port, in the same cycle as in
+  // the SQ and the load pipes.
+  reg flush_valid_q;
+  reg [ROB_W-1:0] flush_rob_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_valid_q <= 1'b0;
+      flush_rob_q   <= {ROB_W{1'b0}};
+    end else begin
+      flush_valid_q <= core_flush_valid;
+      flush_rob_q   <= core_flush_rob;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Issue checks
   // --------------------------------------------------------------------------
 
@@ -353,8 +372,8 @@ module grf_lq (
       .core_st_alloc_fence_tso (core_st_alloc_fence_tso),
       .sq_ssn_next             (sq_ssn_next),
       .core_retire_ld          (core_retire_ld),
-      .core_flush_valid        (core_flush_valid),
-      .core_flush_rob          (core_flush_rob),
+      .flush_valid             (flush_valid_q),
+      .flush_rob               (flush_rob_q),
       .sq_flush_valid          (sq_flush_valid),
       .sq_flush_ssn            (sq_flush_ssn),
       .sb_ssn_oldest           (sb_ssn_oldest),
@@ -535,7 +554,7 @@ module grf_lq (
       .entry_squash_cand   (entry_squash_cand),
       .entry_mark_snp      (entry_mark_snp),
       .core_rob_head       (core_rob_head),
-      .core_flush_valid    (core_flush_valid),
+      .core_flush_valid    (flush_valid_q),
       .regs_mode_active    (regs_mode_active),
       .regs_mode_pending   (regs_mode_pending),
       .regs_en_rrb         (regs_en_rrb),

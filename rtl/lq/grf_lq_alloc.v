@@ -16,8 +16,8 @@ module grf_lq_alloc (
     core_st_alloc_fence_tso,
     sq_ssn_next,
     core_retire_ld,
-    core_flush_valid,
-    core_flush_rob,
+    flush_valid,
+    flush_rob,
     sq_flush_valid,
     sq_flush_ssn,
     sb_ssn_oldest,
@@ -66,8 +66,8 @@ module grf_lq_alloc (
   input [SSN_W-1:0] sq_ssn_next;
 
   input [1:0] core_retire_ld;
-  input core_flush_valid;
-  input [ROB_W-1:0] core_flush_rob;
+  input flush_valid;
+  input [ROB_W-1:0] flush_rob;
   input sq_flush_valid;
   input [SSN_W-1:0] sq_flush_ssn;
   input [SSN_W-1:0] sb_ssn_oldest;
@@ -130,11 +130,11 @@ module grf_lq_alloc (
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_order
       localparam [IDX_W-1:0] INDEX = entry;
       localparam integer PREVIOUS = (entry == 0) ? ENTRIES - 1 : entry - 1;
-      wire [ROB_W-1:0] from_flush = entry_rob[entry*ROB_W+:ROB_W] - core_flush_rob;
+      wire [ROB_W-1:0] from_flush = entry_rob[entry*ROB_W+:ROB_W] - flush_rob;
 
       assign entry_retire[entry] = (core_retire_ld[0] && (INDEX == head_q)) ||
                                    (core_retire_ld[1] && (INDEX == head_plus_one));
-      assign entry_remove[entry] = core_flush_valid && valid_q[entry] && !entry_retire[entry] &&
+      assign entry_remove[entry] = flush_valid && valid_q[entry] && !entry_retire[entry] &&
                                    !from_flush[ROB_W-1];
       assign entry_alloc[entry] = (core_ld_alloc_valid[0] && (INDEX == tail_q)) ||
                                   (core_ld_alloc_valid[1] && (INDEX == tail_plus_one));
@@ -252,16 +252,17 @@ module grf_lq_alloc (
   reg [SSN_W-1:0] flush_ssn_q;
 
   // The SQ's flush SSN is taken a cycle late to keep it off the barrier
-  // registers. The core allocates nothing in the flush cycle, so the clamp is
-  // still in place for the first load that can copy the barrier.
+  // registers. The core allocates nothing in the cycle that applies a flush,
+  // so the clamp is still in place for the first load that can copy the
+  // barrier.
   wire gwr_clamp = flush_ssn_valid_q && ssn_before(flush_ssn_q, gwr_ssn_q);
   wire [SSN_W-1:0] gwr_ssn = gwr_clamp ? flush_ssn_q : gwr_ssn_q;
 
   wire [IDX_W-1:0] unperf_age = oldest_unperf_idx - head_q;
   wire gwr_done = !sb_ssn_any || ssn_before(gwr_ssn, sb_ssn_oldest);
   wire [IDX_W-1:0] grr_age = grr_idx_q - head_q;
-  wire [ROB_W-1:0] grr_from_flush = entry_rob[grr_idx_q*ROB_W+:ROB_W] - core_flush_rob;
-  wire grr_removed = core_flush_valid && valid_q[grr_idx_q] && !entry_retire[grr_idx_q] &&
+  wire [ROB_W-1:0] grr_from_flush = entry_rob[grr_idx_q*ROB_W+:ROB_W] - flush_rob;
+  wire grr_removed = flush_valid && valid_q[grr_idx_q] && !entry_retire[grr_idx_q] &&
                      !grr_from_flush[ROB_W-1];
   wire grr_done = !oldest_unperf_any || (unperf_age > grr_age);
 

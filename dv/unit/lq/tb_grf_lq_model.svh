@@ -365,6 +365,7 @@ task automatic model_reset();
   sq_resident = 0;
   squash_x = null;
   flush_at = -1;
+  flush_next = null;
   rrb_grant_prev = null;
   rrb_grant_cur = null;
   last_wr_op = null;
@@ -747,6 +748,7 @@ endtask
 
 Op alloc_now[$];
 Op flush_op;
+Op flush_next;
 int n_ld_retire;
 Op issue_now[2];
 
@@ -757,23 +759,32 @@ task automatic drive_inputs();
   issue_now[0] = null;
   issue_now[1] = null;
 
-  // flush: answer to a squash, directed or random
-  if ((flush_at >= 0) && (cyc >= flush_at) && (squash_x != null) && !squash_x.removed) begin
-    Op cand[$];
-    foreach (rob_q[i])
-    if (!rob_q[i].removed && (rob_q[i].seq <= squash_x.seq)) cand.push_back(rob_q[i]);
-    flush_op = chance(70) ? squash_x : cand[rnd(0, cand.size()-1)];
-    flush_at = -1;
-  end else if (d_flush_req) begin
-    flush_op = d_flush_op;
-    d_flush_req = 0;
-  end else if (random_traffic && chance(p_flush) && (rob_q.size() > 0)) begin
-    flush_op = rob_q[rnd(0, rob_q.size()-1)];
+  // The LQ applies a flush one cycle after the port. The flush applied in
+  // this cycle was chosen, and put on the port, in the previous one, and no
+  // flush is chosen in the cycle that applies one.
+  flush_op   = flush_next;
+  flush_next = null;
+  if (flush_op == null) begin
+    // flush: answer to a squash, directed or random
+    if ((flush_at >= 0) && (cyc >= flush_at) && (squash_x != null) && !squash_x.removed) begin
+      Op cand[$];
+      foreach (rob_q[i])
+      if (!rob_q[i].removed && (rob_q[i].seq <= squash_x.seq)) cand.push_back(rob_q[i]);
+      flush_next = chance(70) ? squash_x : cand[rnd(0, cand.size()-1)];
+      flush_at   = -1;
+    end else if (d_flush_req) begin
+      flush_next  = d_flush_op;
+      d_flush_req = 0;
+    end else if (random_traffic && chance(p_flush) && (rob_q.size() > 0)) begin
+      flush_next = rob_q[rnd(0, rob_q.size()-1)];
+    end
+  end
+  if (flush_next != null) begin
+    core_flush_valid = 1;
+    core_flush_rob   = flush_next.rob[7:0];
   end
   if (flush_op != null) begin
     Op first_st = null;
-    core_flush_valid = 1;
-    core_flush_rob   = flush_op.rob[7:0];
     foreach (rob_q[i])
     if ((rob_q[i].seq >= flush_op.seq) && (rob_q[i].kind != K_LOAD)) begin
       first_st = rob_q[i];
@@ -796,6 +807,7 @@ task automatic drive_inputs();
     foreach (rob_q[i]) begin
       Op o = rob_q[i];
       if ((flush_op != null) && (o.seq >= flush_op.seq)) break;
+      if ((flush_next != null) && (o.seq >= flush_next.seq)) break;
       if (o.kind == K_LOAD) begin
         if (!o.cpl || in_squash_region(o) || (n_ld_retire == 2)) break;
         n_ld_retire++;
@@ -809,8 +821,8 @@ task automatic drive_inputs();
   end
   core_retire_ld = (n_ld_retire == 2) ? 2'b11 : (n_ld_retire == 1) ? 2'b01 : 2'b00;
 
-  // allocation
-  if ((flush_op == null) && allocating) drive_alloc();
+  // allocation, never in the cycle of a flush on the port or the next one
+  if ((flush_op == null) && (flush_next == null) && allocating) drive_alloc();
 
   // load issue; nothing issues in a flush cycle
   st_issue_cur = null;
