@@ -10,6 +10,7 @@ module grf_sq_sva (
     core_st_issue_sq_idx,
     core_retire_st,
     core_flush_valid,
+    flush_valid_q,
     lsu_sq_free,
     lsu_ssn_next,
     lsu_st_cpl_valid,
@@ -76,6 +77,7 @@ module grf_sq_sva (
   input logic [GRF_SQ_IDX_W-1:0] core_st_issue_sq_idx;
   input logic core_retire_st;
   input logic core_flush_valid;
+  input logic flush_valid_q;
   input logic [GRF_SQ_CNT_W-1:0] lsu_sq_free;
   input logic [GRF_SSN_W-1:0] lsu_ssn_next;
   input logic lsu_st_cpl_valid;
@@ -163,8 +165,8 @@ module grf_sq_sva (
   else $error("grf_sq: allocation with no free entry");
 
   a_alloc_not_in_flush :
-  assert property (!(core_st_alloc_valid && core_flush_valid))
-  else $error("grf_sq: allocation in a flush cycle");
+  assert property (!(core_st_alloc_valid && (core_flush_valid || flush_valid_q)))
+  else $error("grf_sq: allocation in a flush cycle or the cycle after it");
 
   a_alloc_in_window :
   assert property (core_st_alloc_valid && sb_ssn_any |->
@@ -277,7 +279,7 @@ module grf_sq_sva (
   else $error("grf_sq: atom offer not from the head");
 
   a_atom_offer_held :
-  assert property (sq_atom_valid && !atom_sq_ready |=> sq_atom_valid || core_flush_valid)
+  assert property (sq_atom_valid && !atom_sq_ready |=> sq_atom_valid || flush_valid_q)
   else $error("grf_sq: atom offer withdrawn before it was taken");
 
   a_atom_done_taken :
@@ -369,6 +371,7 @@ bind grf_sq grf_sq_sva u_grf_sq_sva (
     .core_st_issue_sq_idx(core_st_issue_sq_idx),
     .core_retire_st      (core_retire_st),
     .core_flush_valid    (core_flush_valid),
+    .flush_valid_q       (flush_valid_q),
     .lsu_sq_free         (lsu_sq_free),
     .lsu_ssn_next        (lsu_ssn_next),
     .lsu_st_cpl_valid    (lsu_st_cpl_valid),

@@ -327,6 +327,26 @@ module grf_sq (
   wire [ N-1:0] plain_store = entry_valid & entry_addr_valid & is_store & ~entry_device & no_exc;
 
   // --------------------------------------------------------------------------
+  // Flush register
+  // --------------------------------------------------------------------------
+
+  // The flush is applied one cycle after the port, in the same cycle as in
+  // the LQ and the load pipes, so that sq_flush_valid and sq_flush_ssn leave
+  // the unit without a path from the port.
+  reg flush_valid_q;
+  reg [RW-1:0] flush_rob_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_valid_q <= 1'b0;
+      flush_rob_q   <= {RW{1'b0}};
+    end else begin
+      flush_valid_q <= core_flush_valid;
+      flush_rob_q   <= core_flush_rob;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Queue pointers and flush
   // --------------------------------------------------------------------------
 
@@ -350,8 +370,8 @@ module grf_sq (
       .alloc_fire      (alloc_fire),
       .leave_fire      (leave_fire),
       .core_retire_st  (core_retire_st),
-      .core_flush_valid(core_flush_valid),
-      .core_flush_rob  (core_flush_rob),
+      .flush_valid     (flush_valid_q),
+      .flush_rob       (flush_rob_q),
       .sb_ssn_oldest   (sb_ssn_oldest),
       .sb_ssn_any      (sb_ssn_any),
       .entry_valid     (entry_valid),
@@ -455,8 +475,9 @@ module grf_sq (
   // Allocation
   // --------------------------------------------------------------------------
 
-  // The core allocates nothing in a flush cycle; the flush wins if it does
-  assign alloc_fire = core_st_alloc_valid & ~core_flush_valid;
+  // The core allocates nothing in the cycle that applies a flush, and the
+  // flush wins if it does.
+  assign alloc_fire = core_st_alloc_valid & ~flush_valid_q;
   wire alloc_fence = (core_st_alloc_type == GRF_SOP_FENCE);
   wire alloc_marker = alloc_fence & (core_st_alloc_fence_tso |
       (core_st_alloc_fence_pred[GRF_FENCE_W] & core_st_alloc_fence_succ[GRF_FENCE_W]));
@@ -542,7 +563,7 @@ module grf_sq (
   assign sq_cmt_way        = head_hint_way;
   assign sq_cmt_owned      = head_hint_owned & ~head_fence;
 
-  wire atom_offer = ~core_flush_valid & head_valid & ~head_taken & head_addr_valid &
+  wire atom_offer = ~flush_valid_q & head_valid & ~head_taken & head_addr_valid &
       head_no_exc & ((head_atomic & (head_rob == core_rob_head)) |
       (head_store & head_device & head_committed));
   wire atom_fire = atom_offer & atom_sq_ready;
@@ -711,7 +732,7 @@ module grf_sq (
   grf_sq_cpl u_cpl (
       .clk              (clk),
       .rst_n            (rst_n),
-      .flush_valid      (core_flush_valid),
+      .flush_valid      (flush_valid_q),
       .entry_remove     (flush_remove),
       .entry_rob        (entry_rob),
       .from_head        (from_head),

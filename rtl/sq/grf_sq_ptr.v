@@ -8,8 +8,8 @@ module grf_sq_ptr (
     alloc_fire,
     leave_fire,
     core_retire_st,
-    core_flush_valid,
-    core_flush_rob,
+    flush_valid,
+    flush_rob,
     sb_ssn_oldest,
     sb_ssn_any,
     entry_valid,
@@ -51,8 +51,8 @@ module grf_sq_ptr (
   input alloc_fire;
   input leave_fire;
   input core_retire_st;
-  input core_flush_valid;
-  input [RW-1:0] core_flush_rob;
+  input flush_valid;
+  input [RW-1:0] flush_rob;
   input [SW-1:0] sb_ssn_oldest;
   input sb_ssn_any;
 
@@ -131,8 +131,8 @@ module grf_sq_ptr (
   generate
     for (entry = 0; entry < N; entry = entry + 1) begin : g_flush
       localparam integer PREVIOUS = (entry == 0) ? N - 1 : entry - 1;
-      wire [RW-1:0] from_flush = entry_rob[entry*RW+:RW] - core_flush_rob;
-      assign flush_cover[entry] = core_flush_valid & entry_valid[entry] &
+      wire [RW-1:0] from_flush = entry_rob[entry*RW+:RW] - flush_rob;
+      assign flush_cover[entry] = flush_valid & entry_valid[entry] &
           ~entry_committed[entry] & ~retire_onehot[entry] & ~from_flush[RW-1];
       assign flush_remove[entry] = flush_cover[entry] & ~entry_taken[entry];
       assign flush_orphan[entry] = flush_cover[entry] & entry_taken[entry];

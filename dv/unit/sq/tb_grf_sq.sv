@@ -241,6 +241,7 @@ module tb_grf_sq;
 
   bit                 atom_busy;
   int unsigned        atom_uid;
+  logic        [ 7:0] atom_rob;
   int                 atom_idx;
   bit                 atom_is_device;
   int                 atom_cpl_at;
@@ -400,9 +401,14 @@ module tb_grf_sq;
     return !cmt_hold();
   endfunction
 
+  // The SQ applies a flush one cycle after the port
+  bit flush_q;
+  logic [7:0] flush_rob_q;
+  bit flushed_last;
+
   function automatic bit atom_offer();
     entry_t h;
-    if (sq.size() == 0 || core_flush_valid) return 0;
+    if (sq.size() == 0 || flush_q) return 0;
     h = sq[0];
     if (h.taken || !h.issued || h.exc != GRF_EXC_NONE) return 0;
     if (is_atomic(h.op) && h.rob == core_rob_head) return 1;
@@ -809,6 +815,7 @@ module tb_grf_sq;
       sq[0].taken = 1;
       atom_busy = 1;
       atom_uid = sq[0].uid;
+      atom_rob = sq[0].rob;
       atom_idx = sq[0].idx;
       atom_is_device = sq[0].device;
       atom_cpl_at = cyc + range(1, 6);
@@ -864,11 +871,10 @@ module tb_grf_sq;
     end
 
     // Flush cover, before the issue so that a removed issue sends no pulse
-    if (core_flush_valid) begin
-      logic [7:0] flush_age = core_flush_rob - core_rob_head;
+    if (flush_q) begin
       foreach (sq[position]) begin
-        logic [7:0] age = sq[position].rob - core_rob_head;
-        if (!sq[position].committed && age >= flush_age) begin
+        logic [7:0] distance = sq[position].rob - flush_rob_q;
+        if (!sq[position].committed && !distance[7]) begin
           if (sq[position].taken) begin
             sq[position].committed = 1;
             covered[C_ORPHAN]++;
@@ -971,6 +977,8 @@ module tb_grf_sq;
 
     prev_sb_any = sb_ssn_any;
     prev_sb_oldest = sb_ssn_oldest;
+    flush_q = core_flush_valid;
+    flush_rob_q = core_flush_rob;
   endtask
 
   // --------------------------------------------------------------------------
@@ -1107,19 +1115,25 @@ module tb_grf_sq;
 
   task automatic drive_core(output bit flushing);
     int phantoms;
+    bit after_flush;
+    after_flush = flushed_last;
     flushing = 0;
 
     // Phantom loads retire when ready, then the head store-type op
     while (rob.size() > 0 && !rob[0].is_store && rob[0].ready_at <= cyc) void'(rob.pop_front());
     core_rob_head = (rob.size() > 0) ? rob[0].tag : rob_tag_next;
+    // The core gives no second flush and allocates nothing in the cycle
+    // that applies a flush, so an exception waits for the next cycle.
     if (rob.size() > 0 && rob[0].is_store && rob[0].complete) begin
       if (rob[0].exc != GRF_EXC_NONE) begin
-        // The core takes the exception: flush from the faulting op
-        flushing = 1;
-        core_flush_valid = 1;
-        core_flush_rob = rob[0].tag;
-        rob_tag_next = rob[0].tag;
-        rob.delete();
+        if (!after_flush) begin
+          // The core takes the exception: flush from the faulting op
+          flushing = 1;
+          core_flush_valid = 1;
+          core_flush_rob = rob[0].tag;
+          rob_tag_next = rob[0].tag;
+          rob.delete();
+        end
       end else if (chance(k.p_retire)) begin
         core_retire_st = 1;
         void'(rob.pop_front());
@@ -1127,7 +1141,7 @@ module tb_grf_sq;
     end
 
     // Random flush of unretired ops, never of an op grf_atom holds
-    if (!flushing && rob.size() > 0 && chance(k.p_flush) && script.size() == 0) begin
+    if (!flushing && !after_flush && rob.size() > 0 && chance(k.p_flush) && script.size() == 0) begin
       int first = 0;
       int position;
       if (rob[0].is_store && find_uid(rob[0].uid) >= 0 && sq[find_uid(rob[0].uid)].taken) first = 1;
@@ -1142,7 +1156,7 @@ module tb_grf_sq;
     end
 
     // Allocation
-    if (!flushing && rob.size() < ROB_LIMIT) begin
+    if (!flushing && !after_flush && rob.size() < ROB_LIMIT) begin
       phantoms = chance(k.p_phantom) ? range(1, 2) : 0;
       for (int index = 0; index < phantoms; index++) begin
         rob_t r = '{default: '0};
@@ -1181,6 +1195,7 @@ module tb_grf_sq;
         core_st_alloc_fence_tso = chance(20);
       end
     end
+    flushed_last = flushing;
   endtask
 
   task automatic drive_issue();
@@ -1206,6 +1221,29 @@ module tb_grf_sq;
     end
 
     if (!chance(k.p_issue)) return;
+
+    // In the cycle that applies a flush, an op the flush removes may still
+    // be issued; it is dropped.
+    if (flushed_last && chance(50)) begin
+      foreach (sq[index]) begin
+        bit in_rob = 0;
+        foreach (rob[slot_index]) if (rob[slot_index].uid == sq[index].uid) in_rob = 1;
+        if (!in_rob && !sq[index].issued && !sq[index].committed && sq[index].op != GRF_SOP_FENCE)
+          candidates.push_back(index);
+      end
+      if (candidates.size() > 0) begin
+        position = candidates[range(0, candidates.size()-1)];
+        size = 2'(range(0, 3));
+        core_st_issue_valid  = 1;
+        core_st_issue_sq_idx = 5'(sq[position].idx);
+        core_st_issue_addr   = pick_addr(size, 1);
+        core_st_issue_size   = size;
+        core_st_issue_data   = rnd64();
+        core_st_issue_device = 0;
+        return;
+      end
+    end
+
     foreach (rob[index]) begin
       if (rob[index].is_store && !rob[index].issued && rob[index].op != GRF_SOP_FENCE && find_uid(
               rob[index].uid
@@ -1372,7 +1410,7 @@ module tb_grf_sq;
     atom_line_q = atom_line;
     if (!atom_cpl_sent && atom_cpl_at <= cyc) begin
       atom_cpl_valid = 1;
-      atom_cpl_rob   = sq[find_uid(atom_uid)].rob;
+      atom_cpl_rob   = atom_rob;
       atom_cpl_exc   = atom_exc;
       atom_cpl_data  = atom_data;
       atom_cpl_wait++;
@@ -1387,6 +1425,9 @@ module tb_grf_sq;
 
   task automatic reset_model();
     sq.delete();
+    flush_q = 0;
+    flush_rob_q = '0;
+    flushed_last = 0;
     m_tail = 0;
     m_ssn_next = '0;
     cpl_owed.delete();
