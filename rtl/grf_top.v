@@ -1120,7 +1120,6 @@ module grf_top (
       .regs_en_clkgate(regs_en_clkgate),
       .core_flush_valid(core_flush_valid),
       .core_flush_rob(core_flush_rob),
-      .core_rob_head(core_rob_head),
       .lq_ld_valid_s0(lq_ld_valid_s0),
       .lq_ld_idx_s0(lq_ld_idx_s0),
       .lq_ld_rob_s0(lq_ld_rob_s0),

@@ -9,7 +9,6 @@ module grf_dpipe (
     regs_en_clkgate,
     core_flush_valid,
     core_flush_rob,
-    core_rob_head,
     lq_ld_valid_s0,
     lq_ld_idx_s0,
     lq_ld_rob_s0,
@@ -220,7 +219,6 @@ module grf_dpipe (
   input [PIPES*GRF_ROB_TAG_W-1:0] lq_ld_rob_s0;
   input core_flush_valid;
   input [GRF_ROB_TAG_W-1:0] core_flush_rob;
-  input [GRF_ROB_TAG_W-1:0] core_rob_head;
   input [PIPES*GRF_PA_W-1:0] lq_ld_addr_s0;
   input [PIPES*2-1:0] lq_ld_size_s0;
   input [PIPES-1:0] lq_ld_signed_s0;
@@ -603,6 +601,21 @@ module grf_dpipe (
 
   assign dp_atom_ld_ready = ld_alt_ready[PIPES-1];
 
+  // The flush is applied one cycle after the port, in the same cycle as in
+  // the LQ and the SQ.
+  reg                     flush_valid_q;
+  reg [GRF_ROB_TAG_W-1:0] flush_rob_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_valid_q <= 1'b0;
+      flush_rob_q   <= {GRF_ROB_TAG_W{1'b0}};
+    end else begin
+      flush_valid_q <= core_flush_valid;
+      flush_rob_q   <= core_flush_rob;
+    end
+  end
+
   genvar pipe;
 
   generate
@@ -617,9 +630,8 @@ module grf_dpipe (
           .ld_valid_s0       (lq_ld_valid_s0[pipe]),
           .ld_idx_s0         (lq_ld_idx_s0[pipe*GRF_LQ_IDX_W+:GRF_LQ_IDX_W]),
           .ld_rob_s0         (lq_ld_rob_s0[pipe*GRF_ROB_TAG_W+:GRF_ROB_TAG_W]),
-          .flush_valid       (core_flush_valid),
-          .flush_rob         (core_flush_rob),
-          .rob_head          (core_rob_head),
+          .flush_valid       (flush_valid_q),
+          .flush_rob         (flush_rob_q),
           .ld_addr_s0        (lq_ld_addr_s0[pipe*GRF_PA_W+:GRF_PA_W]),
           .ld_size_s0        (lq_ld_size_s0[pipe*2+:2]),
           .ld_signed_s0      (lq_ld_signed_s0[pipe]),

@@ -11,7 +11,6 @@ module grf_dpipe_ld (
     ld_rob_s0,
     flush_valid,
     flush_rob,
-    rob_head,
     ld_addr_s0,
     ld_size_s0,
     ld_signed_s0,
@@ -106,7 +105,6 @@ module grf_dpipe_ld (
   input [GRF_ROB_TAG_W-1:0] ld_rob_s0;
   input flush_valid;
   input [GRF_ROB_TAG_W-1:0] flush_rob;
-  input [GRF_ROB_TAG_W-1:0] rob_head;
   input [GRF_PA_W-1:0] ld_addr_s0;
   input [1:0] ld_size_s0;
   input ld_signed_s0;
@@ -260,22 +258,24 @@ module grf_dpipe_ld (
   // Flush of loads in flight
   // --------------------------------------------------------------------------
 
-  // A load removed by a flush must not return data from the next cycle on,
-  // because its LQ index and ROB tag can be given to a new load at once.
-  wire [GRF_ROB_TAG_W-1:0] flush_age = flush_rob - rob_head;
-
+  // A load removed by a flush must not return data from the cycle after the
+  // flush is applied, because its LQ index and ROB tag can be given to a new
+  // load from then on. Live ROB tags lie within half the tag space, so a load
+  // is at or after the flush tag exactly when their difference has a clear top
+  // bit.
   function automatic removed;
     input [GRF_ROB_TAG_W-1:0] rob;
+    reg [GRF_ROB_TAG_W-1:0] distance;
     begin
-      removed = flush_valid && ((rob - rob_head) >= flush_age);
+      distance = rob - flush_rob;
+      removed  = flush_valid && !distance[GRF_ROB_TAG_W-1];
     end
   endfunction
 
-  // The flush of the load's s0 cycle is checked in s1 from registered copies,
-  // which keeps the ROB tag of the issue port off the flush compare.
+  // A flush applied in the load's s0 cycle is checked in s1 from registered
+  // copies, which keeps the ROB tag of the issue port off the flush compare.
   reg                     flush_valid_q;
-  reg [GRF_ROB_TAG_W-1:0] flush_age_q;
-  reg [GRF_ROB_TAG_W-1:0] rob_head_q;
+  reg [GRF_ROB_TAG_W-1:0] flush_rob_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -286,8 +286,7 @@ module grf_dpipe_ld (
   end
 
   always @(posedge clk) begin
-    flush_age_q <= flush_age;
-    rob_head_q  <= rob_head;
+    flush_rob_q <= flush_rob;
   end
 
   // --------------------------------------------------------------------------
@@ -337,7 +336,8 @@ module grf_dpipe_ld (
     ld_set_sel_s1   <= set_sel_s0;
   end
 
-  wire ld_flushed_s1 = flush_valid_q && ((ld_rob_s1 - rob_head_q) >= flush_age_q);
+  wire [GRF_ROB_TAG_W-1:0] ld_flush_distance_s1 = ld_rob_s1 - flush_rob_q;
+  wire ld_flushed_s1 = flush_valid_q && !ld_flush_distance_s1[GRF_ROB_TAG_W-1];
   wire [GRF_SET_W-1:0] ld_set_s1 = ld_addr_s1[GRF_LINE_OFF_W+:GRF_SET_W];
   wire [GRF_LINE_ADDR_W-1:0] ld_line_s1 = ld_addr_s1[GRF_PA_W-1:GRF_LINE_OFF_W];
   wire [OFF_W-1:0] ld_offset_s1 = ld_addr_s1[OFF_W-1:0];

@@ -29,7 +29,6 @@ module tb_grf_dpipe;
   // The unit test never flushes; the top-level tests cover flushed loads.
   wire core_flush_valid = 1'b0;
   wire [GRF_ROB_TAG_W-1:0] core_flush_rob = '0;
-  wire [GRF_ROB_TAG_W-1:0] core_rob_head = '0;
   logic [PIPES*GRF_PA_W-1:0] lq_ld_addr_s0;
   logic [PIPES*2-1:0] lq_ld_size_s0;
   logic [PIPES-1:0] lq_ld_signed_s0;
@@ -228,7 +227,6 @@ module tb_grf_dpipe;
       .lq_ld_rob_s0(lq_ld_rob_s0),
       .core_flush_valid(core_flush_valid),
       .core_flush_rob(core_flush_rob),
-      .core_rob_head(core_rob_head),
       .lq_ld_addr_s0(lq_ld_addr_s0),
       .lq_ld_size_s0(lq_ld_size_s0),
       .lq_ld_signed_s0(lq_ld_signed_s0),
