@@ -147,6 +147,7 @@ class tb_core;
   int                     squashes;
   int                     flushes;
   bit                     flushed_last;
+  bit                     flushed_before;
   longint                 removed         [bit [7:0]];
   int                     flush_ssn                      = TB_NONE;
   int                     directed_flush_pc              = TB_NONE;  // flush at this op once
@@ -208,6 +209,7 @@ class tb_core;
     last_ld_allocs = 0;
     last_st_allocs = 0;
     flushed_last   = 1'b0;
+    flushed_before = 1'b0;
     last_retire    = cycle;
     removed.delete();
   endfunction
@@ -361,8 +363,14 @@ class tb_core;
   // Results from the port
   // --------------------------------------------------------------------------
 
-  // From the cycle after a flush on, no result names a removed op. The
-  // outputs of the flush cycle itself were taken before the flush was made.
+  // The unit applies a flush one cycle after the port, so from the second
+  // cycle after the flush on no result names a removed op. The outputs of
+  // the flush cycle itself were taken before the flush was made, and those
+  // of the next cycle that name a removed op are ignored.
+  function bit stale(bit [7:0] tag);
+    return removed.exists(tag) && cycle - removed[tag] == 1;
+  endfunction
+
   function string absent(bit [7:0] tag);
     if (removed.exists(tag))
       return $sformatf("which a flush removed %0d cycles ago", cycle - removed[tag]);
@@ -386,6 +394,7 @@ class tb_core;
     index = find(tag);
     note($sformatf("data port %0d rob %0d lq %0d %h", port, tag, vif.lsu_ld_data_lq_idx[5*port+:5],
                    data));
+    if (index == TB_NONE && stale(tag)) return;
     if (index == TB_NONE) begin
       fail($sformatf("load data on port %0d for rob %0d, %s", port, tag, absent(tag)));
       return;
@@ -444,6 +453,7 @@ class tb_core;
     tag   = vif.lsu_ld_cpl_rob[8*port+:8];
     index = find(tag);
     note($sformatf("ld cpl port %0d rob %0d exc %0d", port, tag, vif.lsu_ld_cpl_exc[2*port+:2]));
+    if (index == TB_NONE && stale(tag)) return;
     if (index == TB_NONE) begin
       fail($sformatf("load completion on port %0d for rob %0d, %s", port, tag, absent(tag)));
       return;
@@ -479,6 +489,7 @@ class tb_core;
     tag   = vif.lsu_st_cpl_rob;
     index = find(tag);
     note($sformatf("st cpl rob %0d exc %0d data %h", tag, vif.lsu_st_cpl_exc, vif.lsu_st_cpl_data));
+    if (index == TB_NONE && stale(tag)) return;
     if (index == TB_NONE) begin
       fail($sformatf("store-type completion for rob %0d, %s", tag, absent(tag)));
       return;
@@ -526,6 +537,7 @@ class tb_core;
     int index;
     index = find(vif.lsu_squash_rob);
     note($sformatf("squash rob %0d", vif.lsu_squash_rob));
+    if (index == TB_NONE && stale(vif.lsu_squash_rob)) return;
     if (index == TB_NONE) begin
       fail($sformatf("squash names rob %0d, %s", vif.lsu_squash_rob, absent(vif.lsu_squash_rob)));
       return;
@@ -563,7 +575,8 @@ class tb_core;
     if (int'(vif.lsu_sq_free) > GRF_SQ_ENTRIES - stypes) begin
       fail($sformatf("SQ free %0d with %0d store-type ops allocated", vif.lsu_sq_free, stypes));
     end
-    if (last_valid && !flushed_last) begin
+    // Counts and indices reflect a flush from the second cycle after it on
+    if (last_valid && !flushed_before) begin
       if (vif.lsu_lq_tail != 5'((int'(last_lq_tail) + last_ld_allocs) % GRF_LQ_ENTRIES)) begin
         fail($sformatf(
              "LQ tail %0d after %0d loads from %0d", vif.lsu_lq_tail, last_ld_allocs, last_lq_tail
@@ -579,7 +592,7 @@ class tb_core;
       end
     end
     // Numbers of removed store-type ops are taken again from the oldest on.
-    if (last_valid && flushed_last) begin
+    if (last_valid && flushed_before) begin
       bit [7:0] expected;
       expected = (flush_ssn != TB_NONE) ? 8'(flush_ssn) : last_ssn;
       if (vif.lsu_ssn_next != expected) begin
@@ -1057,16 +1070,20 @@ class tb_core;
     foreach (rob[i]) evaluate(rob[i]);
 
     // This cycle
-    flushed = try_flush();
+    // Nothing is allocated in the cycle after a flush, which the unit spends
+    // applying it, and the core model gives no second flush there.
+    flushed = !flushed_last && try_flush();
     if (!flushed) begin
       retire();
-      allocate();
+      if (!flushed_last) allocate();
       issue();
-    end else begin
+    end
+    if (flushed || flushed_last) begin
       last_ld_allocs = 0;
       last_st_allocs = 0;
     end
-    flushed_last = flushed;
+    flushed_before = flushed_last;
+    flushed_last   = flushed;
 
     if (!finished() && cycle - last_retire > TB_WATCHDOG_CYCLES) begin
       fail($sformatf(
