@@ -87,9 +87,13 @@ module grf_pf_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) tq_pop |-> tq_count != 0)
   else $error("grf_pf: training queue underflow");
 
-  a_pop_not_with_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) !(tq_pop && engine_fire))
-  else $error("grf_pf: table trained and issued in one cycle");
+  a_pop_when_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (tq_count != 0 && regs_en_prefetch) |-> tq_pop)
+  else $error("grf_pf: training event held in the queue");
+
+  c_pop_with_issue :
+  cover property (@(posedge clk) disable iff (!rst_n) tq_pop && engine_fire);
 
   // --------------------------------------------------------------------------
   // Stream table

@@ -71,8 +71,9 @@ module grf_pf (
   wire engine_fire = pf_req_valid & dp_pf_ready;
   wire tq_any = (tq_count_q != {TQ_CW{1'b0}});
 
-  // The table takes one event a cycle, never in a cycle that issues
-  wire tq_pop = tq_any & regs_en_prefetch & ~engine_fire;
+  // The table takes one event a cycle, also in a cycle that issues, so that
+  // the pop and the queue writes never wait for dp_pf_ready.
+  wire tq_pop = tq_any & regs_en_prefetch;
 
   wire [TQ_CW-1:0] tq_space = TQ_DEPTH[TQ_CW-1:0] - tq_count_q + {{(TQ_CW - 1) {1'b0}}, tq_pop};
   wire offer0 = regs_en_prefetch & dp_pf_train_valid_s3[0];

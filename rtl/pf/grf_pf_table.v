@@ -287,6 +287,11 @@ module grf_pf_table (
   // State update
   // --------------------------------------------------------------------------
 
+  // An issue in the cycle of an update to its own stream is not counted in
+  // the run, so that the run stays within the degree. A start in that cycle
+  // asks again for the line just issued, and the second request meets the
+  // first in the pipe or the MSHR.
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= {N{1'b0}};
