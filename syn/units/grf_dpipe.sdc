@@ -23,7 +23,6 @@ set port_budgets {
   {regs_en_clkgate        in   0.15  0.02  u_regs.reg}
   {core_flush_valid       in   0.50  0.02  core_in}
   {core_flush_rob         in   0.50  0.02  core_in}
-  {core_rob_head          in   0.50  0.02  core_in}
   {lq_ld_valid_s0         in   0.50  0.02  u_lq.logic}
   {lq_ld_idx_s0           in   0.50  0.02  u_lq.logic}
   {lq_ld_rob_s0           in   0.50  0.02  u_lq.logic}
