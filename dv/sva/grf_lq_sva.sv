@@ -212,7 +212,7 @@ module grf_lq_sva #(
 
     a_unissued_view :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (u_state.g_entry[k].state_base == ST_ALLOC) |-> u_state.unissued_scan[k])
+      (u_state.g_entry[k].state_base == ST_ALLOC && !entry_alloc[k]) |-> u_state.unissued_scan[k])
     else $error("grf_lq: entry %0d seen as issued before it is", k);
 
     a_from_head :

@@ -107,10 +107,7 @@ module grf_lq_cam (
 
   wire [IDX_W-1:0] issue_idx[0:1];
   wire [PA_W-1:0] issue_addr[0:1];
-  wire [LINE_W-1:0] issue_line[0:1];
   wire [7:0] issue_mask[0:1];
-  wire [IDX_W-1:0] issue_age[0:1];
-  wire [ENTRIES-1:0] same_line[0:1];
   wire [ENTRIES-1:0] issue_onehot[0:1];
 
   reg [PA_W-1:0] addr_q[0:ENTRIES-1];
@@ -128,8 +125,6 @@ module grf_lq_cam (
 
       assign issue_idx[port]  = core_ld_issue_lq_idx[port*IDX_W+:IDX_W];
       assign issue_addr[port] = core_ld_issue_addr[port*PA_W+:PA_W];
-      assign issue_line[port] = issue_addr[port][PA_W-1:GRF_LINE_OFF_W];
-      assign issue_age[port]  = entry_age[issue_idx[port]*IDX_W+:IDX_W];
 
       always @(*) begin
         case (core_ld_issue_size[port*2+:2])
@@ -142,20 +137,12 @@ module grf_lq_cam (
 
       assign issue_mask[port] = size_mask << issue_addr[port][2:0];
 
-      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_match
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_decode
         localparam [IDX_W-1:0] INDEX = entry;
-        assign same_line[port][entry] = entry_valid[entry] && entry_issued[entry] &&
-                                        !device_q[entry] && !core_ld_issue_device[port] &&
-                                        (addr_q[entry][PA_W-1:GRF_LINE_OFF_W] == issue_line[port]);
         assign issue_onehot[port][entry] = core_ld_issue_valid[port] && (issue_idx[port] == INDEX);
       end
     end
   endgenerate
-
-  wire cross_same = core_ld_issue_valid[0] && core_ld_issue_valid[1] &&
-                    !core_ld_issue_device[0] && !core_ld_issue_device[1] &&
-                    (issue_line[0] == issue_line[1]);
-  wire port0_older = issue_age[0] < issue_age[1];
 
   // --------------------------------------------------------------------------
   // Address storage
@@ -187,11 +174,63 @@ module grf_lq_cam (
   endgenerate
 
   // --------------------------------------------------------------------------
+  // Same-line search
+  // --------------------------------------------------------------------------
+
+  // The search runs one cycle after the issue, from registered copies of the
+  // issue ports. A load cannot perform before its s3, so its row is in place
+  // before any completion reads it. Two loads issued in consecutive cycles
+  // are ordered by the search of the later one, which finds the earlier one
+  // among the issued entries.
+  reg [1:0] search_valid_q;
+  reg [1:0] search_device_q;
+  reg [IDX_W-1:0] search_idx_q[0:1];
+  reg [LINE_W-1:0] search_line_q[0:1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_valid_q <= 2'b00;
+    end else begin
+      search_valid_q <= core_ld_issue_valid;
+    end
+  end
+
+  always @(posedge clk_cam) begin
+    search_device_q  <= core_ld_issue_device;
+    search_idx_q[0]  <= issue_idx[0];
+    search_idx_q[1]  <= issue_idx[1];
+    search_line_q[0] <= issue_addr[0][PA_W-1:GRF_LINE_OFF_W];
+    search_line_q[1] <= issue_addr[1][PA_W-1:GRF_LINE_OFF_W];
+  end
+
+  wire [IDX_W-1:0] search_age[0:1];
+  wire [ENTRIES-1:0] same_line[0:1];
+  wire [ENTRIES-1:0] search_onehot[0:1];
+
+  generate
+    for (port = 0; port < 2; port = port + 1) begin : g_search
+      assign search_age[port] = entry_age[search_idx_q[port]*IDX_W+:IDX_W];
+
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_match
+        localparam [IDX_W-1:0] INDEX = entry;
+        assign same_line[port][entry] = entry_valid[entry] && entry_issued[entry] &&
+                                        !device_q[entry] && !search_device_q[port] &&
+                                        (addr_q[entry][PA_W-1:GRF_LINE_OFF_W] == search_line_q[port]);
+        assign search_onehot[port][entry] = search_valid_q[port] && (search_idx_q[port] == INDEX);
+      end
+    end
+  endgenerate
+
+  wire cross_same = search_valid_q[0] && search_valid_q[1] && !search_device_q[0] &&
+                    !search_device_q[1] && (search_line_q[0] == search_line_q[1]);
+  wire port0_older = search_age[0] < search_age[1];
+
+  // --------------------------------------------------------------------------
   // Same-line order matrix
   // --------------------------------------------------------------------------
 
   // Row r, column k set: k is an older load to the same line as r. A row is
-  // written whole when its load issues, and a column is cleared when its
+  // written whole by the search of its load, and a column is cleared when its
   // entry is allocated, so that no bit of an earlier occupant survives.
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_row
@@ -203,20 +242,20 @@ module grf_lq_cam (
       for (port = 0; port < 2; port = port + 1) begin : g_calc
         for (column = 0; column < ENTRIES; column = column + 1) begin : g_column
           wire [IDX_W-1:0] column_age = entry_age[column*IDX_W+:IDX_W];
-          assign row_write[port][column] = same_line[port][column] && (column_age < issue_age[port]);
+          assign row_write[port][column] = same_line[port][column] && (column_age < search_age[port]);
         end
-        assign column_set[port] = same_line[port][entry] && (issue_age[port] < age);
+        assign column_set[port] = same_line[port][entry] && (search_age[port] < age);
       end
 
-      wire [ENTRIES-1:0] cross_0 = (cross_same && !port0_older) ? issue_onehot[1] : {ENTRIES{1'b0}};
-      wire [ENTRIES-1:0] cross_1 = (cross_same && port0_older) ? issue_onehot[0] : {ENTRIES{1'b0}};
-      wire [ENTRIES-1:0] columns = ({ENTRIES{column_set[0]}} & issue_onehot[0]) |
-                                   ({ENTRIES{column_set[1]}} & issue_onehot[1]);
+      wire [ENTRIES-1:0] cross_0 = (cross_same && !port0_older) ? search_onehot[1] : {ENTRIES{1'b0}};
+      wire [ENTRIES-1:0] cross_1 = (cross_same && port0_older) ? search_onehot[0] : {ENTRIES{1'b0}};
+      wire [ENTRIES-1:0] columns = ({ENTRIES{column_set[0]}} & search_onehot[0]) |
+                                   ({ENTRIES{column_set[1]}} & search_onehot[1]);
 
       always @(posedge clk_cam or negedge rst_n) begin
         if (!rst_n) row_q <= {ENTRIES{1'b0}};
-        else if (issue_onehot[0][entry]) row_q <= row_write[0] | cross_0;
-        else if (issue_onehot[1][entry]) row_q <= row_write[1] | cross_1;
+        else if (search_onehot[0][entry]) row_q <= (row_write[0] | cross_0) & ~entry_alloc;
+        else if (search_onehot[1][entry]) row_q <= (row_write[1] | cross_1) & ~entry_alloc;
         else row_q <= (row_q & ~entry_alloc) | columns;
       end
 

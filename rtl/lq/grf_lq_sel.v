@@ -227,6 +227,18 @@ module grf_lq_sel (
   // reaches its entry without a decode of the pipe's index.
   reg [ENTRIES-1:0] shadow_entry_q[0:1];
 
+  // A removal in the s0 cycle is checked in s1 from a registered copy, which
+  // keeps the issue port's pipe choice off the removal lookup.
+  reg [ENTRIES-1:0] removed_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      removed_q <= {ENTRIES{1'b0}};
+    end else begin
+      removed_q <= entry_remove;
+    end
+  end
+
   generate
     for (pipe = 0; pipe < 2; pipe = pipe + 1) begin : g_shadow
       integer stage;
@@ -238,10 +250,12 @@ module grf_lq_sel (
             shadow_idx_q[pipe][stage] <= {IDX_W{1'b0}};
           end
         end else begin
-          shadow_valid_q[pipe][1] <= lq_ld_valid_s0[pipe] &&
-                                     !entry_remove[lq_ld_idx_s0[pipe*IDX_W+:IDX_W]];
+          shadow_valid_q[pipe][1] <= lq_ld_valid_s0[pipe];
           shadow_idx_q[pipe][1] <= lq_ld_idx_s0[pipe*IDX_W+:IDX_W];
-          for (stage = 2; stage <= STAGES; stage = stage + 1) begin
+          shadow_valid_q[pipe][2] <= shadow_valid_q[pipe][1] && !removed_q[shadow_idx_q[pipe][1]] &&
+                                     !entry_remove[shadow_idx_q[pipe][1]];
+          shadow_idx_q[pipe][2] <= shadow_idx_q[pipe][1];
+          for (stage = 3; stage <= STAGES; stage = stage + 1) begin
             shadow_valid_q[pipe][stage] <= shadow_valid_q[pipe][stage-1] &&
                                            !entry_remove[shadow_idx_q[pipe][stage-1]];
             shadow_idx_q[pipe][stage] <= shadow_idx_q[pipe][stage-1];

@@ -567,7 +567,10 @@ module grf_lq_state (
                                                ((state_q == ST_DEV) && dev_done[entry]));
 
       assign unperf_scan[entry] = (entry_alloc[entry] || (state_q != ST_FREE)) && !perf_scan;
-      assign unissued_scan[entry] = entry_alloc[entry] || (state_q == ST_ALLOC);
+      // A load allocated in this cycle is left out of the unissued view. It is
+      // younger than every other entry, and the loads allocated with it cannot
+      // complete before the view has been taken again.
+      assign unissued_scan[entry] = (state_q == ST_ALLOC);
 
       assign entry_issued[entry] = (state_q != ST_FREE) && (state_q != ST_ALLOC);
       assign entry_unperf[entry] = (state_q != ST_FREE) && (state_q != ST_PERF) && (state_q != ST_CPL);
