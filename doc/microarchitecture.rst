@@ -66,9 +66,11 @@ The state and the hashes of a set are read together in s1, so a way filled
 while the load was in s0 is already predicted with its new hash. A load in s1
 or s2 is overtaken, and replays, when a SnpUnique or a fill names its line, or
 when an eviction names its set and the victim way is the way of the load's own
-tag hit. A flush seen in the load's s0 cycle is checked in s1 against
-registered copies of the flush and the ROB head, with the same result as a
-check in s0.
+tag hit. The pipes apply a flush one cycle after the port, in the same cycle
+as the LQ and the SQ. A load is removed when the top bit of its ROB tag minus
+the flush tag is clear. A load in s1 or s2 of the apply cycle is checked at
+once, and a load in s0 of the apply cycle is checked in s1 against registered
+copies of the flush.
 
 2.2 Store pipe
 --------------
@@ -215,10 +217,21 @@ completion), not from the encoded next state. They leave out the issues of the
 same cycle, so a load counts as unissued, and a misaligned load as
 unperformed, for one cycle more than its state says.
 
-A flush is applied in its own cycle. An entry is removed when the top bit of
-its ROB tag minus ``core_flush_rob`` is clear, and the oldest removed entry is
-the one whose lower neighbour is kept (or the head), so the counts and the
-tail of the next cycle need no scan.
+The LQ registers ``core_flush_valid`` and ``core_flush_rob`` and applies the
+flush in the next cycle (interface specification, section 3.4), as do the SQ
+and the load pipes. An entry is removed when the top bit of its ROB tag minus
+the registered flush tag is clear, and the oldest removed entry is the one
+whose lower neighbour is kept (or the head), so the counts and the tail of
+the next cycle need no scan. A load in s0 of the apply cycle is checked
+against the removal in s1, from a registered copy of the removal vector.
+
+The same-line order matrix is searched one cycle after the issue, from
+registered copies of the issue index and line, so that no address compare
+starts at a core port. The row of a load is written whole by its search, and
+two loads issued in consecutive cycles are ordered by the search of the
+later one. A load performs in s3 at the earliest, so its row is in place
+before a completion reads it. The unissued view also leaves out the loads
+allocated in the same cycle, which are younger than every other entry.
 
 Completion picks the two oldest entries among the loads that may complete and
 the raised order or line-loss marks. A pick that lands on a mark completes
@@ -234,7 +247,10 @@ its entry through a decoded copy of the index of the last stage.
 2.6 Store queue
 ---------------
 
-The SQ is split into the parts listed below.
+The SQ applies a flush one cycle after the port, from registered copies of
+``core_flush_valid`` and ``core_flush_rob``, so ``sq_flush_valid`` and
+``sq_flush_ssn`` leave the unit without a path from a core port. The SQ is
+split into the parts listed below.
 
 ================  ==============================================================
 Module            Content
@@ -894,6 +910,13 @@ The table's enable drops after GRF_IDLE_GATE_CYCLES cycles without use, and
 ``pf_clk_gated`` is high from the next cycle, so a last use in cycle t gives
 ``pf_clk_gated`` high first in cycle t + 17. A use reopens the enable in its
 own cycle, one cycle before the table is written, so gating adds no latency.
+
+The training queue holds four events and drops an event that finds it full.
+The table takes the oldest event in every cycle in which the queue holds one,
+also in a cycle in which a probe is taken, so that ``dp_pf_ready`` reaches
+only the issue engine and the run count of the issued stream. When training
+updates the issued stream in the same cycle, the update wins and a run that
+it starts asks for the issued line again.
 ``dp_pf_used_valid`` is not a use because it reaches only the throttle, which
 is not gated.
 
