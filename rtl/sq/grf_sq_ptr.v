@@ -122,6 +122,10 @@ module grf_sq_ptr (
   // is at or after the flush tag exactly when its distance from that tag has a
   // clear top bit; this keeps core_rob_head off the path to sq_flush_ssn.
   //
+  // An op retired in the cycle that applies a flush is older than the flush
+  // tag, so retirement is left off the cover and core_retire_st off the path
+  // to sq_flush_ssn.
+  //
   // A flush never takes an AMO, LR or SC that grf_atom has already accepted:
   // it is kept as committed, so that it leaves on atom_done and the queue stays
   // in step with grf_atom.
@@ -133,7 +137,7 @@ module grf_sq_ptr (
       localparam integer PREVIOUS = (entry == 0) ? N - 1 : entry - 1;
       wire [RW-1:0] from_flush = entry_rob[entry*RW+:RW] - flush_rob;
       assign flush_cover[entry] = flush_valid & entry_valid[entry] &
-          ~entry_committed[entry] & ~retire_onehot[entry] & ~from_flush[RW-1];
+          ~entry_committed[entry] & ~from_flush[RW-1];
       assign flush_remove[entry] = flush_cover[entry] & ~entry_taken[entry];
       assign flush_orphan[entry] = flush_cover[entry] & entry_taken[entry];
       assign flush_first[entry] = flush_remove[entry] &
