@@ -207,7 +207,8 @@ module grf_lq_sva #(
 
     a_unperf_view :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !(u_state.g_entry[k].state_base inside {ST_FREE, ST_PERF, ST_CPL}) |-> u_state.unperf_scan[k])
+      (!(u_state.g_entry[k].state_base inside {ST_FREE, ST_PERF, ST_CPL}) && !entry_alloc[k])
+        |-> u_state.unperf_scan[k])
     else $error("grf_lq: entry %0d seen as performed before it is", k);
 
     a_unissued_view :

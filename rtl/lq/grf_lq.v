@@ -433,6 +433,7 @@ module grf_lq (
       .from_head           (from_head),
       .entry_valid         (entry_valid),
       .entry_alloc         (entry_alloc),
+      .tail                (lsu_lq_tail),
       .entry_retire        (entry_retire),
       .entry_remove        (entry_remove),
       .entry_ptr           (entry_ptr),

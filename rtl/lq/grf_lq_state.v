@@ -9,6 +9,7 @@ module grf_lq_state (
     from_head,
     entry_valid,
     entry_alloc,
+    tail,
     entry_retire,
     entry_remove,
     entry_ptr,
@@ -102,6 +103,7 @@ module grf_lq_state (
 
   input [ENTRIES-1:0] entry_valid;
   input [ENTRIES-1:0] entry_alloc;
+  input [IDX_W-1:0] tail;
   input [ENTRIES-1:0] entry_retire;
   input [ENTRIES-1:0] entry_remove;
   input [ENTRIES*SSN_W-1:0] entry_ptr;
@@ -561,12 +563,15 @@ module grf_lq_state (
                                      (res_kind == GRF_LDRES_FAULT) ||
                                      ((res_cause == GRF_RPL_FILL) && err_now[res_mshr]));
       wire wait_perf = (wake_q == WAKE_FILL) && err_now[tag_q[MSHR_W-1:0]];
-      wire perf_scan = !entry_alloc[entry] && ((state_q == ST_PERF) || (state_q == ST_CPL) ||
-                                               ((state_q == ST_PIPE) && res_perf) ||
-                                               ((state_q == ST_WAIT) && wait_perf) ||
-                                               ((state_q == ST_DEV) && dev_done[entry]));
+      wire perf_scan = (state_q == ST_PERF) || (state_q == ST_CPL) ||
+                       ((state_q == ST_PIPE) && res_perf) ||
+                       ((state_q == ST_WAIT) && wait_perf) ||
+                       ((state_q == ST_DEV) && dev_done[entry]);
 
-      assign unperf_scan[entry] = (entry_alloc[entry] || (state_q != ST_FREE)) && !perf_scan;
+      // The loads allocated in this cycle are added after the scans. They are
+      // younger than every other entry, so they change only the oldest
+      // unperformed load, and only when no other load is unperformed.
+      assign unperf_scan[entry] = (state_q != ST_FREE) && !perf_scan;
       // A load allocated in this cycle is left out of the unissued view. It is
       // younger than every other entry, and the loads allocated with it cannot
       // complete before the view has been taken again.
@@ -636,8 +641,8 @@ module grf_lq_state (
     end else begin
       older_perf_q      <= ~older_unperf_scan;
       older_unissued_q  <= older_unissued_scan;
-      oldest_unperf_any <= |(unperf_scan & ~entry_remove);
-      oldest_unperf_idx <= oldest_unperf_enc;
+      oldest_unperf_any <= |(unperf_scan & ~entry_remove) || |entry_alloc;
+      oldest_unperf_idx <= |(unperf_scan & ~entry_remove) ? oldest_unperf_enc : tail;
     end
   end
 
