@@ -61,16 +61,18 @@ below. A figure names the make target that measured it.
    * - Clock at the slow corner, 400 MHz, whole top
      - no negative slack register to register before buffering, and at
        least 250 ps in the layout estimate
-     - missed: -224.3 ps register to register, from an RRB entry's valid
-       bit to the pointer of another entry. The path appeared when rule P-6
-       added the drain's compare against the released snoop's line, which
-       feeds the drain's ready and so the RRB grant; the full path report
-       was not read. +127.5 ps in
-       the layout estimate; worst from a port -282.3 ps (core issue and
-       flush ports into grf_sq, grf_rrb and grf_lq). Before rule P-6 was
-       added the best figures were -65.3 ps and +81.9 ps. Before this work:
-       -262.2 ps, +101.3 ps and -788.8 ps with 40 % port budgets. Two
-       attempts were made on the paths of each unit.
+     - missed: -281.7 ps register to register, inside grf_rrb from an
+       entry's release bit to the line of another entry, and +113.3 ps in
+       the layout estimate. The worst paths from a port, all from core
+       inputs, are -211.8 ps (load issue address through the s0 choice of
+       grf_lq to the set select of a load pipe), -208.0 ps (store issue
+       index to the waiting completions of grf_sq), -196.6 ps (load
+       retirement to the R-R barrier and the free count of grf_lq) and
+       -124.1 ps (store issue index through the completion ready of grf_sq
+       into grf_atom). The flush no longer reaches the RRB from the port.
+       The same tree gave -223 ps to -282 ps register to register in three
+       runs, so the figure moves by tens of ps from run to run. Before rule
+       P-6 was added the best figures were -65.3 ps and +81.9 ps.
      - make synth-top
    * - The same criterion for every unit synthesized alone
      - as above
@@ -109,15 +111,11 @@ The weaknesses below are known and not fixed.
        Registering them changes the LQ and SB interfaces. Two attempts at
        restructuring them made no gain.
    * - Paths through a unit
-     - A core input that crosses a unit into another without a register (the
-       load issue port through grf_lq to the load pipes, core_flush_rob
-       through grf_sq to the RRB's pointer clamp) gets no time in the first
-       unit under the unit budgets. Registering it would add a cycle to
-       load-to-use or move the flush clamp a cycle.
-   * - Prefetcher alone
-     - make synth-pf: -189.8 ps from dp_pf_ready into the training queue's
-       entry writes, which depend on a same-cycle pop when the queue is
-       full.
+     - A core input that crosses a unit into another without a register gets
+       no time in the first unit under the unit budgets. The load issue port
+       through grf_lq to the load pipes is kept, because registering it would
+       add a cycle to load-to-use. The store issue index reaches grf_atom
+       through the completion ready of grf_sq.
    * - Pipe-model rules P-3 and P-5 at the top
      - No top-level test builds P-3 (a snoop counts a d1 drain only if the
        drain passes its state check); top-rrb-p5 parks 4 cycles after the
@@ -130,10 +128,6 @@ The weaknesses below are known and not fixed.
    * - Coverage figures
      - Verilator places line points only in procedural blocks, and toggle
        coverage is not counted, so the line and branch figures are coarse.
-   * - Port declarations
-     - rtl/dpipe declares ports as ``input wire`` and ``output wire``, and
-       grf_coh_credit has an ANSI port list, while the other units use
-       plain ``input`` and ``output``.
    * - Rule P-6 in the proof
      - The cross-unit snoop proof replaces the store pipe with a stand-in
        that has its own copy of rule P-6, so the proof shows the rule's
