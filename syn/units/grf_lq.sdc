@@ -98,6 +98,7 @@ set port_budgets {
   {dp_vicq_valid_m1          in   0.50  0.02  u_dpipe.logic}
   {dp_vicq_set_m1            in   0.15  0.02  u_dpipe.reg}
   {lq_rrb_valid              out  0.50  0.02  logic}
+  {lq_rrb_held               out  0.50  0.02  logic}
   {lq_rrb_line               out  0.85  0.02  reg}
   {lq_rrb_way                out  0.85  0.02  reg}
   {lq_rrb_ptr                out  0.85  0.02  reg}

@@ -60,7 +60,7 @@ set port_budgets {
   {coh_park_lat_valid  in   0.15  0.02  u_coh.reg}
   {coh_park_lat        in   0.15  0.02  u_coh.reg}
   {lq_ev_snp_squash    in   0.15  0.02  u_lq.reg}
-  {sb_ev_rrb_full      in   0.15  0.02  u_sb.reg}
+  {sb_ev_rrb_full      in   0.15  0.02  u_rrb.reg}
   {mshr_ev_full        in   0.15  0.02  u_mshr.reg}
   {dp_pf_issued        in   0.50  0.02  u_dpipe.logic}
   {dp_pf_used_valid    in   0.15  0.02  u_dpipe.reg}

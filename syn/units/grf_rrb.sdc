@@ -30,6 +30,7 @@ set port_budgets {
   {rrb_sb_grant_d0         out  0.50  0.02  logic}
   {sb_boundary_valid       in   0.50  0.02  u_sb.logic}
   {lq_rrb_valid            in   0.50  0.02  u_lq.logic}
+  {lq_rrb_held             in   0.50  0.02  u_lq.logic}
   {lq_rrb_line             in   0.15  0.02  u_lq.reg}
   {lq_rrb_way              in   0.15  0.02  u_lq.reg}
   {lq_rrb_ptr              in   0.15  0.02  u_lq.reg}
@@ -81,7 +82,7 @@ set port_budgets {
   {rrb_group_full          out  0.50  0.02  logic}
   {rrb_rel_pending         out  0.50  0.02  logic}
   {rrb_ev_park             out  0.50  0.02  unread}
-  {rrb_ev_full             out  0.50  0.02  unread}
+  {rrb_ev_full             out  0.85  0.02  reg}
   {rrb_clk_gated           out  0.50  0.02  logic}
 }
 

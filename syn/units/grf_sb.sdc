@@ -98,7 +98,6 @@ set port_budgets {
   {lq_rrbq_line          in   0.15  0.02  u_lq.reg}
   {sb_rrbq_ok            out  0.85  0.02  reg}
   {sb_ev_drain           out  0.85  0.02  reg}
-  {sb_ev_rrb_full        out  0.85  0.02  reg}
   {sb_clk_gated          out  0.50  0.02  logic}
 }
 
