@@ -87,7 +87,8 @@ A second operation to a line that has an entry moves the pointer to the
 younger of the two and upgrades the type to store, unless the entry holds a
 parked request, in which case the operation waits. An operation also waits
 when no entry is free, when its set already has GRF_MAX_PINNED pinned ways,
-or when its release group is full. A load that waits stays incomplete; an SB
+when its release group is full, or when it is older than an open boundary
+(section 3.5). A load that waits stays incomplete; an SB
 entry that waits drains in order later.
 
 3.2 Address rule
@@ -124,15 +125,49 @@ RSP out.
 ------------------
 
 One store's completion can satisfy many pointers at once, but RSP out carries
-one response per cycle and DAT out one line per two cycles. Entries are
-therefore made in release groups of at most GRF_RRB_GROUP entries (two by
-default). Each entry takes the group open when it is made. When the open group
-is full, the next SB entry that would drain past an older incomplete store is
-made a boundary: it drains only in order, and only after every request
-released before it has been answered, and a new group opens behind it. A load
-that would make an entry while the open group is full waits. Every pointer of
-a group lies between two boundaries, so the completion of one store releases
-at most one group.
+one response per cycle and DAT out one line per two cycles. The group limit
+GRF_RRB_GROUP (two by default) therefore bounds the parked requests that one
+write can release, not the number of live entries. The rules are:
+
+1. Entries are made in release groups of at most GRF_RRB_GROUP entries. A new
+   entry joins the open group. An operation that moves an existing entry's
+   pointer forward moves that entry into the open group, where it counts.
+2. When the open group is full, the next SB entry that would drain past an
+   older incomplete store, and whose SSN is after the pointer of every live
+   entry, becomes the boundary of that group. A new group opens in the same
+   cycle, before the boundary drains, so several groups and all sixteen
+   entries can be alive.
+3. A boundary drains only in order, and only after every request released
+   before it has been answered.
+4. A boundary is open from the cycle it is marked until it is written into
+   the cache. While a boundary is open, an operation older than the youngest
+   open boundary makes no entry and joins none. Such an SB entry drains only
+   in order, and such a load stays incomplete and completes later in the
+   ordinary way.
+
+A load that would make an entry while the open group is full waits. If no SB
+entry qualifies as a boundary, the full group reopens once none of its
+entries is left and every release has been answered.
+
+Rule 4 closes the case of design review finding DR-25. With groups of two,
+stores A to E in program order and A incomplete, B and C drain past A and form
+group 0, and E becomes its boundary. If D, older than E and above A, could
+then drain and join group 1 with pointer C, snoops parked on B, C and D would
+all be released by the write of A, and six dirty beats would leave after the
+8-cycle bound.
+
+The bound of section 3.4 follows from the rules. A group is closed by a
+boundary whose SSN is after every pointer in the group, and by rule 4 every
+pointer of the next group is at or after that boundary. The write that
+satisfies a pointer of group g+1 therefore comes no earlier than the write of
+boundary g, and by rule 3 that write waits until every request released before
+it has been answered. One write thus releases requests of one group only, at
+most GRF_RRB_GROUP parked snoops and as many replacements, and none of an
+earlier group is still unanswered. Released replacements restart fills and
+send nothing on RSP out. The released snoops enter the maintenance pipe ahead
+of every other source, one per cycle, so with two of them the second response
+leaves within the 8 cycles. The largest parked-answer latency kept by the
+block (PARK_WORST) must stay at most 8 in every test.
 
 4 Deadlock and forward progress
 ===============================

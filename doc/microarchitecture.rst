@@ -438,6 +438,8 @@ sb_rrb_way_d0           WAY_W             its way
 sb_rrb_ptr_d0           SSN_W             SSN of the youngest store older than the entry
 rrb_sb_grant_d0         1                 entry made or updated (combinational)
 sb_boundary_valid       1                 the SB made a release-group boundary (pulse)
+sb_bound_valid          1                 a boundary is open (from a flop)
+sb_bound_ssn            SSN_W             SSN of the youngest open boundary (from a flop)
 dp_drn_done_valid_d2    1                 drain finished
 dp_drn_done_idx_d2      SB_IDX_W          SB entry
 dp_drn_done_ok_d2       1                 written; otherwise cancelled
@@ -457,11 +459,20 @@ The SB never offers a drain whose line is in ``dp_snp_line_m1`` or
 While ``rrb_group_full`` is high the SB offers no out-of-order drain. The next
 drain that may pass an older incomplete store under the address rule, and
 whose SSN is after ``rrb_max_ptr``, is made the boundary, and
-``sb_boundary_valid`` is asserted in its d0 cycle. A drain that is not after
-``rrb_max_ptr`` waits in order with no pulse, because a boundary must follow
-every pointer of the group it closes. When no drain qualifies, the pulse
-never comes and the group reopens once none of its entries is left and every
-release has been answered.
+``sb_boundary_valid`` is asserted in its d0 cycle. The RRB opens the next group
+in that cycle. A drain that is not after ``rrb_max_ptr`` waits in order with no
+pulse, because a boundary must follow every pointer of the group it closes.
+When no drain qualifies, the pulse never comes and the group reopens once none
+of its entries is left and every release has been answered.
+
+Each SB entry keeps a boundary flag, and a flagged entry drains only as the
+head and only while ``rrb_rel_pending`` is low. ``sb_bound_valid`` rises in the
+cycle after a boundary is marked and falls in the cycle after the youngest
+boundary is written or dropped, and ``sb_bound_ssn`` holds that boundary's SSN.
+While it is high, the SB offers no out-of-order drain of an entry older than
+the youngest boundary, the LQ holds back a load whose pointer is before
+``sb_bound_ssn``, and the RRB grants no request of either port whose pointer
+is before it (memory model specification, section 3.5, rule 4).
 
 4.7 RRB queries, parking and release
 ------------------------------------
@@ -474,6 +485,7 @@ lq_rrb_line              LINE_ADDR_W        its line
 lq_rrb_way               WAY_W              its way
 lq_rrb_ptr               SSN_W              its pointer
 rrb_lq_grant             1                  entry made or updated (combinational)
+lq_rrb_held              1                  load held back by a full group or an open boundary
 lq_rrbq_valid            1                  address-rule query for a load (from a flop)
 lq_rrbq_line             LINE_ADDR_W        the load's line
 lq_rrbq_ptr              SSN_W              the load's pointer
@@ -523,8 +535,9 @@ rrb_rel_pending          1                  a released request is not yet answer
 A load may not make or join an entry while a snoop or victim of its line is in
 m1 or m2, and no entry is made for a set under a victim query.
 Entry creation needs a free entry, or a same-line entry with nothing parked,
-fewer than GRF_MAX_PINNED pinned ways in the set, and room in the open release
-group. The RRB clamps every pointer to ``sq_flush_ssn`` when
+fewer than GRF_MAX_PINNED pinned ways in the set, room in the open release
+group, and a pointer that is not before ``sb_bound_ssn`` while
+``sb_bound_valid`` is high. The RRB clamps every pointer to ``sq_flush_ssn`` when
 ``sq_flush_valid`` is high.
 
 4.8 Store sequence and queue status
