@@ -422,6 +422,8 @@ module grf_top (
   wire [2:0] sb_rrb_way_d0;
   wire [7:0] sb_rrb_ptr_d0;
   wire sb_boundary_valid;
+  wire sb_bound_valid;
+  wire [7:0] sb_bound_ssn;
   wire sb_prb_valid;
   wire [3:0] sb_prb_idx;
   wire [37:0] sb_prb_line;
@@ -797,6 +799,8 @@ module grf_top (
       .lq_rrb_ptr(lq_rrb_ptr),
       .rrb_lq_grant(rrb_lq_grant),
       .rrb_group_full(rrb_group_full),
+      .sb_bound_valid(sb_bound_valid),
+      .sb_bound_ssn(sb_bound_ssn),
       .lq_rrbq_valid(lq_rrbq_valid),
       .lq_rrbq_line(lq_rrbq_line),
       .lq_rrbq_ptr(lq_rrbq_ptr),
@@ -989,6 +993,8 @@ module grf_top (
       .sb_rrb_ptr_d0(sb_rrb_ptr_d0),
       .rrb_sb_grant_d0(rrb_sb_grant_d0),
       .sb_boundary_valid(sb_boundary_valid),
+      .sb_bound_valid(sb_bound_valid),
+      .sb_bound_ssn(sb_bound_ssn),
       .rrb_group_full(rrb_group_full),
       .rrb_rel_pending(rrb_rel_pending),
       .rrb_max_ptr(rrb_max_ptr),
@@ -1052,6 +1058,8 @@ module grf_top (
       .sb_rrb_ptr_d0(sb_rrb_ptr_d0),
       .rrb_sb_grant_d0(rrb_sb_grant_d0),
       .sb_boundary_valid(sb_boundary_valid),
+      .sb_bound_valid(sb_bound_valid),
+      .sb_bound_ssn(sb_bound_ssn),
       .lq_rrb_valid(lq_rrb_valid),
       .lq_rrb_held(lq_rrb_held),
       .lq_rrb_line(lq_rrb_line),

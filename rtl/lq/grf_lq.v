@@ -90,6 +90,8 @@ module grf_lq (
     lq_rrb_ptr,
     rrb_lq_grant,
     rrb_group_full,
+    sb_bound_valid,
+    sb_bound_ssn,
     lq_rrbq_valid,
     lq_rrbq_line,
     lq_rrbq_ptr,
@@ -234,6 +236,8 @@ module grf_lq (
   output [SSN_W-1:0] lq_rrb_ptr;
   input rrb_lq_grant;
   input rrb_group_full;
+  input sb_bound_valid;
+  input [SSN_W-1:0] sb_bound_ssn;
   output lq_rrbq_valid;
   output [LINE_W-1:0] lq_rrbq_line;
   output [SSN_W-1:0] lq_rrbq_ptr;
@@ -545,6 +549,8 @@ module grf_lq (
       .sq_atomic_any       (sq_atomic_any),
       .rrb_lq_grant        (rrb_lq_grant),
       .rrb_group_full      (rrb_group_full),
+      .sb_bound_valid      (sb_bound_valid),
+      .sb_bound_ssn        (sb_bound_ssn),
       .sq_rrbq_ok          (sq_rrbq_ok),
       .sb_rrbq_ok          (sb_rrbq_ok),
       .dp_snp_line_valid_m1(dp_snp_line_valid_m1),

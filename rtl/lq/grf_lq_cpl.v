@@ -38,6 +38,8 @@ module grf_lq_cpl (
     sq_atomic_any,
     rrb_lq_grant,
     rrb_group_full,
+    sb_bound_valid,
+    sb_bound_ssn,
     sq_rrbq_ok,
     sb_rrbq_ok,
     dp_snp_line_valid_m1,
@@ -130,6 +132,8 @@ module grf_lq_cpl (
   input sq_atomic_any;
   input rrb_lq_grant;
   input rrb_group_full;
+  input sb_bound_valid;
+  input [SSN_W-1:0] sb_bound_ssn;
   input sq_rrbq_ok;
   input sb_rrbq_ok;
   input dp_snp_line_valid_m1;
@@ -390,9 +394,14 @@ module grf_lq_cpl (
                   !squash_block[cand_idx_q] && entry_wr_open[cand_idx_q] && rrb_mode &&
                   !core_flush_valid && !line_in_flight;
 
-  // A candidate held back by a full release group is reported for RRB_FULL
-  assign lq_rrb_valid = rrb_want && !rrb_group_full;
-  assign lq_rrb_held  = rrb_want && rrb_group_full;
+  // A load older than the youngest open boundary stays incomplete. A
+  // candidate held back by it or by a full release group is reported for
+  // RRB_FULL.
+  wire cand_before_bound = sb_bound_valid && ssn_before(cand_ptr_q, sb_bound_ssn);
+  wire rrb_hold = rrb_group_full || cand_before_bound;
+
+  assign lq_rrb_valid = rrb_want && !rrb_hold;
+  assign lq_rrb_held  = rrb_want && rrb_hold;
   assign lq_rrb_line  = cand_line_q;
   assign lq_rrb_way   = cand_way_q;
   assign lq_rrb_ptr   = cand_ptr_q;

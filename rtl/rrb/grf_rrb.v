@@ -15,6 +15,8 @@ module grf_rrb (
     sb_rrb_ptr_d0,
     rrb_sb_grant_d0,
     sb_boundary_valid,
+    sb_bound_valid,
+    sb_bound_ssn,
     lq_rrb_valid,
     lq_rrb_held,
     lq_rrb_line,
@@ -103,6 +105,8 @@ module grf_rrb (
   input [SSN_W-1:0] sb_rrb_ptr_d0;
   output rrb_sb_grant_d0;
   input sb_boundary_valid;
+  input sb_bound_valid;
+  input [SSN_W-1:0] sb_bound_ssn;
   input lq_rrb_valid;
   input lq_rrb_held;
   input [LINE_W-1:0] lq_rrb_line;
@@ -158,16 +162,6 @@ module grf_rrb (
   output reg rrb_ev_park;
   output reg rrb_ev_full;
   output rrb_clk_gated;
-
-  function ssn_before;
-    input [SSN_W-1:0] earlier;
-    input [SSN_W-1:0] later;
-    reg [SSN_W-1:0] distance;
-    begin
-      distance   = later - earlier;
-      ssn_before = (distance != {SSN_W{1'b0}}) && !distance[SSN_W-1];
-    end
-  endfunction
 
   // --------------------------------------------------------------------------
   // Internal buses
@@ -245,8 +239,6 @@ module grf_rrb (
   // when none of its entries is left and every release has been answered,
   // because nothing can then be released together with a new entry.
   reg [GROUP_W-1:0] group_count_q;
-  reg bound_valid_q;
-  reg [SSN_W-1:0] bound_ptr_q;
 
   wire group_full = group_count_q == GROUP_SIZE;
   wire group_reopen = group_full && !(|(entry_valid & entry_open)) && !rrb_rel_pending;
@@ -254,22 +246,12 @@ module grf_rrb (
                                   {GROUP_W{1'b0}} : group_count_q;
   wire [GROUP_W-1:0] group_joins = {{(GROUP_W - 1) {1'b0}}, join_flags[0]} +
                                    {{(GROUP_W - 1) {1'b0}}, join_flags[1]};
-  wire [SSN_W-1:0] bound_ssn = bound_ptr_q + 1'b1;
-  wire bound_done = !sb_ssn_any || ssn_before(bound_ssn, sb_ssn_oldest);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_count_q <= {GROUP_W{1'b0}};
-      bound_valid_q <= 1'b0;
-      bound_ptr_q   <= {SSN_W{1'b0}};
     end else begin
       group_count_q <= group_base + group_joins;
-      if (sb_boundary_valid) begin
-        bound_valid_q <= 1'b1;
-        bound_ptr_q   <= sb_rrb_ptr_d0;
-      end else if (bound_done) begin
-        bound_valid_q <= 1'b0;
-      end
     end
   end
 
@@ -370,8 +352,8 @@ module grf_rrb (
       .entry_ptr           (entry_ptr),
       .group_full          (group_full),
       .group_count         (group_count_q),
-      .bound_valid         (bound_valid_q),
-      .bound_ptr           (bound_ptr_q),
+      .sb_bound_valid      (sb_bound_valid),
+      .sb_bound_ssn        (sb_bound_ssn),
       .req_a_line          (req_a_line),
       .req_a_way           (req_a_way),
       .req_a_ptr           (req_a_ptr),

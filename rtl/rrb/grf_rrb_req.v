@@ -36,8 +36,8 @@ module grf_rrb_req (
     entry_ptr,
     group_full,
     group_count,
-    bound_valid,
-    bound_ptr,
+    sb_bound_valid,
+    sb_bound_ssn,
     req_a_line,
     req_a_way,
     req_a_ptr,
@@ -102,8 +102,8 @@ module grf_rrb_req (
   input [ENTRIES*SSN_W-1:0] entry_ptr;
   input group_full;
   input [GROUP_W-1:0] group_count;
-  input bound_valid;
-  input [SSN_W-1:0] bound_ptr;
+  input sb_bound_valid;
+  input [SSN_W-1:0] sb_bound_ssn;
   output [LINE_W-1:0] req_a_line;
   output [WAY_W-1:0] req_a_way;
   output [SSN_W-1:0] req_a_ptr;
@@ -220,8 +220,9 @@ module grf_rrb_req (
   wire busy_b = (dp_snp_line_valid_m1 && (dp_snp_line_m1 == lq_rrb_line)) ||
                 (dp_snp_line_valid_m2 && (dp_snp_line_m2 == lq_rrb_line)) || victim_b;
 
-  wire bound_sb = !bound_valid || ssn_before(bound_ptr, sb_rrb_ptr_d0);
-  wire bound_lq = !bound_valid || ssn_before(bound_ptr, lq_rrb_ptr);
+  // Nothing older than the youngest open boundary is granted
+  wire bound_sb = !sb_bound_valid || !ssn_before(sb_rrb_ptr_d0, sb_bound_ssn);
+  wire bound_lq = !sb_bound_valid || !ssn_before(lq_rrb_ptr, sb_bound_ssn);
   wire [CNT_W-1:0] a_pins = count_ones(set_a);
   wire [CNT_W-1:0] b_pins = count_ones(set_b);
   wire same_set = sb_rrb_line_d0[SET_W-1:0] == lq_rrb_line[SET_W-1:0];
@@ -238,8 +239,8 @@ module grf_rrb_req (
   wire a_join_alone = !a_hit || (a_fwd_alone && !a_hit_open);
   wire a_join_joint = !a_hit || (a_fwd_joint && !a_hit_open);
   wire a_fits = open_ok && !busy_a && (a_hit ? a_hit_ok : (free_one && (a_pins < PIN_LIMIT)));
-  wire a_ok_alone = a_fits && (!a_join_alone || bound_sb);
-  wire a_ok_joint = a_fits && (!a_join_joint || bound_sb || bound_lq);
+  wire a_ok_alone = a_fits && bound_sb;
+  wire a_ok_joint = a_fits && bound_sb && bound_lq;
   wire joint = lq_live && lines_equal;
   wire grant_a = sb_rrb_valid_d0 && (joint ? a_ok_joint : a_ok_alone);
   wire a_fwd = joint ? a_fwd_joint : a_fwd_alone;
@@ -260,10 +261,10 @@ module grf_rrb_req (
   wire b_room_alone = group_count < GROUP_SIZE;
   wire b_room_after_a = group_count < GROUP_SIZE - 1'b1;
   wire b_pin_ok = (alloc_a && same_set) ? b_pin_after_a : b_pin_alone;
-  wire b_room = !b_join || (bound_lq && (a_joins ? b_room_after_a : b_room_alone));
+  wire b_room = !b_join || (a_joins ? b_room_after_a : b_room_alone);
   wire b_free = alloc_a ? free_two : free_one;
   wire b_fits = b_hit ? b_hit_ok : (b_free && b_pin_ok);
-  wire grant_b = lq_live && !same_line && open_ok && !busy_b && b_fits && b_room;
+  wire grant_b = lq_live && !same_line && open_ok && bound_lq && !busy_b && b_fits && b_room;
   wire alloc_b = grant_b && !b_hit;
 
   assign rrb_sb_grant_d0 = grant_a;

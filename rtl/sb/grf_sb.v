@@ -41,6 +41,8 @@ module grf_sb (
     sb_rrb_ptr_d0,
     rrb_sb_grant_d0,
     sb_boundary_valid,
+    sb_bound_valid,
+    sb_bound_ssn,
     rrb_group_full,
     rrb_rel_pending,
     rrb_max_ptr,
@@ -149,6 +151,8 @@ module grf_sb (
   output [SSN_W-1:0] sb_rrb_ptr_d0;
   input rrb_sb_grant_d0;
   output sb_boundary_valid;
+  output sb_bound_valid;
+  output [SSN_W-1:0] sb_bound_ssn;
   input rrb_group_full;
   input rrb_rel_pending;
   input [SSN_W-1:0] rrb_max_ptr;
@@ -379,6 +383,7 @@ module grf_sb (
       .entry_same          (entry_same),
       .entry_fenced        (entry_fenced),
       .alloc_vec           (alloc_vec),
+      .entry_drop          (entry_drop),
       .sb_drn_valid_d0     (sb_drn_valid_d0),
       .sb_drn_idx_d0       (sb_drn_idx_d0),
       .sb_drn_line_d0      (sb_drn_line_d0),
@@ -394,6 +399,8 @@ module grf_sb (
       .sb_rrb_ptr_d0       (sb_rrb_ptr_d0),
       .rrb_sb_grant_d0     (rrb_sb_grant_d0),
       .sb_boundary_valid   (sb_boundary_valid),
+      .sb_bound_valid      (sb_bound_valid),
+      .sb_bound_ssn        (sb_bound_ssn),
       .rrb_group_full      (rrb_group_full),
       .rrb_rel_pending     (rrb_rel_pending),
       .rrb_max_ptr         (rrb_max_ptr),

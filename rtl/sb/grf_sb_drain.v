@@ -22,6 +22,7 @@ module grf_sb_drain (
     entry_same,
     entry_fenced,
     alloc_vec,
+    entry_drop,
     sb_drn_valid_d0,
     sb_drn_idx_d0,
     sb_drn_line_d0,
@@ -37,6 +38,8 @@ module grf_sb_drain (
     sb_rrb_ptr_d0,
     rrb_sb_grant_d0,
     sb_boundary_valid,
+    sb_bound_valid,
+    sb_bound_ssn,
     rrb_group_full,
     rrb_rel_pending,
     rrb_max_ptr,
@@ -92,6 +95,7 @@ module grf_sb_drain (
   input [ENTRIES*ENTRIES-1:0] entry_same;
   input [ENTRIES*ENTRIES-1:0] entry_fenced;
   input [ENTRIES-1:0] alloc_vec;
+  input [ENTRIES-1:0] entry_drop;
   output sb_drn_valid_d0;
   output [IDX_W-1:0] sb_drn_idx_d0;
   output [LINE_W-1:0] sb_drn_line_d0;
@@ -107,6 +111,8 @@ module grf_sb_drain (
   output [SSN_W-1:0] sb_rrb_ptr_d0;
   input rrb_sb_grant_d0;
   output sb_boundary_valid;
+  output sb_bound_valid;
+  output [SSN_W-1:0] sb_bound_ssn;
   input rrb_group_full;
   input rrb_rel_pending;
   input [SSN_W-1:0] rrb_max_ptr;
@@ -140,8 +146,9 @@ module grf_sb_drain (
   reg [ENTRIES-1:0] closed_q;
   reg [ENTRIES-1:0] in_order_only_q;
   reg [ENTRIES-1:0] boundary_q;
-  reg bound_active_q;
+  reg bound_valid_q;
   reg [IDX_W-1:0] bound_idx_q;
+  reg [SSN_W-1:0] bound_ssn_q;
   reg [ENTRIES-1:0] head_q;
   reg [SETTLE_W-1:0] settle_q;
   reg sel_valid_q;
@@ -171,7 +178,10 @@ module grf_sb_drain (
   wire head_same = (entry_head == head_q) & (|entry_head);
   wire head_settled = head_same & (settle_q >= SETTLE_MIN);
   wire head_release = head_settled & ~rrb_rel_pending;
-  wire bound_live = bound_active_q & entry_live[bound_idx_q];
+
+  // Youngest open boundary, closed when its entry is written or dropped
+  wire [ENTRIES-1:0] bound_onehot = {{(ENTRIES - 1) {1'b0}}, 1'b1} << bound_idx_q;
+  wire bound_leaving = |(bound_onehot & (drain_done_ok | entry_drop));
 
   // --------------------------------------------------------------------------
   // Per-entry rules
@@ -209,9 +219,10 @@ module grf_sb_drain (
       wire fence_block = |(entry_fenced[entry*ENTRIES+:ENTRIES] & entry_live);
 
       // With the group full, only an entry younger than every pointer can
-      // become the boundary; after a boundary only younger entries reorder.
+      // become the boundary. While a boundary is open, only entries younger
+      // than the youngest one reorder.
       wire ptr_ok = ~rrb_group_full | ~rrb_max_ptr_valid | ssn_before(rrb_max_ptr, ssn_old);
-      wire bound_ok = ~bound_live | older[bound_idx_q];
+      wire bound_ok = ~bound_valid_q | older[bound_idx_q];
       wire reorder_base = base[entry] & reorder & may_bypass & ~in_order_only_q[entry] &
                           ~boundary_q[entry] & bound_ok & ptr_ok;
 
@@ -362,8 +373,9 @@ module grf_sb_drain (
       closed_q        <= {ENTRIES{1'b0}};
       in_order_only_q <= {ENTRIES{1'b0}};
       boundary_q      <= {ENTRIES{1'b0}};
-      bound_active_q  <= 1'b0;
+      bound_valid_q   <= 1'b0;
       bound_idx_q     <= {IDX_W{1'b0}};
+      bound_ssn_q     <= {SSN_W{1'b0}};
       head_q          <= {ENTRIES{1'b0}};
       settle_q        <= {SETTLE_W{1'b0}};
       sel_valid_q     <= 1'b0;
@@ -378,10 +390,11 @@ module grf_sb_drain (
       boundary_q      <= (boundary_q | sel_bound) & ~alloc_vec;
 
       if (mark_boundary) begin
-        bound_active_q <= 1'b1;
-        bound_idx_q    <= sel_idx_q;
-      end else if (!bound_live) begin
-        bound_active_q <= 1'b0;
+        bound_valid_q <= 1'b1;
+        bound_idx_q   <= sel_idx_q;
+        bound_ssn_q   <= sel_ptr_q + 1'b1;
+      end else if (bound_leaving) begin
+        bound_valid_q <= 1'b0;
       end
 
       head_q <= entry_head;
@@ -399,6 +412,8 @@ module grf_sb_drain (
     end
   end
 
+  assign sb_bound_valid = bound_valid_q;
+  assign sb_bound_ssn   = bound_ssn_q;
   assign entry_inflight = inflight_q;
   assign entry_closed   = closed_q;
 

@@ -221,6 +221,8 @@ module tb_grf_lq;
       .lq_rrb_ptr              (lq_rrb_ptr),
       .rrb_lq_grant            (rrb_lq_grant),
       .rrb_group_full          (rrb_group_full),
+      .sb_bound_valid          (1'b0),
+      .sb_bound_ssn            (8'd0),
       .lq_rrbq_valid           (lq_rrbq_valid),
       .lq_rrbq_line            (lq_rrbq_line),
       .lq_rrbq_ptr             (lq_rrbq_ptr),

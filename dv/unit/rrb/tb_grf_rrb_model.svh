@@ -94,6 +94,7 @@ typedef struct {
   bit [LINE_W-1:0] line;
   bit [WAY_W-1:0]  way;
   bit [SSN_W-1:0]  ptr;
+  bit [SSN_W-1:0]  oldest_ptr;  // pointer of the older op of a same-line pair
   bit              store;
   bit              grant;
   int              hit;     // entry index, or -1
@@ -235,12 +236,14 @@ class rrb_model;
     victim = in.vicq_valid && req.line[SET_W-1:0] == in.q_set;
     busy = (in.m1_valid && in.m1_line == req.line) || (in.m2_valid && in.m2_line == req.line) ||
         (!req.store && in.flush) || victim;
-    bound_ok = !bound_valid || ssn_before(bound_ptr, req.ptr);
+    bound_ok = !bound_valid || ssn_before(bound_ptr, req.oldest_ptr);
     req.hit = find_line(req.line);
     req.why = "refused: mode";
     if (!mode_ok) return;
     req.why = "refused: group full";
     if (group_count >= GROUP) return;
+    req.why = "refused: older than the boundary";
+    if (!bound_ok) return;
     req.why = victim ? "refused: victim query" :
         (!req.store && in.flush) ? "refused: flush" : "refused: snoop on the line";
     if (busy) return;
@@ -252,8 +255,8 @@ class rrb_model;
       if (hit.rel || hit.home || hit.repl || parking) return;
       req.fwd = ssn_before(hit.ptr, req.ptr);
       req.joined = req.fwd && !hit.open;
-      req.why = bound_ok ? "refused: no room to join" : "refused: older than the boundary";
-      if (req.joined && !(bound_ok && group_count + extra_joins < GROUP)) return;
+      req.why = "refused: no room to join";
+      if (req.joined && group_count + extra_joins >= GROUP) return;
       req.why = req.joined ? "merge joins the group" : req.fwd ? "merge moves pointer" : "merge keeps pointer";
       req.grant = 1;
     end else begin
@@ -264,8 +267,8 @@ class rrb_model;
       if (req.slot < 0) return;
       req.why = "refused: pin limit";
       if (pins >= MAX_PINNED) return;
-      req.why = bound_ok ? "refused: no room to join" : "refused: older than the boundary";
-      if (!(bound_ok && group_count + extra_joins < GROUP)) return;
+      req.why = "refused: no room to join";
+      if (group_count + extra_joins >= GROUP) return;
       req.why   = "new entry";
       req.grant = 1;
     end
@@ -284,11 +287,13 @@ class rrb_model;
     req_a.line  = in.sb_line;
     req_a.way   = in.sb_way;
     req_a.ptr   = same_line ? ssn_later(sb_ptr, lq_ptr) : sb_ptr;
+    req_a.oldest_ptr = (same_line && ssn_before(lq_ptr, sb_ptr)) ? lq_ptr : sb_ptr;
     req_a.store = 1;
     req_b.valid = in.lq_valid && !same_line;
     req_b.line  = in.lq_line;
     req_b.way   = in.lq_way;
     req_b.ptr   = lq_ptr;
+    req_b.oldest_ptr = lq_ptr;
     req_b.store = 0;
 
     decide(req_a, in, mode_ok, -1, 0, 0);

@@ -248,10 +248,15 @@ task automatic test_release_ready();
   end
   repeat (8) step();
   expect_that(parks_seen == 6, "snoops did not park");
-  complete_stores(3);
-  for (int count = 0; count < 24; count++) begin
-    in.rel_ready = chance(50);
-    step();
+
+  // Each boundary is written once the group ahead of it is answered. The
+  // pipe holds the first group back past the age count.
+  for (int group = 0; group < 3; group++) begin
+    complete_stores(1);
+    for (int count = 0; count < 20; count++) begin
+      in.rel_ready = (group == 0 && count < 9) ? 1'b0 : chance(50);
+      step();
+    end
   end
   expect_that(rel_answers.size() == 6, $sformatf(
               "%0d of 6 released snoops answered", rel_answers.size()));
@@ -307,7 +312,7 @@ task automatic test_groups();
   expect_that(!seen.lq_grant, "closed-group entry moved before the boundary");
   lq_request(line_at(0, 1), 1, store_at(0));
   step();
-  expect_that(seen.lq_grant, "merge that keeps the pointer refused");
+  expect_that(!seen.lq_grant, "load older than the boundary merged");
   lq_request(line_at(0, 0), 0, store_at(4));
   step();
   expect_that(seen.lq_grant, "closed-group entry not moved into the open group");
@@ -599,6 +604,23 @@ endtask
 
 bit clock_gating;
 int sets_used;
+int bound_head_since;
+bit [SSN_W-1:0] open_bounds[$];
+
+// The SB writes a boundary only as the oldest store, two cycles after the
+// store ahead of it, and with no release unanswered. Completions stop at the
+// oldest open boundary.
+function automatic int boundary_cap(int count);
+  int ahead;
+  while (open_bounds.size() != 0 && !model.bound_valid) open_bounds.delete();
+  while (open_bounds.size() != 0 && ssn_before(open_bounds[0], ssn_oldest)) void'(open_bounds.pop_front());
+  if (open_bounds.size() == 0) return count;
+  ahead = int'(SSN_W'(open_bounds[0] - ssn_oldest));
+  if (count <= ahead) return count;
+  if (ahead > 0) return ahead;
+  if (cycle - bound_head_since >= 2 && rrb_rel_pending === 1'b0) return 1;
+  return 0;
+endfunction
 
 task automatic random_cycle(bit [1:0] mode, int p_pending, int p_off);
   bit [SSN_W-1:0] youngest;
@@ -612,11 +634,15 @@ task automatic random_cycle(bit [1:0] mode, int p_pending, int p_off);
   in.q_set        = pool_set[$urandom_range(sets_used-1)];
   in.vicq_valid   = chance(20);
 
-  if (chance(p_complete)) complete_stores($urandom_range(1, 3));
+  if (!(open_bounds.size() != 0 && ssn_oldest == open_bounds[0])) bound_head_since = cycle;
+  if (chance(p_complete)) complete_stores(boundary_cap($urandom_range(1, 3)));
   if (chance(p_alloc) && ssn_span() < SSN_SPAN) alloc_stores($urandom_range(1, 2));
   if (chance(p_flush)) begin
     in.flush     = 1;
     in.flush_ssn = random_ptr();
+    if (model.bound_valid && ssn_before(in.flush_ssn, model.bound_ptr + 1'b1)) begin
+      in.flush_ssn = model.bound_ptr + 1'b1;
+    end
     ssn_next     = in.flush_ssn + 1'b1;
   end
   if (chance(p_quiet)) return;
@@ -630,6 +656,7 @@ task automatic random_cycle(bit [1:0] mode, int p_pending, int p_off);
   if (rrb_group_full === 1'b1 && chance(p_boundary) && youngest != ssn_next - 1'b1) begin
     in.boundary = 1;
     in.sb_ptr   = youngest;
+    open_bounds.push_back(youngest + 1'b1);
   end else if (chance(p_sb)) begin
     int set_index = $urandom_range(sets_used - 1);
     int way = $urandom_range(WAYS - 1);

@@ -107,6 +107,10 @@ module tb_grf_sb;
   logic [SSN_W-1:0] sb_rrb_ptr_d0;
   logic rrb_sb_grant_d0;
   logic sb_boundary_valid;
+  logic sb_bound_valid;
+  logic [SSN_W-1:0] sb_bound_ssn;
+  logic bound_seen = 1'b0;
+  logic [SSN_W-1:0] bound_seen_ssn;
   logic rrb_group_full;
   logic rrb_rel_pending;
   logic [SSN_W-1:0] rrb_max_ptr;
@@ -191,6 +195,8 @@ module tb_grf_sb;
       .sb_rrb_ptr_d0       (sb_rrb_ptr_d0),
       .rrb_sb_grant_d0     (rrb_sb_grant_d0),
       .sb_boundary_valid   (sb_boundary_valid),
+      .sb_bound_valid      (sb_bound_valid),
+      .sb_bound_ssn        (sb_bound_ssn),
       .rrb_group_full      (rrb_group_full),
       .rrb_rel_pending     (rrb_rel_pending),
       .rrb_max_ptr         (rrb_max_ptr),
@@ -412,6 +418,7 @@ module tb_grf_sb;
   int n_chain_cancel = 0;
   int n_drop_reserved = 0;
   int n_load_entries = 0;
+  int n_load_held = 0;
   int n_stale = 0;
   bit [2:0] rel_history = 3'b000;
   int force_lost_line = -1;

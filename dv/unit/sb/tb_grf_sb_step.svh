@@ -311,6 +311,15 @@ task automatic step();
     n_boundary++;
     if (!rrb_group_full) fail("boundary marked with the group open");
   end
+
+  // Youngest open boundary
+  if (bound_seen && (sb_bound_valid !== 1'b1 || sb_bound_ssn !== bound_seen_ssn))
+    fail("open boundary not reported the cycle after it was marked");
+  if (sb_empty && sb_bound_valid) fail("open boundary reported with the SB empty");
+  if (sb_rrb_valid_d0 && sb_bound_valid && ssn_before(sb_rrb_ptr_d0, sb_bound_ssn))
+    fail("out-of-order drain older than the open boundary");
+  bound_seen = sb_boundary_valid;
+  bound_seen_ssn = sb_rrb_ptr_d0 + 1'b1;
   if (sb_ev_drain) n_ev_drain++;
 
   // ---- forwarding in s2
@@ -637,7 +646,10 @@ task automatic update_rrb(bit fire);
       if (r_valid[index] && r_line[index] == pool[line]) same = index;
       if (!r_valid[index] && free < 0) free = index;
     end
-    if (same >= 0 && !r_parked[same] && !r_released[same]) begin
+    // A load older than the open boundary is held back by the LQ
+    if (sb_bound_valid && ssn_before(ptr, sb_bound_ssn)) begin
+      n_load_held++;
+    end else if (same >= 0 && !r_parked[same] && !r_released[same]) begin
       if (ssn_before(r_ptr[same], ptr)) r_ptr[same] = ptr;
       if (r_group[same] != open_group) begin
         r_group[same] = open_group;

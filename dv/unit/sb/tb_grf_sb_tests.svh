@@ -640,8 +640,8 @@ initial begin
   $display(
       "tb_grf_sb: RRB entries %0d, most released at once %0d, chained cancels %0d, gated cycles %0d",
       n_rrb_made, max_released, n_chain_cancel, n_gated);
-  $display("tb_grf_sb: load entries %0d, stale probe results %0d, drops with a probe out %0d",
-           n_load_entries, n_stale, n_drop_reserved);
+  $display("tb_grf_sb: load entries %0d, held by a boundary %0d, stale probe results %0d, drops with a probe out %0d",
+           n_load_entries, n_load_held, n_stale, n_drop_reserved);
   $display("tb_grf_sb: queries ok %0d refused %0d, ok past a store drained that cycle %0d",
            n_rrbq_ok, n_rrbq_refused, n_rrbq_drained);
   if (n_merge == 0 || n_ooo == 0 || n_chain == 0 || n_boundary == 0 || n_refused == 0 || n_drop == 0 ||
