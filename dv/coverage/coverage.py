@@ -125,7 +125,7 @@ def expand_name(cell, origin):
             names += [f"{prefix}{index}" for index in range(first, last + 1)]
         elif slashed:
             names += [f"{stem}{slashed.group(2)}" for stem in slashed.group(1).split("/")]
-        elif re.fullmatch(r"[a-z][a-z0-9_]*", part):
+        elif re.fullmatch(r"[a-z][a-z0-9_]*(\.[a-z][a-z0-9_]*)?", part):
             names.append(part)
         else:
             raise CoverageError(f"{origin}: unparsed cover point name {part!r}")

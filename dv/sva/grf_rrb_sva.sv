@@ -23,9 +23,12 @@ module grf_rrb_sva #(
     input logic                      sb_rrb_valid_d0,
     input logic                      rrb_sb_grant_d0,
     input logic                      sb_boundary_valid,
+    input logic                      sb_bound_valid,
+    input logic [         SSN_W-1:0] sb_bound_ssn,
     input logic                      lq_rrb_valid,
     input logic                      lq_rrb_held,
     input logic                      rrb_lq_grant,
+    input logic [         SSN_W-1:0] lq_rrb_ptr,
     input logic [         SSN_W-1:0] sb_ssn_oldest,
     input logic                      sb_ssn_any,
     input logic                      sq_flush_valid,
@@ -73,6 +76,8 @@ module grf_rrb_sva #(
     input logic [       ENTRIES-1:0] fwd_a_vec,
     input logic [       ENTRIES-1:0] fwd_b_vec,
     input logic [       ENTRIES-1:0] store_vec,
+    input logic [       ENTRIES-1:0] join_vec,
+    input logic                      group_reopen,
     input logic [       ENTRIES-1:0] repl_accept_vec,
     input logic [           IDX_W:0] group_count,
     input logic [         IDX_W+1:0] answers_due,
@@ -140,6 +145,17 @@ module grf_rrb_sva #(
   a_ev_full :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 rrb_ev_full == $past(entry_refused))
   else $error("grf_rrb: RRB_FULL event does not match the refusals of the last cycle");
+
+  // Rule 4: no entry for an operation older than the youngest open boundary
+  a_bound_sb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rrb_sb_grant_d0 |-> !(sb_bound_valid && ssn_before(sb_rrb_ptr_d0, sb_bound_ssn)))
+  else $error("grf_rrb: SB pointer %0d granted before the open boundary %0d", sb_rrb_ptr_d0, sb_bound_ssn);
+
+  a_bound_lq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rrb_lq_grant |-> !(sb_bound_valid && ssn_before(lq_rrb_ptr, sb_bound_ssn)))
+  else $error("grf_rrb: LQ pointer %0d granted before the open boundary %0d", lq_rrb_ptr, sb_bound_ssn);
 
   a_sb_before_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -288,6 +304,63 @@ module grf_rrb_sva #(
   ) <= group_count)
   else $error("grf_rrb: open group holds %0d entries", $countones(entry_valid & entry_open));
 
+  // --------------------------------------------------------------------------
+  // Release groups
+  // --------------------------------------------------------------------------
+
+  // The checker numbers the groups: a boundary or a reopening starts the
+  // next one, and an entry takes the number of the group it joins last.
+  int open_group;
+  int group_of[ENTRIES];
+  int handed_group;
+  wire new_group = sb_boundary_valid || group_reopen;
+  wire [ENTRIES-1:0] waiting = entry_valid & entry_rel & (entry_home | entry_repl);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_group   <= 0;
+      handed_group <= 0;
+      for (int entry = 0; entry < ENTRIES; entry++) group_of[entry] <= 0;
+    end else begin
+      open_group <= open_group + int'(new_group);
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (join_vec[entry]) group_of[entry] <= open_group + int'(new_group);
+      end
+      if (handed) handed_group <= group_of[rrb_rel_idx];
+    end
+  end
+
+  // Requests released and not yet answered all belong to one group
+  logic mixed_release;
+  logic groups_alive;
+  logic older_group_alive;
+  int   first_group;
+
+  always_comb begin
+    mixed_release     = 1'b0;
+    groups_alive      = 1'b0;
+    older_group_alive = 1'b0;
+    first_group       = -1;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (waiting[entry]) begin
+        if (first_group < 0) first_group = group_of[entry];
+        mixed_release |= group_of[entry] != first_group;
+        mixed_release |= answers_due != '0 && group_of[entry] != handed_group;
+      end
+      if (entry_valid[entry]) begin
+        older_group_alive |= group_of[entry] != open_group;
+        for (int other = 0; other < ENTRIES; other++) begin
+          groups_alive |= entry_valid[other] && group_of[other] != group_of[entry];
+        end
+      end
+    end
+    mixed_release |= handed && answers_due != '0 && group_of[rrb_rel_idx] != handed_group;
+  end
+
+  a_one_group_released :
+  assert property (@(posedge clk) disable iff (!rst_n) !mixed_release)
+  else $error("grf_rrb: requests of two release groups released and unanswered");
+
   // The youngest pointer may be late to drop, never late to rise
   logic max_too_old;
 
@@ -414,6 +487,33 @@ module grf_rrb_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rrb_repl_rel_valid |-> repl_shadow[rrb_repl_rel_mshr])
   else $error("grf_rrb: replacement for MSHR %0d released that was not parked", rrb_repl_rel_mshr);
+
+  // --------------------------------------------------------------------------
+  // Coverage
+  // --------------------------------------------------------------------------
+
+  logic set_pins_max;
+
+  always_comb begin
+    set_pins_max = 1'b0;
+    for (int first = 0; first < ENTRIES; first++) begin
+      automatic int set_pins = 0;
+      for (int second = 0; second < ENTRIES; second++) begin
+        set_pins += int'(entry_valid[first] && entry_valid[second] &&
+                         entry_line[first*LINE_W+:SET_W] == entry_line[second*LINE_W+:SET_W]);
+      end
+      set_pins_max |= set_pins == MAX_PINNED;
+    end
+  end
+
+  rrb_groups_several :
+  cover property (@(posedge clk) disable iff (!rst_n) groups_alive);
+  rrb_entries_all :
+  cover property (@(posedge clk) disable iff (!rst_n) &entry_valid);
+  rrb_set_pins_max :
+  cover property (@(posedge clk) disable iff (!rst_n) set_pins_max);
+  rrb_boundary_group_alive :
+  cover property (@(posedge clk) disable iff (!rst_n) sb_boundary_valid && older_group_alive);
 
   // --------------------------------------------------------------------------
   // Clock gate and reset

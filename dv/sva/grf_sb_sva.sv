@@ -20,6 +20,9 @@ module grf_sb_sva (
     sb_rrb_valid_d0,
     sb_rrb_ptr_d0,
     sb_boundary_valid,
+    sb_bound_valid,
+    sb_bound_ssn,
+    bound_idx,
     rrb_group_full,
     rrb_rel_pending,
     dp_drn_done_valid_d2,
@@ -84,6 +87,9 @@ module grf_sb_sva (
   input logic sb_rrb_valid_d0;
   input logic [SSN_W-1:0] sb_rrb_ptr_d0;
   input logic sb_boundary_valid;
+  input logic sb_bound_valid;
+  input logic [SSN_W-1:0] sb_bound_ssn;
+  input logic [IDX_W-1:0] bound_idx;
   input logic rrb_group_full;
   input logic rrb_rel_pending;
   input logic dp_drn_done_valid_d2;
@@ -380,6 +386,32 @@ module grf_sb_sva (
   assert property (@(posedge clk) disable iff (!rst_n) sb_boundary_valid |-> rrb_group_full && !sb_drn_valid_d0)
   else $error("grf_sb: boundary marked while the group is open");
 
+  // --------------------------------------------------------------------------
+  // Youngest open boundary
+  // --------------------------------------------------------------------------
+
+  wire [ENTRIES-1:0] before_bound = entry_older[bound_idx*ENTRIES+:ENTRIES];
+  wire [ENTRIES-1:0] bound_onehot = {{(ENTRIES - 1) {1'b0}}, 1'b1} << bound_idx;
+
+  a_bound_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb_bound_valid |-> |(bound_onehot & entry_live & entry_boundary) &&
+          entry_ssn_old[bound_idx*SSN_W+:SSN_W] == sb_bound_ssn)
+  else $error("grf_sb: open boundary %0d is not a live boundary entry", bound_idx);
+
+  a_bound_after_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb_boundary_valid |=> sb_bound_valid && sb_bound_ssn == $past(sb_rrb_ptr_d0) + 1'b1)
+  else $error("grf_sb: marked boundary not reported as the youngest open one");
+
+  // Rule 4: nothing older than the youngest open boundary drains out of order
+  a_bound_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb_rrb_valid_d0 || sb_drn_valid_d0 && sb_drn_ooo_d0 |->
+          !(sb_bound_valid && before_bound[sb_drn_idx_d0]) &&
+          !(sb_bound_valid && ssn_before(sb_rrb_ptr_d0, sb_bound_ssn)))
+  else $error("grf_sb: slot %0d older than the open boundary drains out of order", sb_drn_idx_d0);
+
   a_written_tso_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
       dp_drn_done_valid_d2 && dp_drn_done_ok_d2 && regs_mode_active == GRF_MODE_TSO |->
@@ -456,6 +488,19 @@ module grf_sb_sva (
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n) &(entry_live | slot_reserved));
 
+  // An owned entry behind an older store that only the open boundary keeps
+  // from draining out of order
+  wire [ENTRIES-1:0] behind_older;
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_behind
+    assign behind_older[entry] = |(entry_older[entry*ENTRIES+:ENTRIES] & entry_live);
+  end
+
+  sb_bound_older_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      regs_mode_active == GRF_MODE_TSO_RRB && sb_bound_valid &&
+      |(before_bound & entry_live & entry_owned & ~entry_inflight & ~entry_boundary & behind_older));
+
 endmodule
 
 bind grf_sb grf_sb_sva u_grf_sb_sva (
@@ -476,6 +521,9 @@ bind grf_sb grf_sb_sva u_grf_sb_sva (
     .sb_rrb_valid_d0     (sb_rrb_valid_d0),
     .sb_rrb_ptr_d0       (sb_rrb_ptr_d0),
     .sb_boundary_valid   (sb_boundary_valid),
+    .sb_bound_valid      (sb_bound_valid),
+    .sb_bound_ssn        (sb_bound_ssn),
+    .bound_idx           (u_drain.bound_idx_q),
     .rrb_group_full      (rrb_group_full),
     .rrb_rel_pending     (rrb_rel_pending),
     .dp_drn_done_valid_d2(dp_drn_done_valid_d2),
