@@ -163,8 +163,9 @@ TESTS          += $(filter $(TB_VLT_TESTS),$(TB_VLT_IN_TEST))
 
 # Tests that fail for a reason listed in doc/known_issues.rst. In the
 # Verilator build, top-fig-lock-vlt runs the program of top-fig-lock, which
-# misses its target.
-KNOWN_FAILING ?= top-fig-lock top-fig-lock-vlt
+# misses its target. The three RRB cases expect release groups of 16.
+KNOWN_FAILING ?= top-fig-lock top-fig-lock-vlt top-rrb-pin7 top-rrb-pin7-vlt top-rrb-dr5 \
+                 top-rrb-dr5-vlt top-rrb-full top-rrb-full-vlt
 
 test:
 	@KNOWN_FAILING="$(KNOWN_FAILING)" TEST_JOBS=$(TEST_JOBS) MAKE="$(MAKE)" bash dv/run_tests.sh $(BUILD)/test $(TESTS)

@@ -32,6 +32,17 @@ The failing tests are listed below.
        minutes and was stopped, so it has no figure there. It is listed
        because it runs the program that misses the target in the simulator.
        make coverage leaves it out.
+   * - top-rrb-pin7, top-rrb-dr5, top-rrb-full
+     - Built with the default release groups of two since the release-group
+       rule of memory model section 3.5. Their programs were written for
+       groups of 16. Every third store that would drain out of order
+       becomes a boundary and makes no entry, and the stores are placed at
+       random, so younger stores rarely pass a boundary under the address
+       rule. The runs make 3 (pin7) and 2 (dr5) entries of the seven
+       expected in one set, and 4 of the sixteen (full). Seven pins in one
+       set with groups of two need ten or more ascending stores with the
+       boundaries in other sets, and sixteen entries need ascending stores
+       or loads across eight groups.
 
 1.2 Targets
 -----------
@@ -99,10 +110,12 @@ The weaknesses below are known and not fixed.
    * - Item
      - Reason
    * - Release groups of two
-     - With the default GRF_RRB_GROUP of two, at most two RRB entries live
-       at once, so the sixteen entries, a full RRB and seven pinned ways of
-       one set are reached only in a build with GRF_RRB_GROUP_CFG=16. The
-       tests top-rrb-pin7, top-rrb-dr5 and top-rrb-full use that build.
+     - With the default GRF_RRB_GROUP of two, a boundary store follows every
+       two entries and younger drains must pass it under the address rule.
+       The most live entries seen in the tests of section 1.1 and in
+       make test-top-random4 are listed in the report of the test runs, not
+       here, and no test yet reaches sixteen live entries or seven pinned
+       ways of one set in the default build.
    * - RRB grants
      - rrb_lq_grant and rrb_sb_grant_d0 are formed combinationally through
        about 650 and 580 ps of logic, mostly the 38-bit line compare.

@@ -203,18 +203,15 @@ error. The list follows the tests of the simulator. Only top-random4-vlt and
 top-reset-vlt are part of ``make test``, because the others add more time
 than its share. All of them run in ``make coverage`` (section 6), and each
 can be run alone with its make target. The variable ``TB_VLT_IN_TEST``
-chooses the ones in ``make test``. The tests built with release groups of 16
-entries (top-rrb-pin7, top-rrb-dr5 and top-rrb-full) share a second
-Verilator build with that define, which only they and ``make coverage``
-build. A test whose sources set any other define than ``TB_NCORES`` would
-need a build of its own, so its Verilator test fails without running.
+chooses the ones in ``make test``. A test whose sources set any other
+define than ``TB_NCORES`` would need a build of its own, so its Verilator
+test fails without running.
 
 The tests ``top-rrb-*`` and ``top-dr19`` run in TSO with the RRB and with the
-prefetcher off, except where they turn it on. ``top-rrb-pin7``,
-``top-rrb-dr5`` and ``top-rrb-full`` are built with release groups of 16
-entries (GRF_RRB_GROUP_CFG), because groups of two never hold more than two
-entries at once. On two units the litmus tests with more than two threads
-(IRIW, IRIW with fences and the four-unit lock) are left out.
+prefetcher off, except where they turn it on. Every one of them is built
+with the default release groups of two. On two units the litmus tests with
+more than two threads (IRIW, IRIW with fences and the four-unit lock) are
+left out.
 
 In every litmus iteration the locations are placed on fresh pages, so their
 address order changes from one iteration to the next, and some lines are
@@ -265,36 +262,45 @@ P-6     top-rrb-p6, released snoop and in-order drains of its line
 ==============
 
 Each cover point is a ``cover property`` of the port checker
-``tb_grf_port_check``, labelled with its name, and ``make coverage`` reports
-it as hit or missed from the Verilator coverage data summed over every
-instance and run. The testbench also counts them itself and prints each as a
-``COVER`` line at the end of a run. A missed cover point is reported but does
-not fail ``make coverage``. The cover points are listed below.
+``tb_grf_port_check``, labelled with its name, or of a unit checker, listed
+as the checker module and the label (``grf_rrb_sva.rrb_entries_all``).
+``make coverage`` reports it as hit or missed from the Verilator coverage data
+summed over every instance and run. The testbench also counts the port
+checker's points itself and prints each as a ``COVER`` line at the end of a
+run. A missed cover point is reported but does not fail ``make coverage``.
+The cover points are listed below.
 
-===============================  =============================================================
-Cover point                      Event
-===============================  =============================================================
-alloc_two_loads                  Two loads allocated in one cycle
-alloc_store_pos0 .. pos2         A store-type op allocated behind 0, 1 or 2 loads of its cycle
-issue_two_loads                  Both load issue slots in one cycle
-issue_loads_and_store            Load and store issue in one cycle
-retire_two_loads_and_store       Two loads and a store-type op retired in one cycle
-flush, squash                    Core flush; squash request from the unit
-lq_full, sq_full                 Free count of the LQ or SQ at zero
-snoop_shared, snoop_unique       Snoop of each kind sent
-snoop_resp_0 .. 4                Response I, S, I_D, S_D and I_WB
-req_opcode_0 .. 2                ReadShared, ReadUnique and WriteBack sent
-fill_grant_1 .. 3                Fill granted S, E and M
-fill_error                       Fill with the error flag
-req/rsp/dat_credits_empty        The unit holds no credit on REQ, RSP out or DAT out
-snp_credits_empty                The home holds no SNP credit
-starve_channel_0 .. 5            Each channel starved by the home
-starve_all                       All channels starved together
-axi_read_error, axi_write_error  SLVERR or DECERR on a device read or write
-mode_change_pending              MODE_STAT shows a change pending
-first_cycle_alloc                Allocation in the first ready cycle after reset
-first_cycle_apb                  APB setup phase in the first ready cycle after reset
-===============================  =============================================================
+======================================  =============================================================
+Cover point                             Event
+======================================  =============================================================
+alloc_two_loads                         Two loads allocated in one cycle
+alloc_store_pos0 .. pos2                A store-type op allocated behind 0, 1 or 2 loads of its cycle
+issue_two_loads                         Both load issue slots in one cycle
+issue_loads_and_store                   Load and store issue in one cycle
+retire_two_loads_and_store              Two loads and a store-type op retired in one cycle
+flush, squash                           Core flush; squash request from the unit
+lq_full, sq_full                        Free count of the LQ or SQ at zero
+snoop_shared, snoop_unique              Snoop of each kind sent
+snoop_resp_0 .. 4                       Response I, S, I_D, S_D and I_WB
+req_opcode_0 .. 2                       ReadShared, ReadUnique and WriteBack sent
+fill_grant_1 .. 3                       Fill granted S, E and M
+fill_error                              Fill with the error flag
+req/rsp/dat_credits_empty               The unit holds no credit on REQ, RSP out or DAT out
+snp_credits_empty                       The home holds no SNP credit
+starve_channel_0 .. 5                   Each channel starved by the home
+starve_all                              All channels starved together
+axi_read_error, axi_write_error         SLVERR or DECERR on a device read or write
+mode_change_pending                     MODE_STAT shows a change pending
+first_cycle_alloc                       Allocation in the first ready cycle after reset
+first_cycle_apb                         APB setup phase in the first ready cycle after reset
+grf_rrb_sva.rrb_groups_several          Live RRB entries of two or more release groups
+grf_rrb_sva.rrb_entries_all             All sixteen RRB entries live
+grf_rrb_sva.rrb_set_pins_max            GRF_MAX_PINNED (seven) ways of one set pinned
+grf_rrb_sva.rrb_boundary_group_alive    A boundary marked while an entry of an earlier group is
+                                        still alive
+grf_sb_sva.sb_bound_older_held          An owned SB entry older than the open boundary, behind an
+                                        older store, held to in-order drain
+======================================  =============================================================
 
 5 Targets
 =========

@@ -41,17 +41,6 @@ $(TB_VLT_EXE): $(TB_VLT_DEPS)
 	$(call vlt_build,tb_grf_top,$(TB_SOURCES4),$(TB_VLT_DIR),$(TB_VLT_JOBS))
 	@touch $@
 
-# A second build with release groups of 16 entries, for the tests that set
-# GRF_RRB_GROUP_CFG. Only those tests and make coverage build it.
-TB_VLT_GROUP16       := +define+GRF_RRB_GROUP_CFG=16
-TB_VLT_GROUP16_DIR   := $(BUILD)/vlt/tb_grf_top_group16
-TB_VLT_GROUP16_EXE   := $(TB_VLT_GROUP16_DIR)/Vtb_grf_top
-TB_VLT_GROUP16_TESTS := top-rrb-pin7 top-rrb-dr5 top-rrb-full
-
-$(TB_VLT_GROUP16_EXE): $(TB_VLT_DEPS)
-	$(call vlt_build,tb_grf_top,$(TB_VLT_GROUP16) $(TB_SOURCES4),$(TB_VLT_GROUP16_DIR),$(TB_VLT_JOBS))
-	@touch $@
-
 # test-NAME-vlt runs test-NAME in that build, with its own trace folder.
 # TB_VLT names the run and its coverage data. Tests started in parallel
 # wait for one another at the build.
@@ -62,22 +51,17 @@ TB_VLT ?=
 TB_VLT_ERROR_LIMIT ?= 1000
 
 # $(call tb_sim,SOURCES,SEED)
-# The build is chosen from the defines of the test's own sources. Any other
-# define would check another design, so such a Verilator run fails without
-# running.
+# Any define of the test's own sources other than TB_NCORES would check
+# another design, so such a Verilator run fails without running.
 tb_vlt_defines = $(strip $(filter-out +define+TB_NCORES=4,$(filter +define+%,$(1))))
-tb_vlt_dir     = $(if $(call tb_vlt_defines,$(1)),$(if $(filter $(TB_VLT_GROUP16),$(call tb_vlt_defines,$(1))),$(if \
-                   $(filter-out $(TB_VLT_GROUP16),$(call tb_vlt_defines,$(1))),,$(TB_VLT_GROUP16_DIR))),$(TB_VLT_DIR))
-tb_sim = $(if $(TB_VLT),$(if $(call tb_vlt_dir,$(1)),,{ echo "tb: $(call tb_vlt_defines,$(1)) \
-           needs a Verilator build of its own"; exit 1; } && )$(call vlt_exec,tb_grf_top,$(call tb_vlt_dir,$(1)),$(2),$(TB_VLT)) \
+tb_sim = $(if $(TB_VLT),$(if $(call tb_vlt_defines,$(1)),{ echo "tb: $(call tb_vlt_defines,$(1)) \
+           needs a Verilator build of its own"; exit 1; } && )$(call vlt_exec,tb_grf_top,$(TB_VLT_DIR),$(2),$(TB_VLT)) \
            +units=$(if $(findstring TB_NCORES=4,$(1)),4,2) +verilator+error+limit+$(TB_VLT_ERROR_LIMIT), \
            $(call sim_run,tb_grf_top,$(1),$(2)))
 
 test-top-%-vlt:
 	@mkdir -p $(BUILD)/vlt
-	$(if $(filter top-$*,$(TB_VLT_GROUP16_TESTS)),flock $(BUILD)/vlt/tb_grf_top_group16.lock $(MAKE) \
-	  --no-print-directory $(TB_VLT_GROUP16_EXE),flock $(BUILD)/vlt/tb_grf_top.lock $(MAKE) \
-	  --no-print-directory $(TB_VLT_EXE))
+	flock $(BUILD)/vlt/tb_grf_top.lock $(MAKE) --no-print-directory $(TB_VLT_EXE)
 	$(MAKE) --no-print-directory test-top-$* TB_VLT=top-$*-vlt TB_BUILD=$(BUILD)/vlt/top-$* 2>&1 \
 	  | tee $(BUILD)/vlt/top-$*.log
 	@test -s $(COV_DATA)/top-$*-vlt.dat || { echo "tb: test-top-$* left no Verilator data"; exit 1; }
@@ -229,10 +213,6 @@ TB_TESTS_RRB_DIRECTED := top-dr19 top-rrb-snp-load top-rrb-pin7 top-rrb-dr5 top-
                          top-rrb-mode-change top-rrb-dr1 top-rrb-dr3 top-rrb-p5 top-rrb-p6 \
                          top-rrb-load-past
 
-# Seven pins in one set, or sixteen entries, need release groups larger than
-# the default of two.
-TB_SOURCES_GROUP16 = +define+GRF_RRB_GROUP_CFG=16 $(TB_SOURCES)
-
 TB_TESTS += $(TB_TESTS_RRB_DIRECTED)
 TESTS    += $(TB_TESTS_RRB_DIRECTED)
 
@@ -246,13 +226,13 @@ test-top-rrb-snp-load:
 	$(call tb_run,rrb-snp-load,$(TB_SOURCES),62,tso,+test=snp_load)
 
 test-top-rrb-pin7:
-	$(call tb_run,rrb-pin7,$(TB_SOURCES_GROUP16),63,tso,+test=pin7)
+	$(call tb_run,rrb-pin7,$(TB_SOURCES),63,tso,+test=pin7)
 
 test-top-rrb-dr5:
-	$(call tb_run,rrb-dr5,$(TB_SOURCES_GROUP16),64,tso,+test=dr5_pin7)
+	$(call tb_run,rrb-dr5,$(TB_SOURCES),64,tso,+test=dr5_pin7)
 
 test-top-rrb-full:
-	$(call tb_run,rrb-full,$(TB_SOURCES_GROUP16),65,tso,+test=rrb_full)
+	$(call tb_run,rrb-full,$(TB_SOURCES),65,tso,+test=rrb_full)
 
 test-top-rrb-group-full:
 	$(call tb_run,rrb-group-full,$(TB_SOURCES),66,tso,+test=group_full)
