@@ -253,3 +253,28 @@ timing work on the landed design.
      - Use is a training input, a probe offered or a probe result, and the
        gate closes exactly 16 idle cycles after the last one.
      - make test-top-clock-gate; gate assertions in make test-pf
+   * - DR-25
+     - With groups of two, B and C drained past an incomplete A and formed
+       group 0, and E became its boundary. D, older than E and above A, then
+       drained and joined group 1 with pointer C. SnpUnique to B, C and D
+       parked, the write of A released all three, and six dirty beats left
+       after cycle 8.
+     - high
+     - While a boundary is open, nothing older than the youngest one makes or
+       joins an entry. The SB reports that boundary's SSN from a flop, its
+       older entries drain only in order, the LQ holds older loads back and
+       the RRB refuses both ports (memory model specification, section 3.5).
+     - make test-top-rrb-dr25; make test-top-rrb-groups16; RRB and SB
+       boundary assertions in make test-rrb, make test-sb and every
+       top-level test; the rrb and snoop proofs of make formal, with two
+       release groups
+   * - DR-26 to DR-29
+     - RRB entries for loads that complete past an older unperformed load
+       (load-load reordering) were considered.
+     - not rated
+     - Not adopted. Such an entry would park a snoop with no older incomplete
+       store behind it, against the invariant that every entry waits for an
+       older store and against the parked-answer bound, and it opens new
+       deadlock cases between cores.
+     - None needed. Rule 1 of section 4 of the memory model specification
+       keeps every older load performed first (make test-top-rrb-load-past).
