@@ -112,10 +112,11 @@ The weaknesses below are known and not fixed.
    * - Release groups of two
      - With the default GRF_RRB_GROUP of two, a boundary store follows every
        two entries and younger drains must pass it under the address rule.
-       The most live entries seen in the tests of section 1.1 and in
-       make test-top-random4 are listed in the report of the test runs, not
-       here, and no test yet reaches sixteen live entries or seven pinned
-       ways of one set in the default build.
+       At most four live entries were seen (make test-top-random4 and make
+       test-top-rrb-full), and no test yet reaches sixteen live entries or
+       seven pinned ways of one set in the default build. make
+       test-top-fig-store makes no entry at all, because its fills return in
+       order and no store drains past an older incomplete one.
    * - RRB grants
      - rrb_lq_grant and rrb_sb_grant_d0 are formed combinationally through
        about 650 and 580 ps of logic, mostly the 38-bit line compare.
