@@ -104,6 +104,8 @@ set port_budgets {
   {lq_rrb_ptr                out  0.85  0.02  reg}
   {rrb_lq_grant              in   0.50  0.02  u_rrb.logic}
   {rrb_group_full            in   0.50  0.02  u_rrb.logic}
+  {sb_bound_valid            in   0.15  0.02  u_sb.reg}
+  {sb_bound_ssn              in   0.15  0.02  u_sb.reg}
   {lq_rrbq_valid             out  0.85  0.02  reg}
   {lq_rrbq_line              out  0.85  0.02  reg}
   {lq_rrbq_ptr               out  0.85  0.02  reg}

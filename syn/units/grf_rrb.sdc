@@ -29,6 +29,8 @@ set port_budgets {
   {sb_rrb_ptr_d0           in   0.15  0.02  u_sb.reg}
   {rrb_sb_grant_d0         out  0.50  0.02  logic}
   {sb_boundary_valid       in   0.50  0.02  u_sb.logic}
+  {sb_bound_valid          in   0.15  0.02  u_sb.reg}
+  {sb_bound_ssn            in   0.15  0.02  u_sb.reg}
   {lq_rrb_valid            in   0.50  0.02  u_lq.logic}
   {lq_rrb_held             in   0.50  0.02  u_lq.logic}
   {lq_rrb_line             in   0.15  0.02  u_lq.reg}

@@ -55,6 +55,8 @@ set port_budgets {
   {sb_rrb_ptr_d0         out  0.85  0.02  reg}
   {rrb_sb_grant_d0       in   0.50  0.02  u_rrb.logic}
   {sb_boundary_valid     out  0.50  0.02  logic}
+  {sb_bound_valid        out  0.85  0.02  reg}
+  {sb_bound_ssn          out  0.85  0.02  reg}
   {rrb_group_full        in   0.50  0.02  u_rrb.logic}
   {rrb_rel_pending       in   0.50  0.02  u_rrb.logic}
   {rrb_max_ptr           in   0.50  0.02  u_rrb.logic}
