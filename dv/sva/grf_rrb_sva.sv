@@ -149,13 +149,23 @@ module grf_rrb_sva #(
   // Rule 4: no entry for an operation older than the youngest open boundary
   a_bound_sb :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rrb_sb_grant_d0 |-> !(sb_bound_valid && ssn_before(sb_rrb_ptr_d0, sb_bound_ssn)))
-  else $error("grf_rrb: SB pointer %0d granted before the open boundary %0d", sb_rrb_ptr_d0, sb_bound_ssn);
+      rrb_sb_grant_d0 |-> !(sb_bound_valid && ssn_before(
+      sb_rrb_ptr_d0, sb_bound_ssn
+  )))
+  else
+    $error(
+        "grf_rrb: SB pointer %0d granted before the open boundary %0d", sb_rrb_ptr_d0, sb_bound_ssn
+    );
 
   a_bound_lq :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rrb_lq_grant |-> !(sb_bound_valid && ssn_before(lq_rrb_ptr, sb_bound_ssn)))
-  else $error("grf_rrb: LQ pointer %0d granted before the open boundary %0d", lq_rrb_ptr, sb_bound_ssn);
+      rrb_lq_grant |-> !(sb_bound_valid && ssn_before(
+      lq_rrb_ptr, sb_bound_ssn
+  )))
+  else
+    $error(
+        "grf_rrb: LQ pointer %0d granted before the open boundary %0d", lq_rrb_ptr, sb_bound_ssn
+    );
 
   a_sb_before_flush :
   assert property (@(posedge clk) disable iff (!rst_n)

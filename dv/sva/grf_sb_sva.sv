@@ -401,7 +401,9 @@ module grf_sb_sva (
 
   a_bound_after_mark :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sb_boundary_valid |=> sb_bound_valid && sb_bound_ssn == $past(sb_rrb_ptr_d0) + 1'b1)
+      sb_boundary_valid |=> sb_bound_valid && sb_bound_ssn == $past(
+      sb_rrb_ptr_d0
+  ) + 1'b1)
   else $error("grf_sb: marked boundary not reported as the youngest open one");
 
   // Rule 4: nothing older than the youngest open boundary drains out of order
@@ -409,7 +411,9 @@ module grf_sb_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       sb_rrb_valid_d0 || sb_drn_valid_d0 && sb_drn_ooo_d0 |->
           !(sb_bound_valid && before_bound[sb_drn_idx_d0]) &&
-          !(sb_bound_valid && ssn_before(sb_rrb_ptr_d0, sb_bound_ssn)))
+          !(sb_bound_valid && ssn_before(
+      sb_rrb_ptr_d0, sb_bound_ssn
+  )))
   else $error("grf_sb: slot %0d older than the open boundary drains out of order", sb_drn_idx_d0);
 
   a_written_tso_oldest :
