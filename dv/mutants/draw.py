@@ -572,6 +572,95 @@ def quotas(units, count):
     return wanted
 
 
+def pick_candidate(pool, order, taken, need, per_unit, accept):
+    """First candidate in shuffled order of a needed class, in a unit with the fewest rows."""
+    eligible = [key for key in order
+                if key not in taken and need[pool[key][3]] > 0 and accept(pool[key][1])]
+    if not eligible:
+        return None
+    fewest = min(per_unit[pool[key][0]] for key in eligible)
+    return next(key for key in eligible if per_unit[pool[key][0]] == fewest)
+
+
+def new_row(number, unit, file, line, category, fault):
+    operator, old, new = fault
+    return {
+        "id": f"m{number:02d}", "unit": unit, "file": file, "line": line, "old": old, "new": new,
+        "class": category, "test": f"test-{unit}", "operator": operator, "waiver": "-",
+    }
+
+
+def draw_new(table, pool, units, seed, count):
+    """First draw of a table: each unit gets its share of slots, half in control logic."""
+    wanted = quotas(units, count)
+    added = []
+    number = table.next_number()
+    for key in shuffled(sorted(pool), seed):
+        unit, file, line, category, fault = pool[key]
+        if wanted[(unit, category)] <= 0:
+            continue
+        wanted[(unit, category)] -= 1
+        added.append(new_row(number, unit, file, line, category, fault))
+        number += 1
+    short = {key: count for key, count in wanted.items() if count > 0}
+    for (unit, category), missing in sorted(short.items()):
+        print(f"draw: rtl/{unit}/ has {missing} {category} line(s) too few")
+    return added, bool(short)
+
+
+def draw_added(table, pool, units, seed, arguments, files):
+    """A later draw: only the rows that bring the live drawn rows back to the count."""
+    live = []
+    for row in table.rows:
+        if row["id"] not in table.drawn:
+            continue
+        number, problem = mutant_table.locate(arguments.root, row)
+        if number is None and problem.startswith("gone"):
+            print(f"draw: {row['id']} is not live ({problem}), retire it with --retire")
+            continue
+        live.append(row)
+    needed = arguments.count - len(live)
+    control = sum(1 for row in live if row["class"] == "control")
+    print(f"draw: {len(live)} drawn row(s) live, {control} in control logic, {max(needed, 0)} to draw")
+    if needed <= 0:
+        return [], False
+
+    need = {"control": min(needed, max(0, arguments.count // 2 - control))}
+    need["datapath"] = needed - need["control"]
+    per_unit = {unit: sum(1 for row in live if row["unit"] == unit) for unit in units}
+    used = table.used_locations()
+    order = [key for key in shuffled(sorted(pool), seed) if (pool[key][1], pool[key][2]) not in used]
+
+    taken = []
+    short = False
+    for _ in range(min(arguments.from_files, needed) if files else 0):
+        key = pick_candidate(pool, order, taken, need, per_unit, lambda file: file in files)
+        if key is None:
+            print("draw: the given files have too few candidate lines of the classes needed")
+            short = True
+            break
+        taken.append(key)
+        need[pool[key][3]] -= 1
+        per_unit[pool[key][0]] += 1
+    while len(taken) < needed:
+        key = pick_candidate(pool, order, taken, need, per_unit, lambda file: True)
+        if key is None:
+            print(f"draw: {needed - len(taken)} line(s) too few for the classes needed")
+            short = True
+            break
+        taken.append(key)
+        need[pool[key][3]] -= 1
+        per_unit[pool[key][0]] += 1
+
+    number = table.next_number()
+    added = []
+    for key in taken:
+        unit, file, line, category, fault = pool[key]
+        added.append(new_row(number, unit, file, line, category, fault))
+        number += 1
+    return added, short
+
+
 def draw(arguments):
     root = arguments.root
     units = [unit for unit in arguments.units.replace(",", " ").split() if unit]
@@ -581,13 +670,17 @@ def draw(arguments):
     units = [unit for unit in mutant_table.UNITS if unit in units]
 
     path = arguments.table
-    if os.path.exists(path):
+    adding = os.path.exists(path)
+    if adding:
         table = mutant_table.read(path)
-        seed = table.seed
-        if seed is None:
+        if table.seed is None:
             raise SystemExit(f"draw: {path} has no seed line")
-        if arguments.seed is not None and str(arguments.seed) != seed:
-            raise SystemExit(f"draw: {path} was drawn with seed {seed}, not {arguments.seed}")
+        used_seeds = [table.seed] + table.draw_seeds
+        if arguments.seed is None and not arguments.list:
+            raise SystemExit(f"draw: a later draw needs a seed of its own (used: {' '.join(used_seeds)})")
+        if arguments.seed is not None and str(arguments.seed) in used_seeds:
+            raise SystemExit(f"draw: seed {arguments.seed} has been used in {path}")
+        seed = str(arguments.seed) if arguments.seed is not None else table.seed
     else:
         if arguments.seed is None:
             raise SystemExit("draw: a new table needs a seed")
@@ -595,13 +688,24 @@ def draw(arguments):
         table = mutant_table.Table()
         table.text = mutant_table.new_text(path, seed)
 
+    # files that must give a row
+    files = set()
+    for pattern in arguments.files.split():
+        found = sorted(glob.glob(os.path.join(root, pattern)))
+        if not found:
+            raise SystemExit(f"draw: {pattern} matches no file")
+        files |= {os.path.relpath(name, root) for name in found}
+    outside = sorted(file for file in files if file.split("/")[1] not in units)
+    if outside:
+        raise SystemExit(f"draw: {' '.join(outside)} not in the units drawn from")
+
     # candidate lines
     pool = {}
     for unit in units:
-        files = unit_files(root, unit)
-        if not files:
+        unit_sources = unit_files(root, unit)
+        if not unit_sources:
             raise SystemExit(f"draw: no RTL in rtl/{unit}/")
-        for file in files:
+        for file in unit_sources:
             for number, text, category in candidates_in(file, root):
                 fault = choose_fault(seed, file, number, text)
                 if fault:
@@ -613,39 +717,28 @@ def draw(arguments):
             print(f"{key}\t{category}\t{operator}\t{old}\t=>\t{new}")
         return 0
 
-    # what is still owed to each unit and class
-    wanted = quotas(units, arguments.count)
-    for row in table.rows:
-        key = (row["unit"], row["class"])
-        if key in wanted:
-            wanted[key] -= 1
-    used = table.used_locations()
+    if adding:
+        added, short = draw_added(table, pool, units, seed, arguments, files)
+    else:
+        added, short = draw_new(table, pool, units, seed, arguments.count)
+    if not added:
+        print("draw: nothing to add")
+        return 1 if short else 0
 
-    added = []
-    number = table.next_number()
-    for key in shuffled(sorted(pool), seed):
-        unit, file, line, category, (operator, old, new) = pool[key]
-        if wanted[(unit, category)] <= 0 or (file, line) in used:
-            continue
-        wanted[(unit, category)] -= 1
-        added.append({
-            "id": f"m{number:02d}", "unit": unit, "file": file, "line": line, "old": old, "new": new,
-            "class": category, "test": f"test-{unit}", "operator": operator, "waiver": "-",
-        })
-        number += 1
-
-    short = {key: count for key, count in wanted.items() if count > 0}
-    for (unit, category), count in sorted(short.items()):
-        print(f"draw: rtl/{unit}/ has {count} {category} line(s) too few")
-
-    text = table.text if table.text.endswith("\n") else table.text + "\n"
-    text += "".join(mutant_table.format_row(row) for row in added)
-    with open(path, "w", encoding="utf-8") as handle:
-        handle.write(text)
-
+    record = mutant_table.draw_line(seed, added) if adding else ""
+    rows = "".join(mutant_table.format_row(row) for row in added)
     for row in added:
-        print(f"draw: {row['id']} {row['class']:8} {row['file']}:{row['line']} {row['operator']}")
-    print(f"draw: {len(added)} row(s) added to {path}, {len(table.rows) + len(added)} in all")
+        where = "given file" if row["file"] in files else "any file"
+        print(f"draw: {row['id']} {row['class']:8} {row['file']}:{row['line']} {row['operator']} ({where})")
+    print("draw: candidate rows")
+    print(record + rows, end="")
+    if arguments.write:
+        text = table.text if table.text.endswith("\n") else table.text + "\n"
+        with open(path, "w", encoding="utf-8") as handle:
+            handle.write(text + record + rows)
+        print(f"draw: {len(added)} row(s) added to {path}, {len(table.rows) + len(added)} in all")
+    else:
+        print(f"draw: {path} left as it is; --write adds the rows")
     return 1 if short else 0
 
 
@@ -676,6 +769,9 @@ def main():
     parser.add_argument("--units", default=" ".join(mutant_table.UNITS))
     parser.add_argument("--root", default=".")
     parser.add_argument("--list", action="store_true", help="print every candidate line and its fault")
+    parser.add_argument("--files", default="", help="globs of files that must give rows to an added draw")
+    parser.add_argument("--from-files", type=int, default=1, help="rows an added draw takes from --files")
+    parser.add_argument("--write", action="store_true", help="append the rows to the table")
     parser.add_argument("--retire", nargs=2, metavar=("ID", "REASON"),
                         help="replace a row that does not build or whose line is gone by a comment")
     arguments = parser.parse_args()

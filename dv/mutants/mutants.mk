@@ -12,6 +12,11 @@ MUTANT_SEED       ?=
 MUTANT_COUNT      ?= 30
 MUTANT_DRAW_UNITS ?= lq sq sb rrb dpipe mshr coh atom pf regs
 
+# A later draw takes at least one row from these files, and prints its rows
+# unless MUTANT_WRITE=1
+MUTANT_DRAW_FILES ?= rtl/rrb/*.v rtl/sb/grf_sb_drain.v
+MUTANT_WRITE      ?=
+
 # ----------------------------------------------------------------------------
 # Build checks
 # ----------------------------------------------------------------------------
@@ -35,4 +40,5 @@ mutants:
 
 mutants-draw:
 	python3 -B dv/mutants/draw.py --table $(MUTANT_TABLE) $(if $(MUTANT_SEED),--seed $(MUTANT_SEED)) \
-	  --count $(MUTANT_COUNT) --units "$(MUTANT_DRAW_UNITS)"
+	  --count $(MUTANT_COUNT) --units "$(MUTANT_DRAW_UNITS)" --files "$(MUTANT_DRAW_FILES)" \
+	  $(if $(filter 1,$(MUTANT_WRITE)),--write)

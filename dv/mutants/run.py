@@ -25,6 +25,7 @@ SURVIVED = "survived"
 NO_BUILD = "no build"
 TIMEOUT = "timeout"
 NO_APPLY = "no apply"
+RETIRED = "retired"
 NO_BASELINE = "no baseline"
 
 
@@ -65,20 +66,12 @@ def make_copy(root, target, log):
 
 def apply_fault(copy, row):
     """Puts the new text on the row's line; returns None or the reason it cannot."""
+    number, problem = mutant_table.locate(copy, row)
+    if number is None:
+        return problem
     path = os.path.join(copy, row["file"])
-    if not os.path.exists(path):
-        return f"{row['file']} is gone"
     with open(path, encoding="utf-8") as handle:
         lines = handle.read().split("\n")
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        # Edits above the line move it; a line whose old text occurs exactly
-        # once in the file is the same line and takes the fault there.
-        moved = [index for index, text in enumerate(lines, start=1) if text.strip() == row["old"]]
-        if len(moved) != 1:
-            hint = f", the old text is on lines {' '.join(map(str, moved))}" if moved else ""
-            return f"line {number} of {row['file']} does not hold the old text{hint}"
-        number = moved[0]
     text = lines[number - 1]
     indent = text[:len(text) - len(text.lstrip())]
     lines[number - 1] = indent + row["new"]
@@ -147,7 +140,8 @@ def mutant(options, row):
         return row, NO_APPLY, "copy failed", 0
     problem = apply_fault(copy, row)
     if problem:
-        return row, NO_APPLY, problem, 0
+        # a row whose line is gone leaves the table, so it is neither a kill nor a pass
+        return row, RETIRED if problem.startswith("gone") else NO_APPLY, problem, 0
     with open(log, "a", encoding="utf-8") as handle:
         handle.write(f"{row['file']}:{row['line']}\n- {row['old']}\n+ {row['new']}\n")
     if not build_checks(copy, row["unit"], options.check, log, options.timeout):
@@ -226,20 +220,25 @@ def main():
 
     killed = [item for item in results if item[1] == KILLED]
     survived = [item for item in results if item[1] == SURVIVED]
-    not_run = [item for item in results if item[1] not in (KILLED, SURVIVED)]
+    retired = [item for item in results if item[1] == RETIRED]
+    not_run = [item for item in results if item[1] not in (KILLED, SURVIVED, RETIRED)]
     for row, verdict, note, _ in survived:
         waiver = f" (waived: {row['waiver']})" if row["waiver"] != "-" else ""
         print(f"survivor {row['id']} {row['file']}:{row['line']}{waiver}\n"
               f"    - {row['old']}\n    + {row['new']}")
     for row, verdict, note, _ in not_run:
         print(f"not run {row['id']} {row['file']}:{row['line']}: {verdict}{', ' + note if note else ''}")
+    for row, verdict, note, _ in retired:
+        print(f"retired {row['id']} {row['file']}:{row['line']}: {note[len('gone: '):]}; "
+              f"draw.py --retire removes the row")
 
     for unit in units:
         mine = [item for item in results if item[0]["unit"] == unit]
-        counts = {verdict: sum(1 for item in mine if item[1] == verdict) for verdict in (KILLED, SURVIVED)}
-        print(f"mutants {unit}: {counts[KILLED]} killed, {counts[SURVIVED]} survived, "
-              f"{len(mine) - counts[KILLED] - counts[SURVIVED]} not run")
-    summary = f"mutants: {len(killed)} killed, {len(survived)} survived, {len(not_run)} not run"
+        counts = {verdict: sum(1 for item in mine if item[1] == verdict) for verdict in (KILLED, SURVIVED, RETIRED)}
+        print(f"mutants {unit}: {counts[KILLED]} killed, {counts[SURVIVED]} survived, {counts[RETIRED]} retired, "
+              f"{len(mine) - sum(counts.values())} not run")
+    summary = (f"mutants: {len(killed)} killed, {len(survived)} survived, {len(retired)} retired, "
+               f"{len(not_run)} not run")
     print(summary)
     with open(os.path.join(options.work, "summary.txt"), "w", encoding="utf-8") as handle:
         handle.write(summary + "\n")

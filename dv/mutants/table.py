@@ -2,6 +2,7 @@
 # table.py : reads and writes the mutant table
 # ============================================================================
 
+import os
 import re
 
 UNITS = ("lq", "sq", "sb", "rrb", "dpipe", "mshr", "coh", "atom", "pf", "regs")
@@ -28,6 +29,7 @@ HEADER = """\
 
 RETIRED = re.compile(r"^#\s*retired\s+(?P<id>m\d+)\s+(?P<file>\S+):(?P<line>\d+)\s*(?P<reason>.*)$")
 SEED = re.compile(r"^#\s*seed\s+(?P<seed>\S+)\s*$")
+DRAW = re.compile(r"^#\s*draw\s+seed\s+(?P<seed>\S+)\b.*$")
 
 
 class TableError(Exception):
@@ -38,6 +40,8 @@ class Table:
 
     def __init__(self):
         self.seed = None
+        self.draw_seeds = []
+        self.drawn = set()
         self.rows = []
         self.retired = []
         self.text = ""
@@ -60,7 +64,10 @@ def read(path):
     with open(path, encoding="utf-8") as handle:
         table.text = handle.read()
 
+    # Rows below the header and below a draw line were drawn; rows below any
+    # other comment were planted by hand.
     seen_header = False
+    drawing = True
     for number, raw in enumerate(table.text.splitlines(), start=1):
         if not raw.strip():
             continue
@@ -71,6 +78,11 @@ def read(path):
             match = RETIRED.match(raw)
             if match:
                 table.retired.append(match.groupdict())
+            elif seen_header:
+                match = DRAW.match(raw)
+                drawing = bool(match)
+                if match:
+                    table.draw_seeds.append(match.group("seed"))
             continue
 
         fields = raw.split("\t")
@@ -84,6 +96,8 @@ def read(path):
         row = dict(zip(COLUMNS, fields))
         check_row(row, f"{path}:{number}")
         table.rows.append(row)
+        if drawing:
+            table.drawn.add(row["id"])
 
     if not seen_header:
         raise TableError(f"{path}: no header line")
@@ -119,6 +133,33 @@ def check_row(row, where):
 def new_text(path, seed):
     name = path.rsplit("/", 1)[-1]
     return HEADER.format(name=name, seed=seed) + "\t".join(COLUMNS) + "\n"
+
+
+def locate(root, row):
+    """Line of the row's old text in the tree at root: (number, None) or (None, reason).
+
+    Edits above the line move it, and a line whose old text occurs exactly once
+    in the file is the same line. A reason that starts with "gone" means the
+    file or the text no longer exists."""
+    path = os.path.join(root, row["file"])
+    if not os.path.exists(path):
+        return None, f"gone: {row['file']} no longer exists"
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number, None
+    found = [index for index, text in enumerate(lines, start=1) if text.strip() == row["old"]]
+    if len(found) == 1:
+        return found[0], None
+    if not found:
+        return None, f"gone: no line of {row['file']} holds the old text"
+    return None, (f"line {number} of {row['file']} does not hold the old text, "
+                  f"which is on lines {' '.join(map(str, found))}")
+
+
+def draw_line(seed, rows):
+    return f"# draw seed {seed}: {' '.join(row['id'] for row in rows)}\n"
 
 
 def format_row(row):
