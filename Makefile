@@ -174,13 +174,16 @@ test:
 # ----------------------------------------------------------------------------
 
 # Line and branch points of rtl/ and the cover properties, from every
-# Verilator run of the unit and top-level tests. The lock hand-off is left
-# out: its 640 rounds take over half an hour in the Verilator build.
-COVERAGE_TESTS   ?= $(filter %_vlt,$(TESTS)) $(filter-out top-fig-lock-vlt,$(TB_VLT_TESTS))
-COVERAGE_EXCLUDE := dv/coverage/exclusions.tsv
-COVERAGE_MIN     ?= 90
+# Verilator run of the unit and top-level tests. A test named in
+# COVERAGE_LEFT_OUT must have a row of kind "test" in the exclusion table,
+# which gives the reason, and the report repeats it.
+COVERAGE_ALL      := $(filter %_vlt,$(TESTS)) $(TB_VLT_TESTS)
+COVERAGE_LEFT_OUT ?= top-fig-lock-vlt
+COVERAGE_TESTS    ?= $(filter-out $(COVERAGE_LEFT_OUT),$(COVERAGE_ALL))
+COVERAGE_EXCLUDE  := dv/coverage/exclusions.tsv
+COVERAGE_MIN      ?= 90
 
-.PHONY: coverage
+.PHONY: coverage coverage-lock
 coverage:
 	@rm -rf $(COV_DATA) $(COV_DIR)/merged.dat $(COV_DIR)/annotated
 	@status=0; \
@@ -192,10 +195,42 @@ coverage:
 	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat \
 	  > $(COV_DIR)/annotate.log; \
 	python3 -B dv/coverage/coverage.py --merged $(COV_DIR)/merged.dat --data $(COV_DATA) \
-	  --tests "$(COVERAGE_TESTS)" --known "$(KNOWN_FAILING)" --exclusions $(COVERAGE_EXCLUDE) \
-	  --plan doc/test_plan.rst --out $(COV_DIR) --min-line $(COVERAGE_MIN) --min-branch $(COVERAGE_MIN) \
-	  || status=1; \
+	  --tests "$(COVERAGE_TESTS)" --all-tests "$(COVERAGE_ALL)" --known "$(KNOWN_FAILING)" \
+	  --exclusions $(COVERAGE_EXCLUDE) --plan doc/test_plan.rst --out $(COV_DIR) \
+	  --min-line $(COVERAGE_MIN) --min-branch $(COVERAGE_MIN) || status=1; \
 	exit $$status
+
+# The lock hand-off misses its target, and a Verilator run that ends in
+# $fatal exits before it writes coverage data. coverage-lock therefore links
+# the shared build with a runtime that writes the data first
+# (dv/coverage/vlt_stop.cpp), runs COVERAGE_LOCK_ROUNDS rounds a mode, and
+# lists in build/coverage/lock/compare.txt the points that it reaches and the
+# merged data of the last make coverage does not. Any error but the missed
+# snoop-squash target fails the run.
+COVERAGE_LOCK_ROUNDS ?= 40
+COVERAGE_LOCK_DIR    := $(COV_DIR)/lock
+COVERAGE_LOCK_EXE    := $(COVERAGE_LOCK_DIR)/Vtb_grf_top
+COVERAGE_LOCK_MISSED := target snoop_squashes_rrb missed|TEST FAILED fig_lock|Verilog \$$stop
+
+coverage-lock:
+	@test -s $(COV_DIR)/merged.dat || { echo "coverage-lock: run make coverage first"; exit 1; }
+	@mkdir -p $(BUILD)/vlt $(COVERAGE_LOCK_DIR)
+	flock $(BUILD)/vlt/tb_grf_top.lock $(MAKE) --no-print-directory $(TB_VLT_EXE)
+	cp dv/coverage/vlt_stop.cpp $(TB_VLT_DIR)/grf_vlt_stop.cpp
+	$(MAKE) --no-print-directory -C $(TB_VLT_DIR) -f Vtb_grf_top.mk grf_vlt_stop.o \
+	  OPT_FAST=$(VLT_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(VLT_OPT) > $(COVERAGE_LOCK_DIR)/build.log 2>&1
+	cd $(TB_VLT_DIR) && c++ grf_vlt_stop.o verilated_cov.o verilated_covergroup.o verilated_timing.o \
+	  verilated_threads.o Vtb_grf_top__ALL.a -pthread -lpthread -latomic -o $(abspath $(COVERAGE_LOCK_EXE))
+	rm -f $(COVERAGE_LOCK_DIR)/fig-lock.dat
+	$(COVERAGE_LOCK_EXE) +verilator+rand+reset+2 +verilator+seed+42 +seed=42 \
+	  +verilator+coverage+file+$(COVERAGE_LOCK_DIR)/fig-lock.dat +units=4 \
+	  +verilator+error+limit+$(TB_VLT_ERROR_LIMIT) +test=fig_lock +rounds=$(COVERAGE_LOCK_ROUNDS) \
+	  +trace=$(COVERAGE_LOCK_DIR)/fig-lock.trace > $(COVERAGE_LOCK_DIR)/fig-lock.log 2>&1 || true
+	@if grep -E '%(Error|Fatal)' $(COVERAGE_LOCK_DIR)/fig-lock.log | grep -vE '$(COVERAGE_LOCK_MISSED)'; then \
+	  echo "coverage-lock: errors in the run, log $(COVERAGE_LOCK_DIR)/fig-lock.log"; exit 1; fi
+	@test -s $(COVERAGE_LOCK_DIR)/fig-lock.dat || { echo "coverage-lock: the run left no data"; exit 1; }
+	python3 -B dv/coverage/coverage.py --merged $(COV_DIR)/merged.dat --out $(COVERAGE_LOCK_DIR) \
+	  --extra $(COVERAGE_LOCK_DIR)/fig-lock.dat
 
 # ----------------------------------------------------------------------------
 # Protocol models

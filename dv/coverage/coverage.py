@@ -73,6 +73,7 @@ def unit_of(path):
 
 class Exclusion:
     def __init__(self, origin, path, text, kind, reason):
+        # for a test, path holds the test name
         self.origin = origin
         self.path = path
         self.text = text
@@ -99,8 +100,10 @@ def read_exclusions(path):
             if len(columns) != 4:
                 raise CoverageError(f"{origin}: want file, text, kind and reason separated by tabs")
             file_pattern, text, kind, reason = columns
-            if kind not in ("line", "branch", "all"):
-                raise CoverageError(f"{origin}: kind {kind!r} is not line, branch or all")
+            if kind not in ("line", "branch", "all", "test"):
+                raise CoverageError(f"{origin}: kind {kind!r} is not line, branch, all or test")
+            if kind == "test" and text != "*":
+                raise CoverageError(f"{origin}: a test is left out whole, so its text must be *")
             if text != "*":
                 if not (text.startswith('"') and text.endswith('"') and len(text) > 2):
                     raise CoverageError(f"{origin}: text must be * or quoted")
@@ -125,38 +128,61 @@ def expand_name(cell, origin):
             names += [f"{prefix}{index}" for index in range(first, last + 1)]
         elif slashed:
             names += [f"{stem}{slashed.group(2)}" for stem in slashed.group(1).split("/")]
-        elif re.fullmatch(r"[a-z][a-z0-9_]*", part):
+        elif re.fullmatch(r"([a-z][a-z0-9_]*\.)?[a-z][a-z0-9_]*", part):
             names.append(part)
         else:
             raise CoverageError(f"{origin}: unparsed cover point name {part!r}")
     return names
 
 
-def read_plan(path):
-    lines = open(path, encoding="utf-8").read().split("\n")
+def section_span(lines, title):
+    """First and last line index of the numbered top-level section with the given title."""
     start = None
-    for index, line in enumerate(lines):
-        if re.fullmatch(r"\d+ " + PLAN_TITLE, line.strip()):
-            start = index
-    if start is None:
-        raise CoverageError(f"{path}: no section {PLAN_TITLE!r}")
-    rules = []
-    names = []
-    for index in range(start + 2, len(lines)):
-        line = lines[index]
-        if re.fullmatch(r"=+( +=+)*", line.strip()):
-            rules.append(index)
-            if len(rules) == 3:
-                break
+    for index in range(len(lines) - 1):
+        if not re.fullmatch(r"=+", lines[index + 1].strip()) or not lines[index].strip():
             continue
-        if len(rules) == 2 and line.strip():
-            cell = re.split(r"\s{2,}", line.strip())[0]
-            if line.startswith(" "):
-                continue
-            names += expand_name(cell, f"{path}:{index + 1}")
-    if len(rules) != 3 or not names:
+        if start is not None:
+            return start, index
+        if re.fullmatch(r"\d+ " + title, lines[index].strip()):
+            start = index + 2
+    return (start, len(lines)) if start is not None else None
+
+
+def read_plan(path):
+    """Cover point names from every simple table of the plan's cover point section."""
+    lines = open(path, encoding="utf-8").read().split("\n")
+    span = section_span(lines, PLAN_TITLE)
+    if span is None:
+        raise CoverageError(f"{path}: no section {PLAN_TITLE!r}")
+    names = []
+    tables = 0
+    rules = []
+    for index in range(*span):
+        line = lines[index]
+        if re.fullmatch(r"=+( +=+)+", line.strip()):
+            rules.append(line)
+            if len(rules) == 3:
+                tables += 1
+                rules = []
+            continue
+        if len(rules) != 2 or not line.strip() or line.startswith(" "):
+            continue
+        # first column, as wide as its rule
+        width = len(rules[0].split()[0])
+        names += expand_name(line[:width].strip(), f"{path}:{index + 1}")
+    if rules or not tables or not names:
         raise CoverageError(f"{path}: unparsed cover point table")
     return names
+
+
+def plan_count(name, cover, labels):
+    """Hits of a plan name: a port checker label, module.label, or a label unique to one module."""
+    if "." in name or name in cover:
+        return cover.get(name)
+    modules = labels.get(name, [])
+    if len(modules) > 1:
+        raise CoverageError(f"cover point {name} is a label of {', '.join(modules)}: name it as module.label")
+    return cover.get(f"{modules[0]}.{name}") if modules else None
 
 
 # ----------------------------------------------------------------------------
@@ -167,25 +193,105 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def rtl_points(points):
+    """Line and branch points of rtl/ and cover properties, each summed over instances."""
+    code = collections.defaultdict(int)
+    user = collections.defaultdict(int)
+    for fields, count in points:
+        path = fields["f"]
+        kind = fields["t"]
+        if kind == "user" or fields.get("page", "").startswith("v_user"):
+            module = fields.get("page", "").split("/")[-1]
+            user[(module, fields.get("o", ""), path, fields["l"])] += count
+            continue
+        if not path.startswith("rtl/") or kind not in ("line", "branch"):
+            continue
+        code[(path, int(fields["l"]), fields.get("n", ""), kind, fields.get("o", ""))] += count
+    return code, user
+
+
+def cover_properties(user):
+    """Cover properties by label. Those of the port checker carry the plan's names,
+    and the others are named module.label."""
+    cover = collections.defaultdict(int)
+    labels = collections.defaultdict(set)
+    for (module, label, path, line), count in user.items():
+        # a parameterized module is named NAME__PARAMETERS
+        module = module.split("__")[0]
+        name = label or f"{path}:{line}"
+        if module != PLAN_CHECKER:
+            labels[name].add(module)
+            name = f"{module}.{name}"
+        cover[name] += count
+    return cover, {name: sorted(modules) for name, modules in labels.items()}
+
+
+def source_text(sources, path, line):
+    if path not in sources:
+        sources[path] = open(path, encoding="utf-8").read().split("\n")
+    return sources[path][line - 1].strip() if line - 1 < len(sources[path]) else ""
+
+
+def compare(options):
+    """Points that the extra data reaches and the merged data does not."""
+    try:
+        base_code, base_user = rtl_points(read_data(options.merged))
+        extra_points = []
+        for path in options.extra:
+            extra_points += read_data(path)
+        extra_code, extra_user = rtl_points(extra_points)
+    except (CoverageError, OSError) as error:
+        print(f"coverage: {error}")
+        return 1
+    sources = {}
+    only = []
+    for key, count in sorted(extra_code.items()):
+        path, line, column, kind, comment = key
+        if count > 0 and base_code.get(key, 0) == 0:
+            only.append(f"{path}:{line} {kind} {comment}  {source_text(sources, path, line)}")
+    base_cover, _ = cover_properties(base_user)
+    extra_cover, _ = cover_properties(extra_user)
+    cover_only = sorted(name for name, count in extra_cover.items() if count > 0 and base_cover.get(name, 0) == 0)
+    os.makedirs(options.out, exist_ok=True)
+    report = [f"points reached only by {' '.join(options.extra)}: {len(only)} line and branch, "
+              f"{len(cover_only)} cover properties"]
+    report += only + [f"cover {name}" for name in cover_only]
+    with open(os.path.join(options.out, "compare.txt"), "w", encoding="utf-8") as out:
+        out.write("\n".join(report) + "\n")
+    missing = sum(1 for key in extra_code if key not in base_code)
+    print("\n".join(report))
+    if missing:
+        print(f"coverage: {missing} points of the extra data are not in the merged data")
+        return 1
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--merged", required=True, help="merged coverage data")
-    parser.add_argument("--data", required=True, help="folder of the data of each run")
-    parser.add_argument("--tests", required=True, help="tests that must have left data")
+    parser.add_argument("--data", help="folder of the data of each run")
+    parser.add_argument("--tests", default="", help="tests that must have left data")
+    parser.add_argument("--all-tests", default="", help="every Verilator test; those not counted need a reason")
     parser.add_argument("--known", default="", help="known failing tests, whose data may be missing")
-    parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--plan", required=True)
+    parser.add_argument("--exclusions")
+    parser.add_argument("--plan")
     parser.add_argument("--out", required=True)
     parser.add_argument("--min-line", type=float, default=90.0)
     parser.add_argument("--min-branch", type=float, default=90.0)
+    parser.add_argument("--extra", nargs="+", help="compare these data files with the merged data only")
     options = parser.parse_args()
+    if options.extra:
+        return compare(options)
+    if not (options.data and options.exclusions and options.plan):
+        parser.error("--data, --exclusions and --plan are needed for a report")
 
     failures = []
     try:
         exclusions = read_exclusions(options.exclusions)
         plan = read_plan(options.plan)
         known = set(options.known.split())
-        for test in options.tests.split():
+        counted = options.tests.split()
+        for test in counted:
             files = glob.glob(os.path.join(options.data, f"{test}.dat"))
             files += glob.glob(os.path.join(options.data, f"{test}.*.dat"))
             if not files:
@@ -200,64 +306,53 @@ def main():
         print(f"coverage: {error}")
         return 1
 
-    # Points of the RTL, summed over instances and runs
-    code = collections.defaultdict(int)
-    user = collections.defaultdict(int)
-    sources = {}
-    for fields, count in points:
-        path = fields["f"]
-        kind = fields["t"]
-        if kind == "user" or fields.get("page", "").startswith("v_user"):
-            module = fields.get("page", "").split("/")[-1]
-            user[(module, fields.get("o", ""), path, fields["l"])] += count
+    # Tests left out, each with its reason
+    test_rules = [rule for rule in exclusions if rule.kind == "test"]
+    point_rules = [rule for rule in exclusions if rule.kind != "test"]
+    left_out = []
+    for test in options.all_tests.split():
+        if test in counted:
             continue
-        if not path.startswith("rtl/") or kind not in ("line", "branch"):
-            continue
-        key = (path, int(fields["l"]), fields.get("n", ""), kind, fields.get("o", ""))
-        code[key] += count
-        sources.setdefault(path, None)
-
-    for path in sources:
-        try:
-            sources[path] = open(path, encoding="utf-8").read().split("\n")
-        except OSError as error:
-            print(f"coverage: {error}")
-            return 1
-
-    totals = collections.defaultdict(lambda: [0, 0, 0, 0])
-    excluded = []
-    missed = collections.defaultdict(list)
-    for (path, line, column, kind, comment), count in sorted(code.items()):
-        text = sources[path][line - 1] if line - 1 < len(sources[path]) else ""
-        rule = next((rule for rule in exclusions if rule.matches(path, kind, text)), None)
+        rule = next((rule for rule in test_rules if fnmatch.fnmatch(test, rule.path)), None)
         if rule:
             rule.used += 1
-            excluded.append(f"{path}:{line} {kind} {comment}: {rule.reason}")
-            continue
-        unit = unit_of(path)
-        slot = 0 if kind == "line" else 2
-        totals[unit][slot + 1] += 1
-        if count > 0:
-            totals[unit][slot] += 1
+            left_out.append((test, rule.reason))
         else:
-            missed[unit].append(f"{path}:{line} {kind} {comment}  {text.strip()}")
+            failures.append(f"test {test} is left out with no reason in {options.exclusions}")
 
-    for rule in exclusions:
-        if not rule.used:
-            failures.append(f"exclusion {rule.origin} matches no coverage point")
-
+    code, user = rtl_points(points)
     if not code:
         print("coverage: no RTL points in the data")
         return 1
 
-    # Cover properties by label, summed over instances. Those of the port
-    # checker carry the plan's names; others are named by their module.
-    cover = collections.defaultdict(int)
-    for (module, label, path, line), count in user.items():
-        name = label or f"{path}:{line}"
-        if module != PLAN_CHECKER:
-            name = f"{module}.{name}"
-        cover[name] += count
+    sources = {}
+    totals = collections.defaultdict(lambda: [0, 0, 0, 0])
+    excluded = []
+    missed = collections.defaultdict(list)
+    try:
+        for (path, line, column, kind, comment), count in sorted(code.items()):
+            text = source_text(sources, path, line)
+            rule = next((rule for rule in point_rules if rule.matches(path, kind, text)), None)
+            if rule:
+                rule.used += 1
+                excluded.append(f"{path}:{line} {kind} {comment}: {rule.reason}")
+                continue
+            unit = unit_of(path)
+            slot = 0 if kind == "line" else 2
+            totals[unit][slot + 1] += 1
+            if count > 0:
+                totals[unit][slot] += 1
+            else:
+                missed[unit].append(f"{path}:{line} {kind} {comment}  {text}")
+    except OSError as error:
+        print(f"coverage: {error}")
+        return 1
+
+    for rule in exclusions:
+        if not rule.used:
+            failures.append(f"exclusion {rule.origin} matches no {'test' if rule.kind == 'test' else 'coverage point'}")
+
+    cover, labels = cover_properties(user)
 
     os.makedirs(options.out, exist_ok=True)
     report = []
@@ -272,16 +367,38 @@ def main():
     branch_percent = percent(overall[2], overall[3])
     report.append(f"{'overall':<8} {overall[0]:>7}/{overall[1]:<7} {line_percent:>6.1f}%"
                   f"   {overall[2]:>7}/{overall[3]:<7} {branch_percent:>6.1f}%")
+
+    # Cover points of the plan
     report.append("")
+    hit_count = 0
     for name in plan:
-        state = "hit" if cover.get(name, 0) > 0 else ("missed" if name in cover else "absent")
-        report.append(f"cover {name:<28} {state:<7} {cover.get(name, 0)}")
+        try:
+            count = plan_count(name, cover, labels)
+        except CoverageError as error:
+            failures.append(str(error))
+            count = None
+        state = "absent" if count is None else ("hit" if count > 0 else "missed")
+        hit_count += state == "hit"
+        report.append(f"cover {name:<36} {state:<7} {count or 0}")
         if state == "absent":
             failures.append(f"cover point {name} has no cover property in the data")
-    others = sorted(name for name in cover if name not in plan)
+        elif state == "missed":
+            failures.append(f"cover point {name} is hit by no run")
+    report.append(f"cover points of the plan: {hit_count} of {len(plan)} hit")
+    named = {name if "." in name or name in cover else f"{labels.get(name, ['?'])[0]}.{name}" for name in plan}
+    others = sorted(name for name in cover if name not in named)
     other_hit = sum(1 for name in others if cover[name] > 0)
     report.append(f"cover properties outside the plan: {other_hit} of {len(others)} hit")
+
+    # Exclusions, each with its reason
+    report.append("")
+    report.append(f"tests left out: {len(left_out)}")
+    for test, reason in left_out:
+        report.append(f"  {test}: {reason}")
     report.append(f"excluded points: {len(excluded)}")
+    for rule in point_rules:
+        shown = "*" if rule.text == "*" else f'"{rule.text}"'
+        report.append(f"  {rule.path} {shown} {rule.kind}, {rule.used} point(s): {rule.reason}")
 
     with open(os.path.join(options.out, "report.txt"), "w", encoding="utf-8") as out:
         out.write("\n".join(report) + "\n")
