@@ -12,7 +12,7 @@ const
   RRB_ENTRIES         : 2;
   RRB_GROUP           : 2;
   ANSWER_BOUND        : 8;
-  TIMER_MAX           : 15;
+  TIMER_MAX           : ANSWER_BOUND + 1;
 
   -- Rule switches (false brings back the failure each one fixes)
   HINT_WRITE_SEES_CLEAR   : true;
@@ -21,6 +21,7 @@ const
   PARK_ON_WRITING_DRAIN   : true;
   D1_RECHECKS_ENTRY       : true;
   RELEASED_LINE_HELD      : true;
+  BOUNDARY_HOLDS_OLDER    : true;
 
 type
   Line        : 0..LINE_COUNT-1;
@@ -83,6 +84,7 @@ type
     homeSnoop : SnoopId;
     replSlot  : boolean;
     released  : boolean;
+    inOpen    : boolean;
   end;
 
   InputKind   : enum {InNone, InStore, InSnoop, InLoad, InEvict, InFill};
@@ -100,6 +102,8 @@ var
   probeReq    : array [Line] of boolean;
   groupCount  : GroupCount;
   groupLimit  : GroupLimit;
+  snoopLimit  : SnoopCount;
+  sideLimit   : SideCount;
 
   -- pipe stages
   m0          : MaintOp;
@@ -241,6 +245,38 @@ begin
   return EntryCountOf() < RRB_ENTRIES & groupCount < groupLimit;
 end;
 
+-- A join that moves the pointer of an entry of an older group forward
+-- moves the entry into the open group and counts there
+function EntryRoom(l: Line; pointer: StoreId): boolean;
+begin
+  if rrb[l].valid then
+    return EntryJoinable(l) &
+           (rrb[l].inOpen | pointer <= rrb[l].pointer | groupCount < groupLimit);
+  end;
+  return EntryFree();
+end;
+
+-- Marked and not yet written
+function OlderThanOpenBoundary(s: StoreCount): boolean;
+begin
+  for t: StoreId do
+    if s < t & store[t].boundary then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+function AfterEveryPointer(s: StoreId): boolean;
+begin
+  for l: Line do
+    if rrb[l].valid & !(rrb[l].pointer < s) then
+      return false;
+    end;
+  end;
+  return true;
+end;
+
 -- A released snoop is answered when it leaves m3, and its entry goes in m2
 function ReleasedPending(): boolean;
 begin
@@ -296,7 +332,7 @@ var
 begin
   l := store[s].line;
   return OlderIncomplete(s) & !store[s].boundary & AboveIncomplete(l, s) &
-         (EntryJoinable(l) | (!rrb[l].valid & EntryFree()));
+         !(BOUNDARY_HOLDS_OLDER & OlderThanOpenBoundary(s)) & EntryRoom(l, s - 1);
 end;
 
 function Pickable(s: StoreId): boolean;
@@ -409,14 +445,14 @@ begin
   case InStore:
     return storesUsed < STORE_COUNT;
   case InSnoop:
-    return snoopsUsed < SNOOP_COUNT & !SnoopOutstanding(l) &
+    return snoopsUsed < snoopLimit & !SnoopOutstanding(l) &
            mshr[l] != MshrFill & mshr[l] != MshrPipe;
   case InFill:
     return mshr[l] = MshrWaiting & !SnoopOutstanding(l);
   case InLoad:
-    return sidesUsed < SIDE_COUNT & groupLimit = RRB_GROUP;
+    return sidesUsed < sideLimit;
   case InEvict:
-    return sidesUsed < SIDE_COUNT & groupLimit = RRB_GROUP & Present(l);
+    return sidesUsed < sideLimit & Present(l);
   end;
   return false;
 end;
@@ -431,6 +467,7 @@ begin
   undefine rrb[l].homeSnoop;
   rrb[l].replSlot := false;
   rrb[l].released := false;
+  undefine rrb[l].inOpen;
 end;
 
 procedure ClearHints(l: Line);
@@ -481,6 +518,11 @@ begin
     cover "operation joins an existing entry" true;
     if rrb[l].pointer < pointer then
       rrb[l].pointer := pointer;
+      if !rrb[l].inOpen then
+        assert "group overflow" groupCount < groupLimit;
+        groupCount := groupCount + 1;
+        rrb[l].inOpen := true;
+      end;
     end;
     rrb[l].isStore := rrb[l].isStore | isStore;
   else
@@ -488,6 +530,7 @@ begin
     assert "group overflow" groupCount < groupLimit;
     groupCount := groupCount + 1;
     rrb[l].valid := true;
+    rrb[l].inOpen := true;
     rrb[l].isStore := isStore;
     rrb[l].pointer := pointer;
     rrb[l].way := w;
@@ -543,6 +586,7 @@ var
   s          : StoreId;
   n          : SnoopId;
   chosen     : boolean;
+  marked     : boolean;
   releases   : SnoopCount;
   snapState  : array [Way] of CacheState;
   snapTag    : array [Way] of Line;
@@ -652,7 +696,11 @@ begin
       end;
       ClearHints(l);
     end;
+    undefine snoop[n].unique;
     m3 := oldM2;
+    undefine m3.line;
+    undefine m3.way;
+    undefine m3.hit;
   case MaintVictim:
     l := oldM2.line;
     w := oldM2.way;
@@ -672,6 +720,7 @@ begin
     cacheTag[w] := l;
     SetHints(l, w);
     m3 := oldM2;
+    undefine m3.way;
   case MaintProbe:
     l := oldM2.line;
     if Owned(l) then
@@ -691,8 +740,10 @@ begin
     w := oldD1.way;
     drainWrite := cacheState[w] = CacheE | cacheState[w] = CacheM;
     if drainWrite & oldD1.bypass & D1_RECHECKS_ENTRY then
-      if rrb[drainLine].valid then
-        drainRetry := !EntryJoinable(drainLine);
+      if BOUNDARY_HOLDS_OLDER & OlderThanOpenBoundary(s) then
+        drainRetry := true;
+      elsif rrb[drainLine].valid then
+        drainRetry := !EntryRoom(drainLine, s - 1);
         cover "drain retried on a held entry" drainRetry;
       else
         drainRetry := !EntryFree();
@@ -771,14 +822,10 @@ begin
   -- d2: completion reported
   if oldD2.valid then
     s := oldD2.store;
-    if store[s].boundary then
-      groupCount := 0;
-    end;
     store[s].state := StDone;
     undefine store[s].line;
     store[s].hint := false;
     undefine store[s].hintWay;
-    store[s].boundary := false;
   end;
   ClearDrain(d2);
 
@@ -793,6 +840,10 @@ begin
       cacheState[w] := CacheM;
       writtenLine[l][s] := OlderIncomplete(s);
       store[s].state := StWritten;
+      store[s].boundary := false;
+      undefine store[s].line;
+      store[s].hint := false;
+      undefine store[s].hintWay;
       if oldD1.bypass then
         cover "store drains past an older store" true;
         MakeEntry(l, w, s - 1, true);
@@ -933,15 +984,22 @@ begin
     end;
   end;
 
-  -- a store that would need a new entry while the group is full becomes
-  -- the boundary
+  -- boundary of the full group, and the next group opens at once
+  marked := false;
   if groupCount = groupLimit then
     for x: StoreId do
-      if store[x].state = StWaiting & OlderIncomplete(x) & !store[x].boundary then
-        if AboveIncomplete(store[x].line, x) & !rrb[store[x].line].valid then
-          if !exists y: StoreId do store[y].boundary end then
-            cover "store marked as a release boundary" true;
-            store[x].boundary := true;
+      if !marked & store[x].state = StWaiting & !store[x].boundary & OlderIncomplete(x) then
+        if AboveIncomplete(store[x].line, x) & AfterEveryPointer(x) &
+           !OlderThanOpenBoundary(x) then
+          cover "store marked as a release boundary" true;
+          cover "boundary marked while an older group is live" EntryCountOf() > 0;
+          store[x].boundary := true;
+          marked := true;
+          groupCount := 0;
+          for y: Line do
+            if rrb[y].valid then
+              rrb[y].inOpen := false;
+            end;
           end;
         end;
       end;
@@ -987,8 +1045,7 @@ begin
     -- the start of the cycle.
     if (exists x: Way do snapState[x] != CacheI & snapTag[x] = l end) &
        (exists x: StoreId do StoreIncomplete(x) end) &
-       AboveIncomplete(l, storesUsed) &
-       (EntryJoinable(l) | (!rrb[l].valid & EntryFree())) &
+       AboveIncomplete(l, storesUsed) & EntryRoom(l, storesUsed - 1) &
        (!LOAD_ENTRY_INTERLOCK | !(SnoopHolds(oldM1, l) | SnoopHolds(oldM2, l) |
                                   VictimHolds(oldM1, l) | VictimHolds(oldM2, l))) then
       if !Present(l) then
@@ -1020,10 +1077,15 @@ end;
 -- Start state
 -- ============================================================================
 
-ruleset g: GroupLimit do
+-- Budgets of the three runs: release groups of 2 with two snoops, groups of 2
+-- with one snoop and a load completion or an eviction, and groups of 1 with
+-- two snoops
+ruleset setup: 0..2 do
 startstate "lines owned"
 begin
-  groupLimit := g;
+  groupLimit := (setup = 2 ? 1 : 2);
+  snoopLimit := (setup = 1 ? 1 : 2);
+  sideLimit := (setup = 1 ? 1 : 0);
   idle := false;
   for w: Way do
     cacheState[w] := CacheE;
