@@ -236,9 +236,13 @@ coverage-lock:
 # Protocol models
 # ----------------------------------------------------------------------------
 
-MODELS       ?= $(wildcard dv/murphi/*.m)
-MODEL_CFLAGS := -std=gnu11 -O2 -mcx16
-MODEL_LIMIT  := 300
+# Each model must finish within MODEL_LIMIT seconds on MODEL_THREADS threads.
+# States are stored unpacked, which is faster and takes under a gigabyte.
+MODELS        ?= $(wildcard dv/murphi/*.m)
+MODEL_THREADS ?= 2
+MODEL_FLAGS   := --threads $(MODEL_THREADS) --pack-state off
+MODEL_CFLAGS  := -std=gnu11 -O2 -mcx16
+MODEL_LIMIT   := 300
 
 model: $(patsubst dv/murphi/%.m,model-%,$(MODELS))
 	@if [ -z "$(MODELS)" ]; then echo "model: no model in dv/murphi/"; exit 1; fi
@@ -247,9 +251,9 @@ model: $(patsubst dv/murphi/%.m,model-%,$(MODELS))
 model-%: dv/murphi/%.m
 	@mkdir -p $(BUILD)/model
 	@echo "model: $<"
-	rumur --output $(BUILD)/model/$*.c $<
+	rumur $(MODEL_FLAGS) --output $(BUILD)/model/$*.c $<
 	cc $(MODEL_CFLAGS) -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
-	timeout $(MODEL_LIMIT) $(BUILD)/model/$*
+	TIMEFORMAT="model: $* took %R s, %U s user"; time timeout $(MODEL_LIMIT) $(BUILD)/model/$*
 
 # ----------------------------------------------------------------------------
 # Housekeeping

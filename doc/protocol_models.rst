@@ -136,16 +136,21 @@ The model has 2 agents, 3 lines, programs of up to 4 operations, 2 RRB
 entries an agent and data values 0 to 2. It leaves out the following:
 
 * AMO, LR and SC, FENCE.TSO, device accesses and error fills.
-* Core flush (decisions rule 3), mode changes (rule 4) and release groups
-  (rule 5). The pipe model covers release groups.
+* Core flush (decisions rule 3) and mode changes (rule 4).
+* Release groups. No program makes more than two entries in one agent, and
+  no operation completes past an older store after the second, so a group of
+  GRF_RRB_GROUP (two) entries never fills with work behind it and no
+  boundary would ever be marked. The pipe model covers release groups.
 * Coalescing in the SB and the sizes of the SQ, SB, MSHRs and write-back
   buffer. The buffer has one entry a line, which is all that three lines
   need.
-* Victim choice. An eviction is voluntary, one an agent in each run, and
+* Victim choice. An eviction is voluntary, one in each run by either agent, and
   parks in the replacement slot of any entry of its line without the MSHR
   conditions or the withdrawal of architecture rule 3. Only the fills of
   test 5 park, only fills for loads, and the withdrawal takes no time.
-* Credits and the CompAck timeout. CompAck is sent at any time after the fill.
+* Credits and the CompAck timeout. CompAck is sent in the step that installs
+  the fill. The home takes it from the channel at any later time, which
+  covers every later send, so no behaviour at the home is lost.
 * A full RRB, which no program reaches with 2 entries.
 
 3 Pipe model
@@ -201,8 +206,9 @@ Input                  Effect                                               Budg
 =====================  ===================================================  ==========
 store commits          new SB entry, hint from the state flops at the       3
                        start of the cycle
-snoop arrives          SnpShared or SnpUnique into the snoop queue, never   2
-                       while a snoop or a fill of the line is outstanding
+snoop arrives          SnpShared or SnpUnique into the snoop queue, never   2, or 1
+                       while a snoop or a fill of the line is outstanding   with a load
+                                                                            or eviction
 fill arrives           answer to an ownership request, never while a        no limit
                        snoop of the line is outstanding
 load completes         load entry for a line, under the same conditions     1, shared
@@ -211,12 +217,38 @@ load completes         load entry for a line, under the same conditions     1, s
 eviction requested     victim for a present line                            as above
 =====================  ===================================================  ==========
 
-All three lines start in E, one a way. The model has two start states. One has
-release groups of 2 entries. The other has groups of 1 entry and no load or
-eviction, which makes release boundaries reachable while the state space
-stays small.
+All three lines start in E, one a way. The model has three start states,
+whose budgets are listed below. Groups of 1 entry make release boundaries
+reachable with stores alone.
 
-3.3 Sizes and limits
+=====  ============  ======  =====================
+Start  Release       Snoops  Load completion or
+       group size            eviction
+=====  ============  ======  =====================
+0      2             2       none
+1      2             1       1
+2      1             2       none
+=====  ============  ======  =====================
+
+3.3 Release groups
+------------------
+
+Release groups follow the memory model specification, section 3.5. An entry
+records whether it belongs to the open group. A new entry joins the open group
+and counts there, and so does an entry of an older group whose pointer a join
+moves forward. When the open group is full, the oldest SB entry that would
+drain past an older incomplete store, whose SSN is after every live pointer
+and which is not older than an open boundary, is marked as the boundary. The
+next group opens in the same cycle, so the group count returns to zero when
+the boundary is marked, not when it completes. A boundary drains only in
+order and only while no released request is unanswered, and it stops being
+open when it is written in d1. While a boundary is open, an older SB entry
+never drains out of order, and an out-of-order drain in d1 that has become
+older than an open boundary is retried in order (switch
+BOUNDARY_HOLDS_OLDER). Loads are always younger than every store of the
+model, so the boundary rule never holds one back.
+
+3.4 Sizes and limits
 --------------------
 
 The model has 1 set of 3 ways, 3 lines, 3 stores, 2 snoops, 2 RRB entries and
@@ -230,6 +262,18 @@ release groups of 1 and 2. It leaves out the following:
 * Victim choice on a miss. Evictions are requested by the environment.
 * A load completion and an eviction in the same run. No failure of section 5
   needs both.
+* A load completion or an eviction together with two snoops. Runs with two
+  snoops make entries with stores alone, so two parked snoops released by one
+  write are still searched, but a SnpUnique parked on a load entry is never
+  released together with a second snoop, and a parked victim never shares a
+  release with two snoops. This cut took the search from 5.0 million states
+  to 1.1 million (section 4.2). With these budgets the 7-cycle worst case of
+  section 4.1 is no longer reached.
+* More than one open boundary, and a join that moves an entry of an older
+  group into the open group. Three stores and one load completion cannot
+  fill a second group, so design review finding DR-25 (an older store that
+  joins the newer group, so that one write releases two groups) needs four
+  stores with groups of 1 and is not reached by this model.
 
 4 Properties and results
 ========================
@@ -266,7 +310,10 @@ Every state can reach the end of its program            yes
 
 The message model also checks progress as a rumur liveness property. From
 every state, the end of both programs with every channel and buffer empty must
-be reachable. The pipe model has no cycle other than an idle clock once its
+be reachable. rumur proves it in a pass after the search, on one thread.
+Setting the switch CHECK_PROGRESS to false leaves the property out for a
+quick run, which still reports a stuck state as a deadlock but not a cycle
+of states from which the end cannot be reached. The pipe model has no cycle other than an idle clock once its
 budgets are spent, so it reports as a deadlock any state that no clock or
 input can change, except the final one.
 
@@ -275,35 +322,44 @@ entry's pointer is written (its d1) and is read in the cycle in which the
 snoop response leaves (m3). With the rules of section 5, a released snoop
 that finds m0 free answers 6 cycles after that write. The worst case is 7
 cycles, when a recirculated snoop or a second snoop released by the same
-store takes m0 first. A run with the bound set to 7 passes, and one with the
-bound set to 6 fails.
+store takes m0 first. A run with the bound set to 7 passed, and one with the
+bound set to 6 failed, before the cut of section 3.4. With the cut, a run
+with the bound set to 6 also passes (1,094,576 states), so the worst case
+searched now is 6 cycles. A run of the uncut budgets with the bound set to 6
+was stopped without a result after 1.35 million of its 4.65 million states.
 
 4.2 Results
 -----------
 
-The results with the park limit are listed below. Both models were built by
-``make model`` and run with 8 threads on a shared machine whose load average
-was between 35 and 55. Under that load ``make model`` stopped each of them at
-its 300 s limit, so the same binaries were run again by hand without the
-limit, and the table gives those runs. The CPU time is the figure to compare
-between runs. The message model spends most of its time in the liveness pass,
-which rumur runs on one thread after the search.
+Both models now follow the release-group rule of the memory model
+specification, section 3.5, and pass. The results are listed below. They were
+built with ``make model``, which runs rumur's verifier on 2 threads
+(``MODEL_THREADS``) with states stored unpacked, on a shared machine whose
+load average was between 30 and 45. The user CPU time is the figure to
+compare between runs, because the wall time under that load was two to three
+times the CPU time.
 
 =======  ==========  ============  ========  ========  ============================
 Model    States      Rules fired   Wall      CPU       Result
 =======  ==========  ============  ========  ========  ============================
-Message  3,048,109   14,959,171    1163 s    482 s     no error, 19 covers reached
-Pipe     5,131,320   12,761,996    448 s     414 s     no error, 17 covers reached
+Message  790,826     3,659,457     388 s     122 s     no error, 19 covers reached
+Pipe     1,094,576   2,336,374     162 s     74 s      no error, 18 covers reached
 =======  ==========  ============  ========  ========  ============================
 
-Before the park limit, on a quieter machine, the message model searched
-2,297,547 states in 178 s (326 s CPU) and the pipe model 5,130,904 states in
-62 s (429 s CPU). Test 5 adds about a third to the message model, so its run
-under ``make model`` is expected near 260 s when the machine is not loaded,
-which has not been measured. Test 5 alone, with the park limit and 4
-threads, searches 750,562 states in 90 s.
+The message model was run from a binary built with the flags of ``make model``
+and its progress property, and its liveness pass took most of the wall time.
+Before this work the message model searched 3,048,109 states in 482 s of CPU
+and the pipe model 5,131,320 states in 414 s, both with 8 threads and packed
+states. The message model lost three quarters of its states when CompAck was
+sent with the install and evictions were limited to one a run (section 2.5).
+The pipe model lost four fifths when runs with a load or an eviction were
+limited to one snoop (section 3.4). The release-group rule itself changed
+little, and the old budgets searched 4,996,930 states with it.
 
-Each rule of section 5 was also checked by a run with only its switch set to
+The switch runs below were made before the release-group rule and the cuts,
+and have not been repeated.
+
+Each rule of section 5 was checked by a run with only its switch set to
 false. The results are listed below. Every such run fails, and the trace it
 prints is the case of section 5. The number of states searched before the
 failure varies from run to run with the order in which the threads work.
@@ -436,12 +492,9 @@ settle are listed below. Each is a rule of the specification.
   cycle after the older store's completion report.
 * m1 and d1 both see the m2 update of the same cycle.
 * A recirculated snoop goes to m0 ahead of released snoops.
-* Release groups (decisions rule 5) are counted as follows. Each new entry
-  adds one to the open group. While the group is full, the oldest SB entry
-  that would need a new entry is the boundary and drains only in order, after
-  every released request has been answered. The group count returns to zero
-  when the boundary's completion is reported. Joins to an existing entry do
-  not count.
+* Release groups are counted as section 3.3 describes. The boundary is the
+  oldest SB entry that qualifies in the cycle the group is full, and one
+  boundary at most is marked a cycle.
 * An SB entry without a hint asks for an ownership probe through the
   maintenance pipe. A fill reuses the way of its line if the line is present
   and otherwise takes a free way that no fill in flight has taken.
@@ -450,7 +503,9 @@ settle are listed below. Each is a rule of the specification.
 =========
 
 ``make model`` builds each model into ``build/``, compiles the C output with
-``-O2 -mcx16`` and runs it with rumur's default deadlock detection. Both
+``-O2 -mcx16`` and runs it on ``MODEL_THREADS`` threads (2 by default) with
+rumur's default deadlock detection, under a limit of 300 s of wall time. On a
+heavily loaded machine the message model can reach that limit (section 4.2). Both
 models toggle a ghost bit in their final state, so that only a state with work
 left can count as a deadlock. A model passes when rumur reports no error, every
 cover point is reached and the verifier exits with status 0. To see a

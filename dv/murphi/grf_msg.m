@@ -20,6 +20,11 @@ const
   HOME_TAKES_WRITEBACK    : true;
   PARK_LIMITED            : true;
 
+  -- The progress property needs rumur's liveness pass, which runs on one
+  -- thread after the search. Set it to false for a quick run, which still
+  -- reports deadlocks.
+  CHECK_PROGRESS          : true;
+
 type
   Agent       : 0..AGENT_COUNT-1;
   Line        : 0..LINE_COUNT-1;
@@ -34,7 +39,7 @@ type
   OpKind      : enum {OpNop, OpLoad, OpStore, OpFence};
   OpState     : enum {OpWaiting, OpPerformed, OpDone};
   WbState     : enum {WbNone, WbQueued, WbTracked};
-  MshrState   : enum {MshrIdle, MshrShared, MshrUnique, MshrAck};
+  MshrState   : enum {MshrIdle, MshrShared, MshrUnique};
   SnoopKind   : enum {SnpNone, SnpShared, SnpUnique};
   ReqKind     : enum {ReqNone, ReqShared, ReqUnique};
   RspKind     : enum {RspNone, RspInvalid, RspShared, RspInvalidData,
@@ -75,7 +80,6 @@ type
     mshr      : array [Line] of MshrState;
     wb        : array [Line] of WbEntry;
     rrb       : array [Line] of RrbEntry;
-    evictions : EvictCount;
     fillOn    : array [Line] of LineSlot;
     parkSpent : array [Line] of boolean;
   end;
@@ -125,6 +129,7 @@ var
   wbAck     : array [Agent] of array [Line] of boolean;
 
   latest    : array [Line] of Value;
+  evictions : EvictCount;
   idle      : boolean;
 
 -- ============================================================================
@@ -616,6 +621,7 @@ ruleset t: Test do
   startstate "litmus"
   begin
     test := t;
+    evictions := 0;
     idle := false;
     for a: Agent do
       for i: OpIndex do
@@ -626,7 +632,6 @@ ruleset t: Test do
         undefine agent[a].op[i].rdata;
         undefine agent[a].op[i].lost;
       end;
-      agent[a].evictions := 0;
       for l: Line do
         agent[a].cache[l].state := CacheI;
         undefine agent[a].cache[l].data;
@@ -705,9 +710,7 @@ ruleset t: Test do
       -- Store buffering with fences, each load entry pinning the way that
       -- the other core's fill evicts. Voluntary evictions are left out to
       -- keep the search small.
-      for a: Agent do
-        agent[a].evictions := EVICTIONS;
-      end;
+      evictions := EVICTIONS;
       SetOp(0, 0, OpStore, 0, 1);
       SetFence(0, 1);
       SetOp(0, 2, OpLoad, 2, 0);
@@ -847,8 +850,13 @@ ruleset a: Agent do
       assert "fill carries stale data" fill[a][l].data = latest[l];
       agent[a].cache[l].state := fill[a][l].grant;
       agent[a].cache[l].data := fill[a][l].data;
-      agent[a].mshr[l] := MshrAck;
       agent[a].parkSpent[l] := false;
+
+      -- CompAck leaves with the install. The home takes it from the channel
+      -- at any later time, which covers every later send.
+      assert "CompAck slot in use" !compAck[a][l];
+      compAck[a][l] := true;
+      agent[a].mshr[l] := MshrIdle;
       fill[a][l].valid := false;
       undefine fill[a][l].grant;
       undefine fill[a][l].data;
@@ -883,22 +891,13 @@ ruleset a: Agent do
       agent[a].parkSpent[l] := true;
     end;
 
-    rule "send CompAck"
-      agent[a].mshr[l] = MshrAck
-    ==>
-    begin
-      assert "CompAck slot in use" !compAck[a][l];
-      compAck[a][l] := true;
-      agent[a].mshr[l] := MshrIdle;
-    end;
-
     rule "evict"
-      agent[a].evictions < EVICTIONS &
+      evictions < EVICTIONS &
       agent[a].cache[l].state != CacheI & agent[a].mshr[l] = MshrIdle &
       !(agent[a].rrb[l].valid & agent[a].rrb[l].replSlot)
     ==>
     begin
-      agent[a].evictions := agent[a].evictions + 1;
+      evictions := evictions + 1;
       if agent[a].rrb[l].valid then
         cover "eviction parks in the replacement slot" true;
         agent[a].rrb[l].replSlot := true;
@@ -937,7 +936,7 @@ ruleset a: Agent do
     begin
       kind := snp[a][l];
       snp[a][l] := SnpNone;
-      if agent[a].mshr[l] = MshrAck | fill[a][l].valid then
+      if fill[a][l].valid then
         error "snoop before CompAck";
       end;
       if agent[a].rrb[l].valid & (kind = SnpUnique | agent[a].rrb[l].isStore) then
@@ -1151,4 +1150,4 @@ invariant "own store read back"
   (test = 4 & LoadsDone(0)) -> agent[0].op[3].rdata = 1;
 
 liveness "work completes"
-  AllDone();
+  !CHECK_PROGRESS | AllDone();
