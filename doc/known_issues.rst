@@ -28,10 +28,11 @@ The failing tests are listed below.
        section 5.2). The trace check of this test never runs, because the
        test stops on the missed target first.
    * - top-fig-lock-vlt
-     - The same run in the Verilator build did not finish within 35
-       minutes and was stopped, so it has no figure there. It is listed
-       because it runs the program that misses the target in the simulator.
-       make coverage leaves it out.
+     - The same program in the Verilator build. Its 640 rounds a mode take
+       about 11 minutes of CPU (about 1 s a round), and it ends in $fatal on
+       the missed target, which writes no coverage data. make coverage leaves
+       it out, and make coverage-lock runs it with 40 rounds (test plan,
+       section 6.1).
 
 1.2 Targets
 -----------
@@ -123,10 +124,12 @@ The weaknesses below are known and not fixed.
        drain passes its state check); top-rrb-p5 parks 4 cycles after the
        joining drain's d0, not in its d1.
    * - Protocol model run time
-     - On a loaded machine both models ran past the 300 s limit of make
-       model. Run without the limit, the message model took 482 s of CPU
-       (3,048,109 states) and the pipe model 414 s (5,131,320 states), with
-       no error. make model is outside CI.
+     - The message model takes 122 s of CPU and the pipe model 74 s (make
+       model, protocol models document, section 4.2), but on a machine with
+       a load average near 40 the message model's wall time (388 s) passed
+       the 300 s limit of make model. The pipe model's cut no longer reaches
+       the 7-cycle worst case of the parked-answer bound. make model is
+       outside CI.
    * - Coverage figures
      - Verilator places line points only in procedural blocks, and toggle
        coverage is not counted, so the line and branch figures are coarse.

@@ -264,12 +264,15 @@ P-6     top-rrb-p6, released snoop and in-order drains of its line
 4 Cover points
 ==============
 
-Each cover point is a ``cover property`` of the port checker
-``tb_grf_port_check``, labelled with its name, and ``make coverage`` reports
-it as hit or missed from the Verilator coverage data summed over every
-instance and run. The testbench also counts them itself and prints each as a
-``COVER`` line at the end of a run. A missed cover point is reported but does
-not fail ``make coverage``. The cover points are listed below.
+Each cover point is a ``cover property`` labelled with its name, either in
+the port checker ``tb_grf_port_check`` or in a unit checker of ``dv/sva``.
+A label used by more than one unit checker is named as ``module.label`` (for
+example ``grf_sb_sva.c_boundary``). ``make coverage`` reads the first column
+of every table of this section and reports each cover point as hit or missed
+from the Verilator coverage data summed over every instance and run. A cover
+point that no run hits fails ``make coverage``. The testbench also counts the
+port checker's cover points itself and prints each as a ``COVER`` line at the
+end of a run. The cover points are listed below.
 
 ===============================  =============================================================
 Cover point                      Event
@@ -501,7 +504,8 @@ The port events of the three runs (``+log``) and their traces must be
 identical, cycle for cycle.
 
 6 Coverage
-===
+==========
+
 ``make coverage`` runs the Verilator tests of the units (``NAME_vlt``) and
 every top-level Verilator test, merges their data with ``verilator_coverage``
 and reports line and branch coverage of ``rtl/`` for each unit and overall.
@@ -514,10 +518,12 @@ conditional operator. A point counts as hit when any instance in any run reached
 The goal is at least 90 % of line points and 90 % of branch points overall.
 The target fails below either figure, on a missing or unparsed data file of a
 test that is not known to fail, on a cover point of section 4 that has no
-cover property, and on an exclusion that matches no point.
+cover property or that no run hits, on a test left out without a reason, and
+on an exclusion that matches no point or test.
 
-Points left out are listed, each with its reason, in
-``dv/coverage/exclusions.tsv``. The report is written to
+Points and tests left out are listed, each with its reason, in
+``dv/coverage/exclusions.tsv``, and the report repeats every row with its
+reason and the number of points it matched. The report is written to
 ``build/coverage``. The files are listed below.
 
 ===================  ============================================================
@@ -528,7 +534,28 @@ uncovered.txt        Every point not hit, by unit, with its source line
 excluded.txt         Every point left out, with the reason
 annotated/           Sources annotated by ``verilator_coverage``
 merged.dat           Merged data of every run
+lock/compare.txt     Points that only the shortened lock hand-off reaches
 ===================  ============================================================
+
+6.1 Lock hand-off
+-----------------
+
+``top-fig-lock-vlt`` is the one Verilator test left out. It misses its
+snoop-squash target (Known Issues, section 1.1), and a Verilator run that ends
+in ``$fatal`` exits before it writes coverage data, so the run would add no
+points however fast it were. The run is not slow for any one reason. A run of
+40 rounds a mode took 42 s of CPU, 37.5 s with assertions off
+(``+verilator+noassert``) and 40 s without the trace, and 10 rounds took
+12.4 s, so the time grows in proportion to the rounds and the 640 rounds of
+the test take about 11 minutes of CPU before the load of a full run.
+
+``make coverage-lock`` checks that leaving it out loses nothing. It links the
+shared Verilator build with a runtime that writes the coverage data before a
+failed run exits (``dv/coverage/vlt_stop.cpp``), runs the test with
+``+rounds=40`` (``COVERAGE_LOCK_ROUNDS``), and lists every line and branch
+point and cover property that this run reaches and the merged data of the last
+``make coverage`` does not. It fails on any error other than the missed
+target.
 
 7 Invariants and proofs
 =======================
@@ -656,6 +683,26 @@ agent's own checker on m34 and the atomic unit's own checker on m35.
 units in 9 min 30 s with two jobs, and every row was killed. The once task of the
 snoop proof fails at step 6, in 12 s, when the m34 change is applied to its
 copy of ``grf_dpipe_mp``.
+
+7.1.6 Drawn faults
+^^^^^^^^^^^^^^^^^^
+
+The other rows of ``dv/mutants/mutants.tsv`` are one-line faults on lines drawn
+with ``shuf`` by ``dv/mutants/draw.py``, which gives each line a fault from a
+fixed list of operators, chosen by the seed. Thirty drawn rows must be live,
+spread across the units and half in control logic. Rows below the table's
+header and below a ``# draw seed`` line are drawn, and rows below any other
+comment are planted by hand, as m31 to m35 are. A row whose line is gone, or
+whose mutant does not build, is replaced by a ``# retired`` comment.
+
+A later draw (``make mutants-draw MUTANT_SEED=N``) counts the live drawn rows
+and draws only the lines needed to bring them back to 30. It needs a seed of
+its own, takes at least one line from ``MUTANT_DRAW_FILES`` (the release group
+logic of ``rtl/rrb`` and ``rtl/sb/grf_sb_drain.v``), gives each row to a unit
+with the fewest live rows and keeps half of the drawn rows in control logic.
+It prints the rows and writes them, under a ``# draw seed N`` line, only with
+``MUTANT_WRITE=1``. ``make mutants`` reports a row whose line is gone as
+retired, neither killed nor survived, and such a row does not fail the target.
 
 7.2 Proofs
 ----------
