@@ -348,6 +348,8 @@ Pipe     1,094,576   2,336,374     162 s     74 s      no error, 18 covers reach
 
 The message model was run from a binary built with the flags of ``make model``
 and its progress property, and its liveness pass took most of the wall time.
+With CHECK_PROGRESS set to false, ``make model`` searched the same 790,826
+states in 124 s (68 s of CPU) with no error.
 Before this work the message model searched 3,048,109 states in 482 s of CPU
 and the pipe model 5,131,320 states in 414 s, both with 8 threads and packed
 states. The message model lost three quarters of its states when CompAck was
