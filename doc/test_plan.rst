@@ -557,6 +557,13 @@ point and cover property that this run reaches and the merged data of the last
 ``make coverage`` does not. It fails on any error other than the missed
 target.
 
+It was run against the merged data of six counted tests only
+(``top-random2-vlt``, ``top-random4-vlt``, ``top-random-set-vlt``,
+``top-litmus-rrb-vlt``, ``top-directed-vlt`` and ``top-fig-wayreads-vlt``),
+because the full ``make coverage`` was not run. The 40 rounds took 68 s of CPU
+and reached no line or branch point and no cover property that those six did
+not, so the left-out test adds nothing to the counted runs.
+
 7 Invariants and proofs
 =======================
 
