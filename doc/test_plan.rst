@@ -700,13 +700,18 @@ fixed list of operators, chosen by the seed. Thirty drawn rows must be live,
 spread across the units and half in control logic. Rows below the table's
 header and below a ``# draw seed`` line are drawn, and rows below any other
 comment are planted by hand, as m31 to m35 are. A row whose line is gone, or
-whose mutant does not build, is replaced by a ``# retired`` comment.
+whose mutant does not build, is replaced by a ``# retired`` comment
+(``draw.py --retire``).
 
 A later draw (``make mutants-draw MUTANT_SEED=N``) counts the live drawn rows
 and draws only the lines needed to bring them back to 30. It needs a seed of
 its own, takes at least one line from ``MUTANT_DRAW_FILES`` (the release group
 logic of ``rtl/rrb`` and ``rtl/sb/grf_sb_drain.v``), gives each row to a unit
 with the fewest live rows and keeps half of the drawn rows in control logic.
+A dry run of the branch before the new release-group logic, with seed
+20270107, found 29 live drawn rows (14 in control logic) and proposed one
+row, m36, on ``rtl/sb/grf_sb_drain.v`` line 202 (control, ``bitand_to_or``).
+It was not written to the table.
 It prints the rows and writes them, under a ``# draw seed N`` line, only with
 ``MUTANT_WRITE=1``. ``make mutants`` reports a row whose line is gone as
 retired, neither killed nor survived, and such a row does not fail the target.
