@@ -65,9 +65,11 @@ lsu_ssn_next              8          out   SSN of the next store-type op
 ========================  =========  ====  =================================================
 
 Slot 0 takes index ``lsu_lq_tail`` and slot 1 the next index, modulo
-GRF_LQ_ENTRIES. The counts and indices are registered. They reflect a
-retirement of the previous cycle and a flush from the second cycle after it on
-(section 3.4). Every store-type op takes one SSN.
+GRF_LQ_ENTRIES. The counts and indices are registered. They reflect an
+allocation of the previous cycle, and a load retirement and a flush from the
+second cycle after it on (section 3.4). ``lsu_sq_free`` rises only once a
+store-type op has left the queue after its retirement. Every store-type op
+takes one SSN.
 
 3.2 Issue
 ---------
@@ -92,6 +94,11 @@ core_st_issue_size        2          in    GRF_SIZE_*
 core_st_issue_data        64         in    data, or AMO and SC operand, in the low bits
 core_st_issue_device      1          in    device attribute
 ========================  =========  ====  =================================================
+
+The unit registers the store issue port and acts on a store-type issue one
+cycle later, so the completion of a store or device store is given no earlier
+than the second cycle after its issue. Load issues are taken in their issue
+cycle.
 
 An access must stay within one aligned dword. One that crosses a dword
 boundary completes with GRF_EXC_MISALIGN and touches nothing. AMO, LR and SC
@@ -150,7 +157,10 @@ lsu_squash_valid          1          out   re-execute from a load (one-cycle pul
 lsu_squash_rob            8          out   its ROB tag
 ========================  =========  ====  =================================================
 
-Retirement of a store-type op commits it. A flush removes every allocated,
+Retirement of a store-type op commits it. The unit registers
+``core_retire_ld`` and frees the retired LQ entries one cycle later, which is
+why ``lsu_lq_free`` lags a load retirement by a cycle more than an
+allocation. A flush removes every allocated,
 unretired LQ and SQ entry whose ROB tag is at or younger than
 ``core_flush_rob``. The ROB tag is a 7-bit index and a wrap bit, so the core
 must hold at most 128 unretired ops. Any two live tags then differ by less
