@@ -484,18 +484,57 @@ module grf_sq (
   wire [N-1:0] alloc_onehot = {N{alloc_fire}} & tail_onehot;
 
   // --------------------------------------------------------------------------
+  // Issue register
+  // --------------------------------------------------------------------------
+
+  // The store issue port is registered and acted on one cycle later, which
+  // keeps the port off the completion, hint and grf_atom paths. An issue
+  // whose entry is gone by then (given in the apply cycle of a flush that
+  // removes it) is dropped.
+  reg issue_valid_q;
+  reg [IW-1:0] issue_idx_q;
+  reg [AW-1:0] issue_addr_q;
+  reg [1:0] issue_size_q;
+  reg [XW-1:0] issue_data_q;
+  reg issue_device_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_valid_q  <= 1'b0;
+      issue_idx_q    <= {IW{1'b0}};
+      issue_size_q   <= 2'b00;
+      issue_device_q <= 1'b0;
+    end else begin
+      issue_valid_q <= core_st_issue_valid;
+      if (core_st_issue_valid) begin
+        issue_idx_q    <= core_st_issue_sq_idx;
+        issue_size_q   <= core_st_issue_size;
+        issue_device_q <= core_st_issue_device;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (core_st_issue_valid) begin
+      issue_addr_q <= core_st_issue_addr;
+      issue_data_q <= core_st_issue_data;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Issue
   // --------------------------------------------------------------------------
 
-  wire issue_fire = core_st_issue_valid;
   wire [N-1:0] issue_onehot;
 
   generate
     for (entry = 0; entry < N; entry = entry + 1) begin : g_issue_decode
       localparam [IW-1:0] INDEX = entry;
-      assign issue_onehot[entry] = issue_fire & (core_st_issue_sq_idx == INDEX);
+      assign issue_onehot[entry] = issue_valid_q & entry_valid[entry] & (issue_idx_q == INDEX);
     end
   endgenerate
+
+  wire issue_fire = |issue_onehot;
 
   integer slot;
   reg [   2:0] issue_type;
@@ -524,10 +563,10 @@ module grf_sq (
 
   grf_sq_issue u_issue (
       .op_type  (issue_type),
-      .offset   (core_st_issue_addr[2:0]),
-      .size     (core_st_issue_size),
-      .data     (core_st_issue_data),
-      .device   (core_st_issue_device),
+      .offset   (issue_addr_q[2:0]),
+      .size     (issue_size_q),
+      .data     (issue_data_q),
+      .device   (issue_device_q),
       .mask     (issue_mask),
       .lanes    (issue_lanes),
       .exc      (issue_exc),
@@ -537,15 +576,32 @@ module grf_sq (
       .writes   (issue_writes)
   );
 
-  wire issue_cpl = issue_fire & issue_completes;
-  wire issue_lookup = issue_fire & issue_cacheable;
+  wire          issue_cpl = issue_fire & issue_completes;
+  wire          issue_lookup = issue_fire & issue_cacheable;
 
   // --------------------------------------------------------------------------
   // Commit into the SB, atomics and leaving
   // --------------------------------------------------------------------------
 
-  wire [SW-1:0] hold_distance = rrb_max_ptr - head_ssn;
-  wire cmt_hold = regs_mode_pending & ~(rrb_max_ptr_valid & ~hold_distance[SW-1]);
+  // The RRB's youngest pointer is taken a cycle late. While a mode change is
+  // pending no entry is made, and an entry whose pointer is at or after the
+  // head cannot be released before the head store is written, so a head that
+  // the old pointer lets through is still covered by the present one.
+  reg           max_ptr_valid_q;
+  reg  [SW-1:0] max_ptr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      max_ptr_valid_q <= 1'b0;
+      max_ptr_q       <= {SW{1'b0}};
+    end else begin
+      max_ptr_valid_q <= rrb_max_ptr_valid;
+      max_ptr_q       <= rrb_max_ptr;
+    end
+  end
+
+  wire [SW-1:0] hold_distance = max_ptr_q - head_ssn;
+  wire cmt_hold = regs_mode_pending & ~(max_ptr_valid_q & ~hold_distance[SW-1]);
   wire cmt_store = head_store & ~head_device & head_addr_valid & head_no_exc;
   wire cmt_marker = head_fence & head_marker;
 
@@ -638,13 +694,13 @@ module grf_sq (
       .clk            (clk),
       .rst_n          (rst_n),
       .regs_en_clkgate(regs_en_clkgate),
-      .issue_valid    (issue_fire),
+      .issue_valid    (issue_valid_q),
       .write_enable   (issue_onehot),
-      .write_addr     (core_st_issue_addr),
-      .write_size     (core_st_issue_size),
+      .write_addr     (issue_addr_q),
+      .write_size     (issue_size_q),
       .write_mask     (issue_mask),
       .write_data     (issue_lanes),
-      .write_device   (core_st_issue_device),
+      .write_device   (issue_device_q),
       .entry_addr     (entry_addr),
       .entry_size     (entry_size),
       .entry_mask     (entry_mask),
@@ -737,7 +793,7 @@ module grf_sq (
       .entry_rob        (entry_rob),
       .from_head        (from_head),
       .issue_cpl_valid  (issue_cpl),
-      .issue_cpl_idx    (core_st_issue_sq_idx),
+      .issue_cpl_idx    (issue_idx_q),
       .issue_cpl_rob    (issue_rob),
       .issue_cpl_exc    (issue_exc),
       .fence_cpl_valid  (alloc_fire & alloc_fence),
@@ -835,10 +891,10 @@ module grf_sq (
       leave_pipe_valid  <= {leave_pipe_valid[0], leave_fire};
       leave_pipe_idx    <= {leave_pipe_idx[0+:IW], head};
       stdata_pipe_valid <= {stdata_pipe_valid[0], issue_fire & issue_has_data & ~issue_removed};
-      stdata_pipe_idx   <= {stdata_pipe_idx[0+:IW], core_st_issue_sq_idx};
+      stdata_pipe_idx   <= {stdata_pipe_idx[0+:IW], issue_idx_q};
       sq_st_issued_valid <= issue_fire & issue_writes & ~issue_removed;
       if (issue_fire) begin
-        sq_st_issued_dw_addr <= core_st_issue_addr[AW-1:3];
+        sq_st_issued_dw_addr <= issue_addr_q[AW-1:3];
         sq_st_issued_mask    <= issue_mask;
         sq_st_issued_ssn     <= issue_ssn;
       end

@@ -127,9 +127,9 @@ module grf_sq_hint (
   // Entries
   // --------------------------------------------------------------------------
 
-  wire [N-1:0] hit_next;
-  wire [N*WW-1:0] way_next;
-  wire [N-1:0] owned_next;
+  wire [N-1:0] hit_now;
+  wire [N*WW-1:0] way_now;
+  wire [N-1:0] owned_now;
 
   genvar entry;
   generate
@@ -208,27 +208,30 @@ module grf_sq_hint (
         end
       end
 
-      assign lookup_need[entry]     = need_q;
-      assign hit_next[entry]        = hit_d;
-      assign way_next[entry*WW+:WW] = way_d;
-      assign owned_next[entry]      = owned_d;
+      assign lookup_need[entry]    = need_q;
+      assign hit_now[entry]        = hit_q;
+      assign way_now[entry*WW+:WW] = way_q;
+      assign owned_now[entry]      = owned_q;
     end
   endgenerate
 
   // --------------------------------------------------------------------------
-  // Head hint, with this cycle's broadcasts applied
+  // Head hint
   // --------------------------------------------------------------------------
 
+  // The head hint is read from the registers, without this cycle's fill, loss
+  // and lookup result. The SB applies the fill and loss of the commit cycle
+  // to the line it takes, and a missed lookup result only costs a probe.
   reg [WW-1:0] head_way;
   always @(*) begin
     head_way = {WW{1'b0}};
     for (slot = 0; slot < N; slot = slot + 1) begin
-      head_way = head_way | ({WW{head_onehot[slot]}} & way_next[slot*WW+:WW]);
+      head_way = head_way | ({WW{head_onehot[slot]}} & way_now[slot*WW+:WW]);
     end
   end
 
-  assign head_hint_hit   = |(head_onehot & hit_next);
+  assign head_hint_hit   = |(head_onehot & hit_now);
   assign head_hint_way   = head_way;
-  assign head_hint_owned = |(head_onehot & owned_next);
+  assign head_hint_owned = |(head_onehot & owned_now);
 
 endmodule

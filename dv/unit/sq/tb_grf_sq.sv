@@ -386,10 +386,14 @@ module tb_grf_sq;
     return 0;
   endfunction
 
+  // The SQ takes the RRB's youngest pointer a cycle late
+  bit         max_ptr_valid_q;
+  logic [7:0] max_ptr_q;
+
   function automatic bit cmt_hold();
     if (!regs_mode_pending) return 0;
     if (sq.size() == 0) return 0;
-    return !(rrb_max_ptr_valid && ssn_at_or_before(sq[0].ssn, rrb_max_ptr));
+    return !(max_ptr_valid_q && ssn_at_or_before(sq[0].ssn, max_ptr_q));
   endfunction
 
   function automatic bit cmt_offer();
@@ -405,6 +409,20 @@ module tb_grf_sq;
   bit flush_q;
   logic [7:0] flush_rob_q;
   bit flushed_last;
+
+  // The SQ acts on a store issue one cycle after the port. An issue given in
+  // the apply cycle of a flush may find its entry removed by then.
+  typedef struct {
+    bit          valid;
+    bit          late_ok;
+    logic [4:0]  idx;
+    logic [43:0] addr;
+    logic [1:0]  size;
+    logic [63:0] data;
+    bit          device;
+  } issue_t;
+
+  issue_t issue_q;
 
   function automatic bit atom_offer();
     entry_t h;
@@ -807,8 +825,8 @@ module tb_grf_sq;
       end
     end
 
-    apply_broadcasts();
     check_commit_fields();
+    apply_broadcasts();
 
     // grf_atom takes the head, and finishes ops
     if (sq_atom_valid && atom_sq_ready && atom_offer()) begin
@@ -903,18 +921,19 @@ module tb_grf_sq;
     // Issue
     ahead[slot(1)].issued_valid = 0;
     ahead[slot(2)].stdata_valid = 0;
-    if (core_st_issue_valid) begin
-      int position = find_idx(int'(core_st_issue_sq_idx));
-      if (position < 0 || sq[position].issued) fail("issue to a free or issued entry");
+    if (issue_q.valid) begin
+      int position = find_idx(int'(issue_q.idx));
+      if (position < 0 && issue_q.late_ok) covered[C_FLUSH_ISSUE]++;
+      else if (position < 0 || sq[position].issued) fail("issue to a free or issued entry");
       else begin
         entry_t e = sq[position];
         bit removed = any_removed && position >= first_removed;
         e.issued = 1;
-        e.addr = core_st_issue_addr;
-        e.size = core_st_issue_size;
-        e.mask = byte_mask(core_st_issue_addr, core_st_issue_size);
-        e.data = core_st_issue_data;
-        e.device = core_st_issue_device;
+        e.addr = issue_q.addr;
+        e.size = issue_q.size;
+        e.mask = byte_mask(issue_q.addr, issue_q.size);
+        e.data = issue_q.data;
+        e.device = issue_q.device;
         e.exc = access_exc(e.op, e.addr, e.size, e.device);
         e.has_data = (e.exc == GRF_EXC_NONE) && (e.op != GRF_SOP_LR);
         e.lkp_need = plain_store(e);
@@ -971,9 +990,19 @@ module tb_grf_sq;
     end
 
     // Clock gate: closes after the idle limit with no issue
-    prev_gate_enable = core_st_issue_valid || idle_count < GRF_IDLE_GATE_CYCLES || !regs_en_clkgate;
-    if (core_st_issue_valid) idle_count = 0;
+    prev_gate_enable = issue_q.valid || idle_count < GRF_IDLE_GATE_CYCLES || !regs_en_clkgate;
+    if (issue_q.valid) idle_count = 0;
     else if (idle_count < GRF_IDLE_GATE_CYCLES) idle_count++;
+
+    issue_q.valid   = core_st_issue_valid;
+    issue_q.late_ok = flush_q;
+    issue_q.idx     = core_st_issue_sq_idx;
+    issue_q.addr    = core_st_issue_addr;
+    issue_q.size    = core_st_issue_size;
+    issue_q.data    = core_st_issue_data;
+    issue_q.device  = core_st_issue_device;
+    max_ptr_valid_q = rrb_max_ptr_valid;
+    max_ptr_q       = rrb_max_ptr;
 
     prev_sb_any = sb_ssn_any;
     prev_sb_oldest = sb_ssn_oldest;
@@ -1370,6 +1399,13 @@ module tb_grf_sq;
     regs_mode_pending = pending_phase;
     rrb_max_ptr_valid = chance(60);
     rrb_max_ptr = (sq.size() > 0) ? sq[0].ssn + 8'(range(0, 8)) - 8'd3 : 8'(rnd());
+    // No RRB entry is made while a change is pending, and one whose pointer
+    // is at or after the head stays until the head store is written.
+    if (regs_mode_pending && sq.size() > 0 && max_ptr_valid_q &&
+        ssn_at_or_before(sq[0].ssn, max_ptr_q)) begin
+      rrb_max_ptr_valid = 1;
+      rrb_max_ptr = max_ptr_q;
+    end
     regs_en_clkgate = !chance(k.p_gate_off);
   endtask
 
@@ -1428,6 +1464,9 @@ module tb_grf_sq;
     flush_q = 0;
     flush_rob_q = '0;
     flushed_last = 0;
+    issue_q = '{default: '0};
+    max_ptr_valid_q = 0;
+    max_ptr_q = '0;
     m_tail = 0;
     m_ssn_next = '0;
     cpl_owed.delete();
