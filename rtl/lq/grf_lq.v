@@ -304,7 +304,7 @@ module grf_lq (
   wire [ENTRIES-1:0] cpl_set;
   wire [ENTRIES-1:0] dev_done;
   wire [1:0] dev_done_exc;
-  wire [1:0] issue_bypass;
+  wire [1:0] port_room;
   wire [2*ENTRIES-1:0] result_entry;
   wire oldest_unperf_any;
   wire [IDX_W-1:0] oldest_unperf_idx;
@@ -327,6 +327,23 @@ module grf_lq (
     end else begin
       flush_valid_q <= core_flush_valid;
       flush_rob_q   <= core_flush_rob;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Retire register
+  // --------------------------------------------------------------------------
+
+  // Retirement is applied one cycle after the port. It only frees entries,
+  // so the free count and the barriers lag by a cycle, and core_retire_ld
+  // stays off the count and barrier adders.
+  reg [1:0] retire_ld_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_ld_q <= 2'b00;
+    end else begin
+      retire_ld_q <= core_retire_ld;
     end
   end
 
@@ -354,6 +371,32 @@ module grf_lq (
     end
   endgenerate
 
+  // The entry states take the issue one cycle after the port, from these
+  // registers, with the pipe choice made in the issue cycle. A load that
+  // went into a pipe then reaches ST_PIPE in its s2, and one that did not
+  // can be replayed from the second cycle after its issue.
+  reg [1:0] issue_valid_q;
+  reg [2*IDX_W-1:0] issue_idx_q;
+  reg [1:0] issue_device_q;
+  reg [1:0] issue_misaligned_q;
+  reg [1:0] issue_bypass_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_valid_q      <= 2'b00;
+      issue_idx_q        <= {2 * IDX_W{1'b0}};
+      issue_device_q     <= 2'b00;
+      issue_misaligned_q <= 2'b00;
+      issue_bypass_q     <= 2'b00;
+    end else begin
+      issue_valid_q      <= core_ld_issue_valid;
+      issue_idx_q        <= core_ld_issue_lq_idx;
+      issue_device_q     <= core_ld_issue_device;
+      issue_misaligned_q <= issue_misaligned;
+      issue_bypass_q     <= port_room & issue_direct;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Parts
   // --------------------------------------------------------------------------
@@ -371,7 +414,7 @@ module grf_lq (
       .core_st_alloc_fence_succ(core_st_alloc_fence_succ),
       .core_st_alloc_fence_tso (core_st_alloc_fence_tso),
       .sq_ssn_next             (sq_ssn_next),
-      .core_retire_ld          (core_retire_ld),
+      .retire_ld               (retire_ld_q),
       .flush_valid             (flush_valid_q),
       .flush_rob               (flush_rob_q),
       .sq_flush_valid          (sq_flush_valid),
@@ -439,11 +482,11 @@ module grf_lq (
       .entry_ptr           (entry_ptr),
       .entry_wr_ok         (entry_wr_ok),
       .entry_rr_ok         (entry_rr_ok),
-      .core_ld_issue_valid (core_ld_issue_valid),
-      .core_ld_issue_lq_idx(core_ld_issue_lq_idx),
-      .core_ld_issue_device(core_ld_issue_device),
-      .issue_misaligned    (issue_misaligned),
-      .issue_bypass        (issue_bypass),
+      .issue_valid         (issue_valid_q),
+      .issue_idx           (issue_idx_q),
+      .issue_device        (issue_device_q),
+      .issue_misaligned    (issue_misaligned_q),
+      .issue_bypass        (issue_bypass_q),
       .sel_pick            (sel_pick),
       .result_entry        (result_entry),
       .dp_ld_res_kind_s3   (dp_ld_res_kind_s3),
@@ -525,7 +568,7 @@ module grf_lq (
       .lq_ld_way_s0        (lq_ld_way_s0),
       .lq_ld_oldest_s0     (lq_ld_oldest_s0),
       .sel_pick            (sel_pick),
-      .issue_bypass        (issue_bypass),
+      .port_room           (port_room),
       .result_entry        (result_entry)
   );
 

@@ -15,7 +15,7 @@ module grf_lq_alloc (
     core_st_alloc_fence_succ,
     core_st_alloc_fence_tso,
     sq_ssn_next,
-    core_retire_ld,
+    retire_ld,
     flush_valid,
     flush_rob,
     sq_flush_valid,
@@ -65,7 +65,7 @@ module grf_lq_alloc (
   input core_st_alloc_fence_tso;
   input [SSN_W-1:0] sq_ssn_next;
 
-  input [1:0] core_retire_ld;
+  input [1:0] retire_ld;
   input flush_valid;
   input [ROB_W-1:0] flush_rob;
   input sq_flush_valid;
@@ -114,7 +114,7 @@ module grf_lq_alloc (
   // Retire and flush
   // --------------------------------------------------------------------------
 
-  wire [1:0] retire_count = {1'b0, core_retire_ld[0]} + {1'b0, core_retire_ld[1]};
+  wire [1:0] retire_count = {1'b0, retire_ld[0]} + {1'b0, retire_ld[1]};
   wire [1:0] alloc_count = {1'b0, core_ld_alloc_valid[0]} + {1'b0, core_ld_alloc_valid[1]};
   wire [IDX_W-1:0] head_plus_one = head_q + 1'b1;
   wire [IDX_W-1:0] tail_plus_one = tail_q + 1'b1;
@@ -132,8 +132,8 @@ module grf_lq_alloc (
       localparam integer PREVIOUS = (entry == 0) ? ENTRIES - 1 : entry - 1;
       wire [ROB_W-1:0] from_flush = entry_rob[entry*ROB_W+:ROB_W] - flush_rob;
 
-      assign entry_retire[entry] = (core_retire_ld[0] && (INDEX == head_q)) ||
-                                   (core_retire_ld[1] && (INDEX == head_plus_one));
+      assign entry_retire[entry] = (retire_ld[0] && (INDEX == head_q)) ||
+                                   (retire_ld[1] && (INDEX == head_plus_one));
       assign entry_remove[entry] = flush_valid && valid_q[entry] && !entry_retire[entry] &&
                                    !from_flush[ROB_W-1];
       assign entry_alloc[entry] = (core_ld_alloc_valid[0] && (INDEX == tail_q)) ||

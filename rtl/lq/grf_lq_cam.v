@@ -74,8 +74,9 @@ module grf_lq_cam (
   // Idle clock gate
   // --------------------------------------------------------------------------
 
-  // The gated flops change only on an issue or an allocation, and the enable
-  // is taken from those inputs directly so that they capture in that cycle.
+  // The gated flops change only on an allocation or in the cycle after an
+  // issue. The enable is taken from the issue and allocation inputs directly,
+  // and the idle count keeps the gate open in the cycle after.
   localparam [IDLE_W-1:0] IDLE_LIMIT = GRF_IDLE_GATE_CYCLES[IDLE_W-1:0];
 
   reg  [IDLE_W-1:0] idle_q;
@@ -102,32 +103,56 @@ module grf_lq_cam (
   );
 
   // --------------------------------------------------------------------------
-  // Issue ports
+  // Issue registers
   // --------------------------------------------------------------------------
 
-  wire [IDX_W-1:0] issue_idx[0:1];
-  wire [PA_W-1:0] issue_addr[0:1];
-  wire [7:0] issue_mask[0:1];
-  wire [ENTRIES-1:0] issue_onehot[0:1];
+  // An issue is written into its entry one cycle after the port, together
+  // with the entry state, from these registers. Nothing reads the row before
+  // then but the store and line-loss compares of a load that went straight
+  // into a pipe, which take the registered port instead.
+  reg [1:0] write_valid_q;
+  reg [IDX_W-1:0] write_idx_q[0:1];
+  reg [PA_W-1:0] write_addr_q[0:1];
+  reg [1:0] write_size_q[0:1];
+  reg [1:0] write_signed_q;
+  reg [1:0] write_device_q;
 
-  reg [PA_W-1:0] addr_q[0:ENTRIES-1];
-  reg [1:0] size_q[0:ENTRIES-1];
-  reg [ENTRIES-1:0] signed_q;
-  reg [ENTRIES-1:0] device_q;
-  reg [7:0] mask_q[0:ENTRIES-1];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= 2'b00;
+    end else begin
+      write_valid_q <= core_ld_issue_valid;
+    end
+  end
 
   genvar port;
   genvar entry;
   genvar column;
   generate
     for (port = 0; port < 2; port = port + 1) begin : g_port
+      always @(posedge clk) begin
+        if (core_ld_issue_valid[port]) begin
+          write_idx_q[port]    <= core_ld_issue_lq_idx[port*IDX_W+:IDX_W];
+          write_addr_q[port]   <= core_ld_issue_addr[port*PA_W+:PA_W];
+          write_size_q[port]   <= core_ld_issue_size[port*2+:2];
+          write_signed_q[port] <= core_ld_issue_signed[port];
+          write_device_q[port] <= core_ld_issue_device[port];
+        end
+      end
+    end
+  endgenerate
+
+  wire [7:0] write_mask[0:1];
+  wire [1:0] write_lost_hit;
+  wire [1:0] write_store_hit;
+  wire [ENTRIES-1:0] write_onehot[0:1];
+
+  generate
+    for (port = 0; port < 2; port = port + 1) begin : g_write
       reg [7:0] size_mask;
 
-      assign issue_idx[port]  = core_ld_issue_lq_idx[port*IDX_W+:IDX_W];
-      assign issue_addr[port] = core_ld_issue_addr[port*PA_W+:PA_W];
-
       always @(*) begin
-        case (core_ld_issue_size[port*2+:2])
+        case (write_size_q[port])
           GRF_SIZE_B: size_mask = 8'h01;
           GRF_SIZE_H: size_mask = 8'h03;
           GRF_SIZE_W: size_mask = 8'h0F;
@@ -135,11 +160,16 @@ module grf_lq_cam (
         endcase
       end
 
-      assign issue_mask[port] = size_mask << issue_addr[port][2:0];
+      assign write_mask[port] = size_mask << write_addr_q[port][2:0];
+      assign write_lost_hit[port] = !write_device_q[port] &&
+                                    (write_addr_q[port][PA_W-1:GRF_LINE_OFF_W] == dp_lost_line);
+      assign write_store_hit[port] = !write_device_q[port] &&
+                                     (write_addr_q[port][PA_W-1:3] == sq_st_issued_dw_addr) &&
+                                     |(write_mask[port] & sq_st_issued_mask);
 
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_decode
         localparam [IDX_W-1:0] INDEX = entry;
-        assign issue_onehot[port][entry] = core_ld_issue_valid[port] && (issue_idx[port] == INDEX);
+        assign write_onehot[port][entry] = write_valid_q[port] && (write_idx_q[port] == INDEX);
       end
     end
   endgenerate
@@ -148,28 +178,38 @@ module grf_lq_cam (
   // Address storage
   // --------------------------------------------------------------------------
 
+  reg [PA_W-1:0] addr_q[0:ENTRIES-1];
+  reg [1:0] size_q[0:ENTRIES-1];
+  reg [ENTRIES-1:0] signed_q;
+  reg [ENTRIES-1:0] device_q;
+  reg [7:0] mask_q[0:ENTRIES-1];
+
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_store
-      wire write_0 = issue_onehot[0][entry];
-      wire write_1 = issue_onehot[1][entry];
+      wire write_0 = write_onehot[0][entry];
+      wire write_1 = write_onehot[1][entry];
+      wire stored_lost_hit = !device_q[entry] &&
+                             (addr_q[entry][PA_W-1:GRF_LINE_OFF_W] == dp_lost_line);
+      wire stored_store_hit = !device_q[entry] && (addr_q[entry][PA_W-1:3] == sq_st_issued_dw_addr) &&
+                              |(mask_q[entry] & sq_st_issued_mask);
 
       always @(posedge clk_cam) begin
         if (write_0 || write_1) begin
-          addr_q[entry]   <= write_0 ? issue_addr[0] : issue_addr[1];
-          size_q[entry]   <= write_0 ? core_ld_issue_size[1:0] : core_ld_issue_size[3:2];
-          signed_q[entry] <= write_0 ? core_ld_issue_signed[0] : core_ld_issue_signed[1];
-          device_q[entry] <= write_0 ? core_ld_issue_device[0] : core_ld_issue_device[1];
-          mask_q[entry]   <= write_0 ? issue_mask[0] : issue_mask[1];
+          addr_q[entry]   <= write_0 ? write_addr_q[0] : write_addr_q[1];
+          size_q[entry]   <= write_0 ? write_size_q[0] : write_size_q[1];
+          signed_q[entry] <= write_0 ? write_signed_q[0] : write_signed_q[1];
+          device_q[entry] <= write_0 ? write_device_q[0] : write_device_q[1];
+          mask_q[entry]   <= write_0 ? write_mask[0] : write_mask[1];
         end
       end
 
       assign entry_addr[entry*PA_W+:PA_W] = addr_q[entry];
       assign entry_size[entry*2+:2] = size_q[entry];
       assign entry_signed[entry] = signed_q[entry];
-      assign lost_hit[entry] = !device_q[entry] &&
-                               (addr_q[entry][PA_W-1:GRF_LINE_OFF_W] == dp_lost_line);
-      assign store_hit[entry] = !device_q[entry] && (addr_q[entry][PA_W-1:3] == sq_st_issued_dw_addr) &&
-                                |(mask_q[entry] & sq_st_issued_mask);
+      assign lost_hit[entry] = write_0 ? write_lost_hit[0] :
+                               write_1 ? write_lost_hit[1] : stored_lost_hit;
+      assign store_hit[entry] = write_0 ? write_store_hit[0] :
+                                write_1 ? write_store_hit[1] : stored_store_hit;
     end
   endgenerate
 
@@ -177,31 +217,20 @@ module grf_lq_cam (
   // Same-line search
   // --------------------------------------------------------------------------
 
-  // The search runs one cycle after the issue, from registered copies of the
-  // issue ports. A load cannot perform before its s3, so its row is in place
-  // before any completion reads it. Two loads issued in consecutive cycles
-  // are ordered by the search of the later one, which finds the earlier one
-  // among the issued entries.
-  reg [1:0] search_valid_q;
-  reg [1:0] search_device_q;
-  reg [IDX_W-1:0] search_idx_q[0:1];
-  reg [LINE_W-1:0] search_line_q[0:1];
+  // The search runs one cycle after the issue, from the issue registers. A
+  // load cannot perform before its s3, so its row is in place before any
+  // completion reads it. Two loads issued in consecutive cycles are ordered
+  // by the search of the later one, which finds the earlier one among the
+  // issued entries.
+  wire [1:0] search_valid_q = write_valid_q;
+  wire [1:0] search_device_q = write_device_q;
+  wire [IDX_W-1:0] search_idx_q[0:1];
+  wire [LINE_W-1:0] search_line_q[0:1];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      search_valid_q <= 2'b00;
-    end else begin
-      search_valid_q <= core_ld_issue_valid;
-    end
-  end
-
-  always @(posedge clk_cam) begin
-    search_device_q  <= core_ld_issue_device;
-    search_idx_q[0]  <= issue_idx[0];
-    search_idx_q[1]  <= issue_idx[1];
-    search_line_q[0] <= issue_addr[0][PA_W-1:GRF_LINE_OFF_W];
-    search_line_q[1] <= issue_addr[1][PA_W-1:GRF_LINE_OFF_W];
-  end
+  assign search_idx_q[0]  = write_idx_q[0];
+  assign search_idx_q[1]  = write_idx_q[1];
+  assign search_line_q[0] = write_addr_q[0][PA_W-1:GRF_LINE_OFF_W];
+  assign search_line_q[1] = write_addr_q[1][PA_W-1:GRF_LINE_OFF_W];
 
   wire [IDX_W-1:0] search_age[0:1];
   wire [ENTRIES-1:0] same_line[0:1];

@@ -36,7 +36,7 @@ module grf_lq_sel (
     lq_ld_way_s0,
     lq_ld_oldest_s0,
     sel_pick,
-    issue_bypass,
+    port_room,
     result_entry
 );
 
@@ -88,7 +88,7 @@ module grf_lq_sel (
   output [2*WAY_W-1:0] lq_ld_way_s0;
   output [1:0] lq_ld_oldest_s0;
   output [ENTRIES-1:0] sel_pick;
-  output [1:0] issue_bypass;
+  output [1:0] port_room;
   output [2*ENTRIES-1:0] result_entry;
 
   // --------------------------------------------------------------------------
@@ -112,18 +112,17 @@ module grf_lq_sel (
   // Pipe assignment
   // --------------------------------------------------------------------------
 
-  // Replays take the pipes first, oldest in pipe 0; new loads fill what is left.
-  wire new_first_port = !issue_direct[0];
-  wire new_first_valid = |issue_direct;
-  wire new_second_valid = &issue_direct;
-
+  // Replays take the pipes first, oldest in pipe 0. A pipe that no replay
+  // takes is given to a fixed issue port: port n to pipe n without replays,
+  // and port 0 to pipe 1 beside one replay. The choice of fields then depends
+  // on registered state alone, which keeps the issue port's checks off the
+  // address that the load pipes decode for their macros. A port load left
+  // out waits in the queue for its replay.
   wire [1:0] pipe_replay = {second_valid, first_valid};
-  wire pipe0_new = !first_valid && new_first_valid;
-  wire pipe1_new = first_valid ? (!second_valid && new_first_valid) : new_second_valid;
-  wire pipe1_port = first_valid ? new_first_port : 1'b1;
+  wire pipe1_port = !first_valid;
 
-  assign issue_bypass[0] = (pipe0_new && !new_first_port) || (pipe1_new && !pipe1_port);
-  assign issue_bypass[1] = (pipe0_new && new_first_port) || (pipe1_new && pipe1_port);
+  assign port_room[0] = !second_valid;
+  assign port_room[1] = !first_valid;
   assign sel_pick = replay_first | replay_second;
 
   // --------------------------------------------------------------------------
@@ -190,26 +189,25 @@ module grf_lq_sel (
   genvar pipe;
   generate
     for (pipe = 0; pipe < 2; pipe = pipe + 1) begin : g_pipe
-      wire take_new = (pipe == 0) ? pipe0_new : pipe1_new;
-      wire new_port = (pipe == 0) ? new_first_port : pipe1_port;
+      wire replay = pipe_replay[pipe];
+      wire new_port = (pipe == 0) ? 1'b0 : pipe1_port;
+      wire take_new = !replay && issue_direct[new_port];
       wire [IDX_W-1:0] new_idx = core_ld_issue_lq_idx[new_port*IDX_W+:IDX_W];
       wire [ROB_W-1:0] new_rob = new_port ? port_rob[1] : port_rob[0];
       wire [SSN_W-1:0] new_ptr = new_port ? port_ptr[1] : port_ptr[0];
       wire new_oldest = new_port ? port_oldest[1] : port_oldest[0];
 
-      assign lq_ld_valid_s0[pipe] = pipe_replay[pipe] || take_new;
-      assign lq_ld_idx_s0[pipe*IDX_W+:IDX_W] = take_new ? new_idx : replay_idx[pipe];
-      assign lq_ld_rob_s0[pipe*ROB_W+:ROB_W] = take_new ? new_rob : replay_rob[pipe];
-      assign lq_ld_ptr_s0[pipe*SSN_W+:SSN_W] = take_new ? new_ptr : replay_ptr[pipe];
-      assign lq_ld_addr_s0[pipe*PA_W+:PA_W] = take_new ? core_ld_issue_addr[new_port*PA_W+:PA_W] :
-                                                         replay_addr[pipe];
-      assign lq_ld_size_s0[pipe*2+:2] = take_new ? core_ld_issue_size[new_port*2+:2] :
-                                                   replay_size[pipe];
-      assign lq_ld_signed_s0[pipe] = take_new ? core_ld_issue_signed[new_port] : replay_signed[pipe];
-      assign lq_ld_way_known_s0[pipe] = !take_new && replay_way_known[pipe];
-      assign lq_ld_way_s0[pipe*WAY_W+:WAY_W] = take_new ? {WAY_W{1'b0}} : replay_way[pipe];
-      assign lq_ld_oldest_s0[pipe] = oldest_open && (take_new ? new_oldest :
-                                                     (pipe_replay[pipe] && replay_oldest[pipe]));
+      assign lq_ld_valid_s0[pipe] = replay || take_new;
+      assign lq_ld_idx_s0[pipe*IDX_W+:IDX_W] = replay ? replay_idx[pipe] : new_idx;
+      assign lq_ld_rob_s0[pipe*ROB_W+:ROB_W] = replay ? replay_rob[pipe] : new_rob;
+      assign lq_ld_ptr_s0[pipe*SSN_W+:SSN_W] = replay ? replay_ptr[pipe] : new_ptr;
+      assign lq_ld_addr_s0[pipe*PA_W+:PA_W] = replay ? replay_addr[pipe] :
+                                                       core_ld_issue_addr[new_port*PA_W+:PA_W];
+      assign lq_ld_size_s0[pipe*2+:2] = replay ? replay_size[pipe] : core_ld_issue_size[new_port*2+:2];
+      assign lq_ld_signed_s0[pipe] = replay ? replay_signed[pipe] : core_ld_issue_signed[new_port];
+      assign lq_ld_way_known_s0[pipe] = replay && replay_way_known[pipe];
+      assign lq_ld_way_s0[pipe*WAY_W+:WAY_W] = replay_way[pipe];
+      assign lq_ld_oldest_s0[pipe] = oldest_open && (replay ? replay_oldest[pipe] : new_oldest);
     end
   endgenerate
 

@@ -15,9 +15,9 @@ module grf_lq_state (
     entry_ptr,
     entry_wr_ok,
     entry_rr_ok,
-    core_ld_issue_valid,
-    core_ld_issue_lq_idx,
-    core_ld_issue_device,
+    issue_valid,
+    issue_idx,
+    issue_device,
     issue_misaligned,
     issue_bypass,
     sel_pick,
@@ -110,9 +110,9 @@ module grf_lq_state (
   input [ENTRIES-1:0] entry_wr_ok;
   input [ENTRIES-1:0] entry_rr_ok;
 
-  input [1:0] core_ld_issue_valid;
-  input [2*IDX_W-1:0] core_ld_issue_lq_idx;
-  input [1:0] core_ld_issue_device;
+  input [1:0] issue_valid;
+  input [2*IDX_W-1:0] issue_idx;
+  input [1:0] issue_device;
   input [1:0] issue_misaligned;
   input [1:0] issue_bypass;
   input [ENTRIES-1:0] sel_pick;
@@ -287,13 +287,18 @@ module grf_lq_state (
       reg lost_q;
       reg snoop_q;
 
-      // issue and result ports
-      wire issue_0 = core_ld_issue_valid[0] && (core_ld_issue_lq_idx[0+:IDX_W] == INDEX);
-      wire issue_1 = core_ld_issue_valid[1] && (core_ld_issue_lq_idx[IDX_W+:IDX_W] == INDEX);
+      // registered issue and result ports
+      wire issue_0 = issue_valid[0] && (issue_idx[0+:IDX_W] == INDEX);
+      wire issue_1 = issue_valid[1] && (issue_idx[IDX_W+:IDX_W] == INDEX);
       wire issue_hit = issue_0 || issue_1;
       wire issue_mis = issue_0 ? issue_misaligned[0] : issue_misaligned[1];
-      wire issue_dev = issue_0 ? core_ld_issue_device[0] : core_ld_issue_device[1];
+      wire issue_dev = issue_0 ? issue_device[0] : issue_device[1];
       wire issue_direct = issue_0 ? issue_bypass[0] : issue_bypass[1];
+      wire issue_taken = issue_hit && (state_q == ST_ALLOC);
+
+      // A load that went straight into a pipe is in s1 while its issue is
+      // applied, and is watched for store issues and line losses as in ST_PIPE.
+      wire in_pipe = (state_q == ST_PIPE) || (issue_taken && issue_direct);
 
       wire result_0 = result_entry[entry];
       wire result_1 = result_entry[ENTRIES+entry];
@@ -365,7 +370,114 @@ module grf_lq_state (
           pipe_lost_next = 1'b0;
         end
 
-        if (issue_hit && ((state_q == ST_ALLOC) || entry_alloc[entry])) begin
+        if (in_pipe) begin
+          if (store_match) begin
+            pipe_vio_next = 1'b1;
+            if (!pipe_vio_q || ssn_before(pipe_vio_ssn_q, sq_st_issued_ssn)) begin
+              pipe_vio_ssn_next = sq_st_issued_ssn;
+            end
+          end
+          if (lost_match && lost_need) begin
+            pipe_lost_next  = 1'b1;
+            pipe_snoop_next = lost_snoop || (pipe_lost_q && pipe_snoop_q);
+          end
+        end
+
+        case (state_q)
+          ST_PIPE: begin
+            if (result_hit) begin
+              pipe_vio_next  = 1'b0;
+              pipe_lost_next = 1'b0;
+              case (res_kind)
+                GRF_LDRES_DONE: begin
+                  state_base   = ST_PERF;
+                  hit_next     = res_line_hit;
+                  way_next     = res_way;
+                  fwd_next     = res_fwd;
+                  fwd_ssn_next = res_fwd_ssn;
+                end
+                GRF_LDRES_FAULT: begin
+                  state_base = ST_PERF;
+                  exc_next   = (res_exc == GRF_EXC_NONE) ? GRF_EXC_ACCESS : res_exc;
+                end
+                default: begin
+                  state_base = ST_READY;
+                  if (res_cause != GRF_RPL_BANK) way_known_next = 1'b0;
+                  case (res_cause)
+                    GRF_RPL_WAY: begin
+                      way_known_next = 1'b1;
+                      way_next       = res_way;
+                    end
+                    GRF_RPL_PARTIAL: begin
+                      if (!leave_recent[res_sq]) begin
+                        state_base = ST_WAIT;
+                        wake_next  = WAKE_LEAVE;
+                        tag_next   = res_sq;
+                      end
+                    end
+                    GRF_RPL_STDATA: begin
+                      if (!stdata_recent[res_sq]) begin
+                        state_base = ST_WAIT;
+                        wake_next  = WAKE_DATA;
+                        tag_next   = res_sq;
+                      end
+                    end
+                    GRF_RPL_MSHR_FULL: begin
+                      if (!free_recent) begin
+                        state_base = ST_WAIT;
+                        wake_next  = WAKE_FREE;
+                      end
+                    end
+                    GRF_RPL_FILL: begin
+                      if (err_now[res_mshr]) begin
+                        state_base = ST_PERF;
+                        exc_next   = GRF_EXC_ACCESS;
+                      end else if (!fill_recent[res_mshr]) begin
+                        state_base = ST_WAIT;
+                        wake_next  = WAKE_FILL;
+                        tag_next   = {{(TAG_W - MSHR_W) {1'b0}}, res_mshr};
+                      end
+                    end
+                    default: ;
+                  endcase
+                end
+              endcase
+            end
+          end
+
+          ST_WAIT: begin
+            case (wake_q)
+              WAKE_LEAVE: if (leave_now[tag_q[SQ_W-1:0]]) state_base = ST_READY;
+              WAKE_DATA: begin
+                if (stdata_now[tag_q[SQ_W-1:0]] || leave_now[tag_q[SQ_W-1:0]]) begin
+                  state_base = ST_READY;
+                end
+              end
+              WAKE_FREE:  if (mshr_free_valid) state_base = ST_READY;
+              default: begin
+                if (err_now[tag_q[MSHR_W-1:0]]) begin
+                  state_base = ST_PERF;
+                  exc_next   = GRF_EXC_ACCESS;
+                end else if (fill_now[tag_q[MSHR_W-1:0]]) begin
+                  state_base = ST_READY;
+                end
+              end
+            endcase
+          end
+
+          ST_DEV: begin
+            if (dev_done[entry]) begin
+              state_base = ST_PERF;
+              exc_next   = dev_done_exc;
+            end
+          end
+
+          default: ;
+        endcase
+
+        // An issue finds the entry allocated and in none of the states above,
+        // so it only sets the state and the exception
+        if (issue_taken) begin
           if (issue_mis) begin
             state_base = ST_PERF;
             exc_next   = GRF_EXC_MISALIGN;
@@ -376,109 +488,6 @@ module grf_lq_state (
           end else begin
             state_base = ST_READY;
           end
-        end else begin
-          case (state_q)
-            ST_PIPE: begin
-              if (store_match) begin
-                pipe_vio_next = 1'b1;
-                if (!pipe_vio_q || ssn_before(pipe_vio_ssn_q, sq_st_issued_ssn)) begin
-                  pipe_vio_ssn_next = sq_st_issued_ssn;
-                end
-              end
-              if (lost_match && lost_need) begin
-                pipe_lost_next  = 1'b1;
-                pipe_snoop_next = lost_snoop || (pipe_lost_q && pipe_snoop_q);
-              end
-
-              if (result_hit) begin
-                pipe_vio_next  = 1'b0;
-                pipe_lost_next = 1'b0;
-                case (res_kind)
-                  GRF_LDRES_DONE: begin
-                    state_base   = ST_PERF;
-                    hit_next     = res_line_hit;
-                    way_next     = res_way;
-                    fwd_next     = res_fwd;
-                    fwd_ssn_next = res_fwd_ssn;
-                  end
-                  GRF_LDRES_FAULT: begin
-                    state_base = ST_PERF;
-                    exc_next   = (res_exc == GRF_EXC_NONE) ? GRF_EXC_ACCESS : res_exc;
-                  end
-                  default: begin
-                    state_base = ST_READY;
-                    if (res_cause != GRF_RPL_BANK) way_known_next = 1'b0;
-                    case (res_cause)
-                      GRF_RPL_WAY: begin
-                        way_known_next = 1'b1;
-                        way_next       = res_way;
-                      end
-                      GRF_RPL_PARTIAL: begin
-                        if (!leave_recent[res_sq]) begin
-                          state_base = ST_WAIT;
-                          wake_next  = WAKE_LEAVE;
-                          tag_next   = res_sq;
-                        end
-                      end
-                      GRF_RPL_STDATA: begin
-                        if (!stdata_recent[res_sq]) begin
-                          state_base = ST_WAIT;
-                          wake_next  = WAKE_DATA;
-                          tag_next   = res_sq;
-                        end
-                      end
-                      GRF_RPL_MSHR_FULL: begin
-                        if (!free_recent) begin
-                          state_base = ST_WAIT;
-                          wake_next  = WAKE_FREE;
-                        end
-                      end
-                      GRF_RPL_FILL: begin
-                        if (err_now[res_mshr]) begin
-                          state_base = ST_PERF;
-                          exc_next   = GRF_EXC_ACCESS;
-                        end else if (!fill_recent[res_mshr]) begin
-                          state_base = ST_WAIT;
-                          wake_next  = WAKE_FILL;
-                          tag_next   = {{(TAG_W - MSHR_W) {1'b0}}, res_mshr};
-                        end
-                      end
-                      default: ;
-                    endcase
-                  end
-                endcase
-              end
-            end
-
-            ST_WAIT: begin
-              case (wake_q)
-                WAKE_LEAVE: if (leave_now[tag_q[SQ_W-1:0]]) state_base = ST_READY;
-                WAKE_DATA: begin
-                  if (stdata_now[tag_q[SQ_W-1:0]] || leave_now[tag_q[SQ_W-1:0]]) begin
-                    state_base = ST_READY;
-                  end
-                end
-                WAKE_FREE:  if (mshr_free_valid) state_base = ST_READY;
-                default: begin
-                  if (err_now[tag_q[MSHR_W-1:0]]) begin
-                    state_base = ST_PERF;
-                    exc_next   = GRF_EXC_ACCESS;
-                  end else if (fill_now[tag_q[MSHR_W-1:0]]) begin
-                    state_base = ST_READY;
-                  end
-                end
-              endcase
-            end
-
-            ST_DEV: begin
-              if (dev_done[entry]) begin
-                state_base = ST_PERF;
-                exc_next   = dev_done_exc;
-              end
-            end
-
-            default: ;
-          endcase
         end
       end
 

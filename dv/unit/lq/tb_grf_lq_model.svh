@@ -149,6 +149,7 @@ Op rob_q[$];
 Op ssn_q[$];
 int atom_leave_q[$];
 Op lq[N];
+Op lq_retired[$];  // retired loads, freed in the LQ one cycle later
 int lq_head, lq_tail, lq_count;
 int seq_next, rob_next, ssn_next, sq_alloc_next, sq_resident, op_ids;
 Job jobs[$];
@@ -356,6 +357,7 @@ task automatic model_reset();
   legal_prev.delete();
   legal_cur.delete();
   foreach (lq[i]) lq[i] = null;
+  lq_retired.delete();
   lq_head = 0;
   lq_tail = 0;
   lq_count = 0;
@@ -1493,15 +1495,16 @@ task automatic apply_effects();
     l.issued = 1;
     l.issue_cycle = cyc;
     check_late_issue(l);
+    // The entry takes the issue a cycle after the port
     if (l.mis) begin
       l.st = L_PERF;
-      l.perf_cycle = cyc;
+      l.perf_cycle = cyc + 1;
       l.exp_exc = GRF_EXC_MISALIGN;
       n_mis++;
     end else if (l.dev) l.st = L_DEV;
     else if (l.st != L_PIPE) begin
       l.st = L_READY;
-      l.ready_from = cyc + 1;
+      l.ready_from = cyc + 2;
     end
   end
 
@@ -1578,14 +1581,19 @@ task automatic apply_effects();
   vic_valid_m1 = random_traffic && chance(p_evict);
   vic_set_m1   = line_pool[rnd(0, line_count-1)][5:0];
 
-  // retire
+  // retire: the LQ frees the entries of the previous cycle's retirement
+  foreach (lq_retired[i]) begin
+    Op o = lq_retired[i];
+    if (lq[o.lq_idx] != o) fail("retire order differs from the queue");
+    lq[o.lq_idx] = null;
+    lq_head = (lq_head + 1) % N;
+    lq_count--;
+  end
+  lq_retired.delete();
   while ((rob_q.size() > 0) && rob_q[0].retired) begin
     Op o = rob_q.pop_front();
     if (o.kind == K_LOAD) begin
-      if (lq[o.lq_idx] != o) fail("retire order differs from the queue");
-      lq[o.lq_idx] = null;
-      lq_head = (lq_head + 1) % N;
-      lq_count--;
+      lq_retired.push_back(o);
       if (o.rr_seq > last_retired_rr_seq) last_retired_rr_seq = o.rr_seq;
     end else if (o.makes_wr) last_retired_wr_op = o;
   end
