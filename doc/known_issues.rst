@@ -70,26 +70,35 @@ below. A figure names the make target that measured it.
    * - Clock at the slow corner, 400 MHz, whole top
      - no negative slack register to register before buffering, and at
        least 250 ps in the layout estimate
-     - missed: -281.7 ps register to register, inside grf_rrb from an
-       entry's release bit to the line of another entry, and +113.3 ps in
-       the layout estimate. The worst paths from a port, all from core
-       inputs, are -211.8 ps (load issue address through the s0 choice of
-       grf_lq to the set select of a load pipe), -208.0 ps (store issue
-       index to the waiting completions of grf_sq), -196.6 ps (load
-       retirement to the R-R barrier and the free count of grf_lq) and
-       -124.1 ps (store issue index through the completion ready of grf_sq
-       into grf_atom). The flush no longer reaches the RRB from the port.
-       The same tree gave -223 ps to -282 ps register to register in three
-       runs, so the figure moves by tens of ps from run to run. Before rule
-       P-6 was added the best figures were -65.3 ps and +81.9 ps.
+     - missed: -173.8 ps register to register, inside grf_rrb from an
+       entry's valid bit to the pointer of another entry, then -65.1 ps in
+       grf_mshr (from the SB's forwarding stage to an entry's store SSN)
+       and -7.8 ps from grf_rrb into the completion port of grf_lq, and
+       +57.0 ps in the layout estimate. Every path from or to a port meets
+       its budget, the worst by +37.1 ps (core_ld_alloc_valid to the
+       same-line matrix of grf_lq). The store issue port and
+       core_retire_ld are registered at the port, the LQ entries take the
+       load issue a cycle late, and the load pipes' fields are chosen by
+       registered state, which removed the port paths of -124 ps to
+       -212 ps. The register-to-register figures move by up to 200 ps
+       from run to run on unchanged units (grf_pf from +192 ps to -88 ps
+       between two runs), so the reg-to-reg figure above is one sample.
+       Before rule P-6 was added the best figures were -65.3 ps and
+       +81.9 ps.
      - make synth-top
    * - The same criterion for every unit synthesized alone
      - as above
      - missed in most units on paths that cross a unit from port to port,
-       which the unit budgets leave no time for (section 1.4); register to
-       register: grf_lq -162.7 ps in its last run, the other units positive
-       in their last runs
-     - make synth
+       which the unit budgets leave no time for (section 1.3). Measured
+       alone: grf_sq -212.3 ps (core_rob_head to sq_atom_valid), no longer
+       from dp_lost_line, dp_fill_valid or rrb_max_ptr to the commit
+       outputs, 694.1 ps register to register; grf_lq -562.8 ps
+       (sb_ssn_oldest to lq_rrb_valid), -33.5 ps register to register
+       (entry state to the completion port); grf_atom -282.5 ps
+       (sb_ssn_oldest to atom_dev_ready), 721.1 ps register to register;
+       grf_dpipe -440.3 ps (mshr_mpf_line to dp_pf_ready), 363.2 ps
+       register to register. The other units were not run again.
+     - make synth-sq, synth-lq, synth-atom, synth-dpipe
    * - CompAck after the second fill beat
      - within GRF_COMPACK_BOUND (128) credit cycles
      - longest seen 62 in make test-top-random-set; the bound is shown for one fill on its own (119
@@ -123,8 +132,8 @@ The weaknesses below are known and not fixed.
      - A core input that crosses a unit into another without a register gets
        no time in the first unit under the unit budgets. The load issue port
        through grf_lq to the load pipes is kept, because registering it would
-       add a cycle to load-to-use. The store issue index reaches grf_atom
-       through the completion ready of grf_sq.
+       add a cycle to load-to-use. In grf_sq, core_rob_head reaches
+       sq_atom_valid and a fence allocation reaches sq_cpl_atom_ready.
    * - Pipe-model rule P-3 at the top
      - No top-level test builds P-3 (a snoop counts a d1 drain only if the
        drain passes its state check). top-rrb-p3 tries and fails (section
