@@ -30,13 +30,15 @@ class tb_env;
   bit               mode_switching;
   int               modes_seen       [3 ];
   int               coverage[string];
+  longint unsigned  park_worst_seen  [];
 
   function new(int ncores, longint unsigned seed);
     this.ncores = ncores;
     this.seed   = seed;
-    vifs        = new[ncores];
-    max_cycles  = 2_000_000;
-    mode        = GRF_MODE_TSO;
+    vifs            = new[ncores];
+    max_cycles      = 2_000_000;
+    park_worst_seen = new[ncores];
+    mode            = GRF_MODE_TSO;
   endfunction
 
   // Builds the models once every port bundle is attached
@@ -269,7 +271,20 @@ class tb_env;
   endtask
 
   task clear_counters();
-    foreach (apbs[c]) apbs[c].write(GRF_REG_CNT_CTRL, 32'h3);
+    foreach (apbs[c]) clear_unit_counters(c);
+  endtask
+
+  // A clear also loses PARK_WORST, so it is read first and kept for the
+  // check at the end of the test.
+  task clear_unit_counters(int core);
+    note_park_worst(core);
+    apbs[core].write(GRF_REG_CNT_CTRL, 32'h3);
+  endtask
+
+  task note_park_worst(int core);
+    longint unsigned value;
+    read_counter(core, GRF_EV_PARK_WORST, value);
+    if (value > park_worst_seen[core]) park_worst_seen[core] = value;
   endtask
 
   task counter_sum(int index, output longint unsigned total);
@@ -390,6 +405,19 @@ class tb_env;
              status[GRF_ERR_DEV_ST],
              axis[c].write_errors
              ));
+      end
+    end
+  endtask
+
+  // Every unit in every test: the parked-answer bound of the memory model
+  // against PARK_WORST, taken over the whole run
+  task check_park_bound();
+    foreach (cores[c]) begin
+      note_park_worst(c);
+      $display("tb: unit %0d PARK_WORST %0d over the run", c, park_worst_seen[c]);
+      if (park_worst_seen[c] > GRF_PARK_ANSWER_BOUND) begin
+        fail($sformatf(
+             "unit %0d PARK_WORST %0d, bound %0d", c, park_worst_seen[c], GRF_PARK_ANSWER_BOUND));
       end
     end
   endtask

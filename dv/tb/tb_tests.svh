@@ -86,6 +86,7 @@ class tb_tests extends tb_tests_fig;
       end
     endcase
 
+    check_park_bound();
     write_trace();
     report();
     if (total_errors() > 0) $fatal(1, "tb: TEST FAILED %s, %0d errors", test, total_errors());
@@ -643,7 +644,7 @@ class tb_tests extends tb_tests_fig;
     gen.add_epilogue(prog, 0);
     place(prog);
 
-    apbs[0].write(GRF_REG_CNT_CTRL, 32'h3);
+    clear_unit_counters(0);
     home.ports[0].reads_max = 0;
     home.ports[0].reads_sum = 0;
     start = cycle;
@@ -714,7 +715,7 @@ class tb_tests extends tb_tests_fig;
       prog.code[0].push_back(gen.store(loc[l][k], gen.unique_value(prog.locs[loc[l][k]])));
     end
     gen.add_epilogue(prog, 0);
-    apbs[0].write(GRF_REG_CNT_CTRL, 32'h3);
+    clear_unit_counters(0);
     start_program(prog, 0);
     wait_finished("store hits");
     apbs[0].write(GRF_REG_CNT_CTRL, 32'h0);
@@ -934,7 +935,7 @@ class tb_tests extends tb_tests_fig;
         prog.code[0].push_back(gen.load(1, dword[rng.below(512*8)], 1'b0));
       endcase
       gen.add_epilogue(prog, 0);
-      apbs[0].write(GRF_REG_CNT_CTRL, 32'h3);
+      clear_unit_counters(0);
       start_program(prog, 0);
       wait_finished("way reads");
       read_counter(0, GRF_EV_LOADS, loads);

@@ -134,7 +134,7 @@ class tb_tests_fig extends tb_tests_rrb;
     wait_cycles(TB_FIG_WARM_CYCLES);
 
     // Window
-    apbs[0].write(GRF_REG_CNT_CTRL, 32'h3);
+    clear_unit_counters(0);
     ld_cpl    = probe_view(0).ld_cpl;
     ld_data   = probe_view(0).ld_data;
     st_cpl    = probe_view(0).st_cpl;
