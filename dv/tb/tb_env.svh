@@ -465,6 +465,12 @@ class tb_env;
              home.error_fills_sent);
     $display("tb: longest CompAck wait after a fill: %0d cycles with RSP and DAT credits",
              home.compack_worst);
+    foreach (cores[c]) begin
+      $display("tb: unit %0d MSHRs busy at most %0d, RRB entries alive at most %0d", c,
+               tb_fig_probe_pkg::view[c].mshr_busy_max, tb_fig_probe_pkg::view[c].rrb_live_max);
+      $display("tb: unit %0d entry view against rrb_empty and rrb_full wrong in %0d cycles", c,
+               tb_fig_probe_pkg::view[c].rrb_live_disagree);
+    end
     $display("tb: snoop responses I %0d S %0d I_D %0d S_D %0d I_WB %0d", home.resp_count[0],
              home.resp_count[1], home.resp_count[2], home.resp_count[3], home.resp_count[4]);
     foreach (coverage[name]) $display("COVER %s %0d", name, coverage[name]);

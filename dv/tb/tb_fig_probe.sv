@@ -1,6 +1,6 @@
 // ============================================================================
 // tb_fig_probe.sv
-// Port timing and clock-gate status of each unit
+// Port timing, clock gates, RRB and MSHR use of each unit
 // ============================================================================
 
 package tb_fig_probe_pkg;
@@ -60,6 +60,16 @@ package tb_fig_probe_pkg;
     longint gated_held     [GATES];  // cycles gated while the queue holds entries
     longint gated_used     [GATES];  // cycles gated while used
     longint gated_cycles   [GATES];
+
+    // RRB entries alive, followed from entry grants, pointer releases and
+    // snoop hand-backs, and compared with rrb_empty and rrb_full
+    int     rrb_live;
+    int     rrb_live_max;
+    longint rrb_live_disagree;
+
+    // MSHRs in use
+    int     mshr_busy;
+    int     mshr_busy_max;
   } tb_fig_view_t;
 
   tb_fig_view_t view[UNITS];
@@ -96,6 +106,12 @@ package tb_fig_probe_pkg;
     end
   endfunction
 
+  function automatic void clear_live(int unit);
+    view[unit].rrb_live_max      = 0;
+    view[unit].rrb_live_disagree = 0;
+    view[unit].mshr_busy_max     = 0;
+  endfunction
+
   function automatic string gate_name(int gate);
     string names[GATE_BANK] = '{"lq", "sq", "sb", "rrb", "pf"};
     if (gate < GATE_BANK) return names[gate];
@@ -111,7 +127,11 @@ module tb_fig_probe #(
     parameter int       SQ_ENTRIES  = 24,
     parameter int       PA_W        = 44,
     parameter int       BANKS       = 8,
-    parameter bit [1:0] LDRES_DONE  = 2'd0
+    parameter bit [1:0] LDRES_DONE  = 2'd0,
+    parameter int       LINE_W      = 38,
+    parameter int       SSN_W       = 8,
+    parameter int       RRB_ENTRIES = 16,
+    parameter int       MSHR_CNT_W  = 4
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -159,7 +179,22 @@ module tb_fig_probe #(
     input logic                 pf_clk_gated,
     input logic [    BANKS-1:0] dp_bank_gated,
     input logic [          3:0] dp_mreq_valid,
-    input logic                 mshr_clk_gated
+    input logic                 mshr_clk_gated,
+    input logic                 rrb_full,
+    input logic [   LINE_W-1:0] sb_rrb_line_d0,
+    input logic [    SSN_W-1:0] sb_rrb_ptr_d0,
+    input logic [   LINE_W-1:0] lq_rrb_line,
+    input logic [    SSN_W-1:0] lq_rrb_ptr,
+    input logic [    SSN_W-1:0] sb_ssn_oldest,
+    input logic                 sb_ssn_any,
+    input logic                 sq_flush_valid,
+    input logic [    SSN_W-1:0] sq_flush_ssn,
+    input logic                 dp_park_valid_m1,
+    input logic [   LINE_W-1:0] dp_snp_line_m1,
+    input logic                 rrb_rel_valid,
+    input logic [   LINE_W-1:0] rrb_rel_line,
+    input logic                 dp_rel_ready,
+    input logic [MSHR_CNT_W-1:0] mshr_busy_count
 );
 
   import tb_fig_probe_pkg::*;
@@ -181,6 +216,7 @@ module tb_fig_probe #(
     clear_rates(unit);
     clear_latency(unit);
     clear_gates(unit);
+    clear_live(unit);
   end
 
   function automatic logic [BANKS-1:0] bank_of(logic [PA_W-1:0] addr);
@@ -362,15 +398,102 @@ module tb_fig_probe #(
     end
   end
 
+  // --------------------------------------------------------------------------
+  // RRB entries alive
+  // --------------------------------------------------------------------------
+
+  // An entry is taken to be alive from the cycle after its grant until the
+  // cycle after its pointer is satisfied, or until its parked snoop is handed
+  // back. A parked replacement is not followed, and the cycles in which the
+  // view disagrees with rrb_empty or rrb_full are counted.
+  bit                live_valid  [RRB_ENTRIES];
+  logic [LINE_W-1:0] live_line   [RRB_ENTRIES];
+  logic [ SSN_W-1:0] live_ptr    [RRB_ENTRIES];
+  bit                live_parked [RRB_ENTRIES];
+  bit                live_release[RRB_ENTRIES];
+
+  function automatic bit ssn_before(logic [SSN_W-1:0] first, logic [SSN_W-1:0] second);
+    logic [SSN_W-1:0] difference;
+    difference = first - second;
+    return difference[SSN_W-1];
+  endfunction
+
+  function automatic bit satisfied(logic [SSN_W-1:0] pointer);
+    return !sb_ssn_any || ssn_before(pointer, sb_ssn_oldest);
+  endfunction
+
+  function automatic void live_grant(logic [LINE_W-1:0] line, logic [SSN_W-1:0] pointer);
+    int slot;
+    slot = -1;
+    for (int e = 0; e < RRB_ENTRIES; e++) begin
+      if (live_valid[e] && live_line[e] == line) begin
+        if (ssn_before(live_ptr[e], pointer)) live_ptr[e] = pointer;
+        live_release[e] = 1'b0;
+        return;
+      end
+    end
+    for (int e = 0; e < RRB_ENTRIES && slot < 0; e++) if (!live_valid[e]) slot = e;
+    if (slot < 0) return;
+    live_valid[slot]   = 1'b1;
+    live_line[slot]    = line;
+    live_ptr[slot]     = pointer;
+    live_parked[slot]  = 1'b0;
+    live_release[slot] = 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int e = 0; e < RRB_ENTRIES; e++) live_valid[e] = 1'b0;
+      view[unit].rrb_live = 0;
+    end else begin
+      int count;
+
+      // This cycle's view against the status signals
+      count = 0;
+      for (int e = 0; e < RRB_ENTRIES; e++) count += live_valid[e];
+      view[unit].rrb_live = count;
+      if (count > view[unit].rrb_live_max) view[unit].rrb_live_max = count;
+      if ((count == 0) != rrb_empty || rrb_full && count != RRB_ENTRIES)
+        view[unit].rrb_live_disagree++;
+      view[unit].mshr_busy = int'(mshr_busy_count);
+      if (int'(mshr_busy_count) > view[unit].mshr_busy_max)
+        view[unit].mshr_busy_max = int'(mshr_busy_count);
+
+      // Releases and hand-backs
+      for (int e = 0; e < RRB_ENTRIES; e++) begin
+        if (!live_valid[e]) continue;
+        if (live_release[e] && !live_parked[e]) live_valid[e] = 1'b0;
+        else if (live_parked[e] && rrb_rel_valid && dp_rel_ready && rrb_rel_line == live_line[e])
+          live_valid[e] = 1'b0;
+      end
+
+      // Flush clamp, then the pointers satisfied this cycle
+      for (int e = 0; e < RRB_ENTRIES; e++) begin
+        if (!live_valid[e]) continue;
+        if (sq_flush_valid && ssn_before(sq_flush_ssn, live_ptr[e])) live_ptr[e] = sq_flush_ssn;
+        if (satisfied(live_ptr[e])) live_release[e] = 1'b1;
+        if (dp_park_valid_m1 && dp_snp_line_m1 == live_line[e]) live_parked[e] = 1'b1;
+      end
+
+      // Entries made or joined
+      if (sb_rrb_valid_d0 && rrb_sb_grant_d0) live_grant(sb_rrb_line_d0, sb_rrb_ptr_d0);
+      if (lq_rrb_valid && rrb_lq_grant) live_grant(lq_rrb_line, lq_rrb_ptr);
+    end
+  end
+
 endmodule
 
 bind grf_top tb_fig_probe #(
-    .LQ_IDX_W  (GRF_LQ_IDX_W),
-    .LQ_ENTRIES(GRF_LQ_ENTRIES),
-    .SQ_ENTRIES(GRF_SQ_ENTRIES),
-    .PA_W      (GRF_PA_W),
-    .BANKS     (GRF_BANKS),
-    .LDRES_DONE(GRF_LDRES_DONE)
+    .LQ_IDX_W   (GRF_LQ_IDX_W),
+    .LQ_ENTRIES (GRF_LQ_ENTRIES),
+    .SQ_ENTRIES (GRF_SQ_ENTRIES),
+    .PA_W       (GRF_PA_W),
+    .BANKS      (GRF_BANKS),
+    .LDRES_DONE (GRF_LDRES_DONE),
+    .LINE_W     (GRF_LINE_ADDR_W),
+    .SSN_W      (GRF_SSN_W),
+    .RRB_ENTRIES(GRF_RRB_ENTRIES),
+    .MSHR_CNT_W (GRF_MSHR_IDX_W + 1)
 ) u_tb_fig_probe (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -418,5 +541,20 @@ bind grf_top tb_fig_probe #(
     .pf_clk_gated        (pf_clk_gated),
     .dp_bank_gated       (dp_bank_gated),
     .dp_mreq_valid       (dp_mreq_valid),
-    .mshr_clk_gated      (mshr_clk_gated)
+    .mshr_clk_gated      (mshr_clk_gated),
+    .rrb_full            (rrb_full),
+    .sb_rrb_line_d0      (sb_rrb_line_d0),
+    .sb_rrb_ptr_d0       (sb_rrb_ptr_d0),
+    .lq_rrb_line         (lq_rrb_line),
+    .lq_rrb_ptr          (lq_rrb_ptr),
+    .sb_ssn_oldest       (sb_ssn_oldest),
+    .sb_ssn_any          (sb_ssn_any),
+    .sq_flush_valid      (sq_flush_valid),
+    .sq_flush_ssn        (sq_flush_ssn),
+    .dp_park_valid_m1    (dp_park_valid_m1),
+    .dp_snp_line_m1      (dp_snp_line_m1),
+    .rrb_rel_valid       (rrb_rel_valid),
+    .rrb_rel_line        (rrb_rel_line),
+    .dp_rel_ready        (dp_rel_ready),
+    .mshr_busy_count     (mshr_busy_count)
 );

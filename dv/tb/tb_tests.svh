@@ -685,6 +685,14 @@ class tb_tests extends tb_tests_fig;
     store_hits("alternating", 2);
     store_hits("coalescing", 1);
     settle("store hits");
+
+    // RRB entries over the whole run, with the cycles in which the entry
+    // view and rrb_empty or rrb_full disagree
+    print_figure("rrb_entries_alive_max", real'(tb_fig_probe_pkg::view[0].rrb_live_max));
+    print_figure("rrb_entries_made", real'(tb_rrb_probe_pkg::view[0].entries +
+                                           tb_rrb_probe_pkg::view[0].load_entries));
+    print_figure("rrb_entries_alive_disagree_cycles",
+                 real'(tb_fig_probe_pkg::view[0].rrb_live_disagree));
   endtask
 
   // Both lines are owned first; the figure counts from clearing the counters
