@@ -47,7 +47,8 @@ APB master    Register reads and writes with setup and access phases.
 The measurement tests watch the core port and a few unit-to-unit signals
 through ``tb_fig_probe``, also bound into every ``grf_top``: the load pipes'
 s0 selection and s3 results, the address arrivals and commits of the queues,
-and the clock-gate status signals of section 4.17 of the microarchitecture.
+the clock-gate status signals of section 4.17 of the microarchitecture, the
+MSHRs in use (``mshr_busy_count``) and the RRB entries alive (section 5.6).
 
 Directed tests of the RRB also watch a few unit-to-unit signals of the
 microarchitecture (section 4) through ``tb_rrb_probe``, which is bound into
@@ -124,6 +125,9 @@ Port rules                             ``tb_grf_port_check``: quiet in reset, kn
 Error status and interrupt             Register reads against dropped stores and device errors
 Forward progress                       No retirement for 20,000 cycles in any core fails; a snoop
                                        unanswered for 20,000 cycles fails
+Parked-answer bound                    End of every test: PARK_WORST of every unit at most
+                                       GRF_PARK_ANSWER_BOUND, read over APB at the end and
+                                       before every clear of the counters
 =====================================  ===========================================================
 
 A reset of every unit in mid-traffic loses dirty data, so the trace is checked
@@ -192,6 +196,10 @@ top-rrb-p5                2      A drain joins an entry as a SnpShared parks the
 top-rrb-p6                2      Released snoop meeting 1 to 4 in-order drains of its line
 top-rrb-load-past         2      Fenced load behind a store that waits for an unperformed load,
                                  two units (memory model 4, rule 1)
+top-compack8              2      Eight fills in flight, one of them parked for the full limit,
+                                 against parked and streamed snoop answers, RSP and DAT credits
+                                 returned 2 to 8 cycles after each flit (section 5.6)
+top-compack8-starved      2      The same with credits returned 8 to 24 cycles after each flit
 ========================  =====  ================================================================
 
 Every test above also runs in the Verilator build as ``top-NAME-vlt``, with
@@ -344,11 +352,15 @@ rrb_entry_run_added
 gate_directed_GATE_closures         Closures in the runs with gating disabled or forced on    = 0
 gate_PHASE_mshr_gated_with_request  Cycles with an MSHR request while ``mshr_clk_gated`` is   = 0
                                     high
+compack8_compack_worst              Most credit cycles from the second fill beat to the       <= 128
+                                    CompAck among the eight fills of top-compack8
+compack8_mshrs_busy_max             Most MSHRs in use at once in the same run                 = 8
+rrb_entries_alive_max               Most RRB entries alive at once in top-fig-store           reported
 ==================================  ========================================================  ==========
 
 The parked-answer bound is not measured at the ports, because the time from a
 snoop to its response includes the wait for older stores. Only the unit's own
-PARK_WORST counter is read.
+PARK_WORST counter is read, in every test (section 2).
 
 5.1 Lock hand-off program
 -------------------------
@@ -499,6 +511,63 @@ The test runs three times with the same seed: with gating on, with ENABLE
 bit 3 clear, and with POWER bit 0 set. In the last two no gate may close.
 The port events of the three runs (``+log``) and their traces must be
 identical, cycle for cycle.
+
+5.6 CompAck bound with every MSHR busy
+--------------------------------------
+
+The test builds the worst case of section 4.13.1 of the microarchitecture on
+unit 0, in TSO with the RRB and with the prefetcher off. Unit 0 first owns
+two lines P0 and P1 and 40 lines S, and fills set 5 with P0 and seven other
+lines, all in plain TSO so that the release group under test is the first of
+the run. It then runs a store to A, a line below every random page, the stores
+to P0 and P1, a load of LP (a ninth line of set 5) and six loads to lines of
+six other sets. The home holds the reads of all eight lines. The store to A
+issues only once the seven loads hold MSHRs, so that it takes the MSHR kept
+for the oldest operation, and all eight MSHRs are then busy. LP's load is
+flushed and not run again, so that nothing uses its fill. P0 and P1 drain past
+A and make one release group, and loads of the seven other ways of set 5
+leave P0's way least recently used. Unit 1 then stores to P0 and loads P1,
+whose snoops park, and loads the S lines, whose reads the home hides.
+
+The home lets LP's fill go first and alone. Its victim is P0's pinned way, so
+it parks. The six other load fills and unit 1's reads of the S lines follow
+during the park, and A's fill only after the park is withdrawn, which
+releases the group. From LP's fill on, the home returns RSP and DAT credits
+2 to 8 cycles after each flit, or 8 to 24 in top-compack8-starved.
+
+The test fails unless eight MSHRs were busy at once, both snoops and LP's fill
+parked, the park was withdrawn and unit 0 answered snoops before the eighth
+CompAck. The home checks the CompAck bound of every read as in every test. The
+figures are listed below.
+
+========================  ======  ===================  ===========================
+Figure                    Target  make test-top-       make test-top-
+                                  compack8             compack8-starved
+========================  ======  ===================  ===========================
+compack8_compack_worst    <= 128  48                   23
+PARK_WORST of unit 0      <= 8    8                    32 (missed)
+========================  ======  ===================  ===========================
+
+Credits returned 8 to 24 cycles after each flit leave most cycles without a
+credit. Those cycles do not count towards the CompAck bound, so the figure is
+lower, but the parked answers of the group wait for them, and PARK_WORST
+exceeds the bound (known issues).
+
+5.7 RRB entries alive
+---------------------
+
+No signal of the microarchitecture gives the number of RRB entries in use, so
+``tb_fig_probe`` follows them. An entry is taken to be alive from the cycle
+after its grant (``rrb_sb_grant_d0``, ``rrb_lq_grant``) until the cycle after
+its pointer is satisfied (``sb_ssn_oldest``, ``sb_ssn_any``), with the flush
+clamp of ``sq_flush_ssn``. An entry that holds a parked snoop lives until the
+snoop is handed back (``rrb_rel_valid`` with ``dp_rel_ready``). Parked
+replacements are not followed. The probe counts the cycles in which this view
+disagrees with ``rrb_empty`` or ``rrb_full``, and every test prints that count.
+
+In top-fig-store the fills return in the order of their reads, so every drain
+is in order and no entry is made. The figure reads 0 there, with no cycle of
+disagreement.
 
 6 Coverage
 ===

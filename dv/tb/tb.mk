@@ -331,3 +331,23 @@ test-top-clock-gate:
 	$(call TB_GATE_SAME,enable_off,trace)
 	$(call TB_GATE_SAME,force_on,trace)
 	@if [ -e $(TB_BUILD)/clock-gate.failed ]; then cat $(TB_BUILD)/clock-gate.failed; exit 1; fi
+
+# ============================================================================
+# Coherence progress and flush timing at the top level
+# ============================================================================
+
+TB_TESTS_PROGRESS := top-compack8 top-compack8-starved
+
+TB_TESTS += $(TB_TESTS_PROGRESS)
+TESTS    += $(TB_TESTS_PROGRESS)
+
+.PHONY: $(addprefix test-,$(TB_TESTS_PROGRESS))
+
+# Every MSHR busy while snoop answers, parked ones among them, take the RSP
+# and DAT credits that the home returns slowly. The starved run returns them
+# so slowly that most cycles hold no credit.
+test-top-compack8:
+	$(call tb_run,compack8,$(TB_SOURCES),47,tso,+test=compack8)
+
+test-top-compack8-starved:
+	$(call tb_run,compack8-starved,$(TB_SOURCES),47,tso,+test=compack8 +slow_min=8 +slow_max=24)

@@ -151,6 +151,7 @@ class tb_core;
   int                     flush_ssn                      = TB_NONE;
   int                     directed_flush_pc              = TB_NONE;  // flush at this op once
   int                     directed_restart_pc;
+  bit                     hold_issue      [int];  // ops at these pcs wait to issue
 
   // Port state seen last cycle
   bit                     ready_seen;
@@ -901,6 +902,7 @@ class tb_core;
     if (uop.issued || !uop.ins.is_memory()) return 1'b0;
     if (uop.ins.op inside {OP_FENCE, OP_FENCE_TSO}) return 1'b0;
     if (cycle < uop.ready_cycle) return 1'b0;
+    if (hold_issue.exists(uop.pc)) return 1'b0;
     if (!uop.a_ready()) return 1'b0;
     if (uop.ins.op inside {OP_ST, OP_AMO, OP_SC} && !uop.b_ready()) return 1'b0;
     if (younger_than_squash(index)) return 1'b0;

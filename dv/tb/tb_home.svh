@@ -25,6 +25,8 @@ class tb_home_knobs;
   int       beat_gap_max   = 3;
   int       wback_lat_max  = 12;  // WriteBack data in to WbAck
   int       credit_lat_max = 4;  // flit taken to its credit returned
+  int       slow_lat_min   = 0;  // RSP and DAT credits instead, when slow_lat_max is set
+  int       slow_lat_max   = 0;
   int       grant_s_alone  = 10;  // percent of ReadShared granted S with no other holder
   int       grant_m        = 50;  // percent of ReadUnique granted M
   int       flaky_rate     = 30;  // percent of fills of flaky lines that fail
@@ -152,6 +154,8 @@ class tb_home_port;
   int               error_fills     [tb_line_t];
 
   // Measurements
+  int               compack_waits   [        $];
+  tb_line_t         compack_lines   [        $];
   int               reads_in_flight;
   int               reads_max;
   longint           reads_sum;
@@ -360,6 +364,12 @@ class tb_home;
     if (!lines.exists(line) || lines[line].active == null || lines[line].active.recall)
       return TB_NONE;
     return lines[line].active.core;
+  endfunction
+
+  function longint credit_due(int channel);
+    if (knobs.slow_lat_max > 0 && channel inside {TB_CH_RSP, TB_CH_DAT})
+      return cycle + rng.range(knobs.slow_lat_min, knobs.slow_lat_max);
+    return cycle + rng.range(0, knobs.credit_lat_max);
   endfunction
 
   function int start_delay();
@@ -741,7 +751,7 @@ class tb_home;
           if (port.rsp_in[i].opcode == GRF_RSP_COMPACK && port.rsp_in[i].id == flit.txn) begin
             take_rsp(port, port.rsp_in[i]);
             port.rsp_in.delete(i);
-            port.returns[TB_CH_RSP].push_back(cycle + rng.range(0, knobs.credit_lat_max));
+            port.returns[TB_CH_RSP].push_back(credit_due(TB_CH_RSP));
             break;
           end
         end
@@ -784,6 +794,8 @@ class tb_home;
         return;
       end
       if (flit.credits > compack_worst) compack_worst = flit.credits;
+      port.compack_waits.push_back(flit.credits);
+      port.compack_lines.push_back(txn.line);
       if (flit.credits > GRF_COMPACK_BOUND && !txn.late) begin
         fail($sformatf(
              "CompAck for read txn %0d of line %h after %0d cycles with credits, bound %0d",
@@ -977,11 +989,11 @@ class tb_home;
     end
     if (port.dat_in.size() > 0) begin
       take_dat(port, port.dat_in.pop_front());
-      port.returns[TB_CH_DAT].push_back(cycle + rng.range(0, knobs.credit_lat_max));
+      port.returns[TB_CH_DAT].push_back(credit_due(TB_CH_DAT));
     end
     if (port.rsp_in.size() > 0 && rng.chance(3, 4)) begin
       take_rsp(port, port.rsp_in.pop_front());
-      port.returns[TB_CH_RSP].push_back(cycle + rng.range(0, knobs.credit_lat_max));
+      port.returns[TB_CH_RSP].push_back(credit_due(TB_CH_RSP));
     end
   endfunction
 

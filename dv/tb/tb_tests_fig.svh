@@ -9,6 +9,12 @@ localparam int TB_FIG_GROUPS        = 3000;
 localparam int TB_FIG_GATE_SETTLE   = 64;
 localparam int TB_FIG_LOAD_TO_USE   = 4;
 
+// Every MSHR busy against a stream of snoop answers
+localparam int TB_CA_SNOOP_LINES = 40;
+localparam int TB_CA_WAIT        = 5000;
+localparam int TB_CA_SLOW_MIN    = 2;
+localparam int TB_CA_SLOW_MAX    = 8;
+
 typedef enum int {
   TB_GATING_ON,
   TB_GATING_ENABLE_OFF,
@@ -73,6 +79,7 @@ class tb_tests_fig extends tb_tests_rrb;
       "fig_throughput": test_fig_throughput();
       "fig_latency":    test_fig_latency();
       "clock_gate":     test_clock_gate();
+      "compack8":       test_compack8();
       default:          super.run_rrb_test(name, known);
     endcase
   endtask
@@ -555,6 +562,240 @@ class tb_tests_fig extends tb_tests_rrb;
     gate_figures("random", 1'b0);
     check_power_stat("after the random bursts", 1'b1);
     settle("clock gates");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // CompAck bound with every MSHR busy
+  // --------------------------------------------------------------------------
+
+  // Waits until COUNT of unit 0's MSHRs are busy; a time-out fails the test.
+  task wait_mshrs(int count, string why, output bit ok);
+    longint start;
+    start = cycle;
+    ok    = 1'b1;
+    while (tb_fig_probe_pkg::view[0].mshr_busy < count) begin
+      @(posedge vifs[0].clk);
+      if (cycle - start > TB_CA_WAIT) begin
+        fail($sformatf("%s: %0d MSHRs busy after %0d cycles, expected %0d", why,
+                       tb_fig_probe_pkg::view[0].mshr_busy, TB_CA_WAIT, count));
+        ok = 1'b0;
+        return;
+      end
+    end
+  endtask
+
+  // The worst case of the CompAck bound with eight fills in flight: a load
+  // fill parks for the full limit behind a pinned victim while the other
+  // reads are answered and snoop answers hold RSP out.
+  //
+  // Unit 0 owns P0 and P1 and fills set 5 with P0 and seven other lines. A
+  // store to A, below every random page, misses; its issue is held until
+  // seven loads hold the other MSHRs, so that it takes the one kept for the
+  // oldest operation. P0 and P1 then drain past A and make one release group
+  // whose pointers wait for A. Loads of the seven other ways leave P0's way
+  // least recently used, so the fill of LP, a ninth line of set 5, picks
+  // the pinned way and parks. Unit 1 snoops P0 and P1, which park, and reads
+  // the S lines that unit 0 holds dirty; the home hides those reads. LP's
+  // fill comes first and alone, the six other load fills and the hidden
+  // reads during its park, and A's fill only after the park is withdrawn.
+  // LP's load is flushed once its miss holds an MSHR, so its fill waits out
+  // the use window. RSP and DAT credits come back slowly throughout.
+  task test_compack8();
+    int       loc_a;
+    int       loc_p     [2];
+    int       loc_lp;
+    int       loc_l     [GRF_MSHR_ENTRIES-2];
+    int       loc_f     [7];
+    int       loc_way   [8];
+    bit       way_seen  [8];
+    int       loc_s     [TB_CA_SNOOP_LINES];
+    int       drain     [2];
+    int       way_p0;
+    int       touch_pc;
+    int       lp_pc;
+    tb_line_t fills     [$];
+    longint   entries;
+    longint   parks;
+    longint   repl_parks;
+    longint   withdraws;
+    longint   hits;
+    int       acks;
+    int       answers;
+    int       worst;
+    bit       ok;
+
+    if (ncores != 2) begin
+      fail("compack8 runs on two units");
+      return;
+    end
+    quiet_models();
+    foreach (apbs[c]) apbs[c].write(GRF_REG_ENABLE, 32'hE);
+    set_mode_all(GRF_MODE_TSO);
+    rrb_prog = new("compack8", ncores);
+
+    // One line a set but in set 5: A below every random page, P0 and P1 above
+    // them, LP and the fillers F with P0 in set 5
+    loc_a    = line_in_set("A", 3, TB_PLACE_LOW);
+    loc_p[0] = line_in_set("P0", 5, TB_PLACE_HIGH);
+    loc_p[1] = line_in_set("P1", 6, TB_PLACE_HIGH);
+    loc_lp   = line_in_set("LP", 5);
+    foreach (loc_f[k]) loc_f[k] = line_in_set($sformatf("F%0d", k), 5);
+    foreach (loc_l[k]) loc_l[k] = line_in_set($sformatf("L%0d", k), 8 + k);
+    foreach (loc_s[k]) loc_s[k] = line_in_set($sformatf("S%0d", k), 16 + k);
+    foreach (drain[c]) drain[c] = line_in_set($sformatf("drain%0d", c), 60 + c);
+    place(rrb_prog);
+
+    // Unit 0 owns P0, P1 and the S lines, and set 5 is full. The warm-up runs
+    // in plain TSO, so that the first release group of the run is the one
+    // under test.
+    foreach (loc_p[k]) rrb_prog.code[0].push_back(store_to(loc_p[k]));
+    foreach (loc_s[k]) rrb_prog.code[0].push_back(store_to(loc_s[k]));
+    add_end(0, drain[0]);
+    run_code("compack8 warm-up");
+    way_of(0, loc_p[0], way_p0);
+    if (way_p0 == TB_NONE) return;
+    loc_way[way_p0] = loc_p[0];
+    way_seen[way_p0] = 1'b1;
+    foreach (loc_f[k]) begin
+      int way;
+      way_of(0, loc_f[k], way);
+      if (way == TB_NONE) return;
+      if (way_seen[way]) begin
+        fail($sformatf("compack8: set 5 way %0d filled twice", way));
+        return;
+      end
+      loc_way[way]  = loc_f[k];
+      way_seen[way] = 1'b1;
+    end
+    wait_home_idle("compack8 warm-up");
+    set_mode_all(GRF_MODE_TSO_RRB);
+
+    // Fills held, S reads of unit 1 hidden
+    fills.push_back(line_of_loc(loc_a));
+    fills.push_back(line_of_loc(loc_lp));
+    foreach (loc_l[k]) fills.push_back(line_of_loc(loc_l[k]));
+    foreach (fills[k]) home.held_reads[fills[k]] = 8'b01;
+    foreach (loc_s[k]) home.hidden_reads[line_of_loc(loc_s[k])] = 8'b10;
+
+    // Unit 0: A first and the PLRU touches held at issue
+    rrb_prog.code[0].push_back(store_to(loc_a));
+    foreach (loc_p[k]) rrb_prog.code[0].push_back(store_to(loc_p[k]));
+    lp_pc = rrb_prog.code[0].size();
+    rrb_prog.code[0].push_back(gen.load(1, loc_lp, 1'b0));
+    foreach (loc_l[k]) rrb_prog.code[0].push_back(gen.load(2 + k, loc_l[k], 1'b0));
+    touch_pc = rrb_prog.code[0].size();
+    plru_touches(0, way_p0, loc_way, 10, TB_NONE);
+    add_end(0, drain[0]);
+    entries    = probe(0, "entries");
+    parks      = probe(0, "snoop_parks");
+    repl_parks = probe(0, "repl_parks");
+    withdraws  = probe(0, "repl_withdraws");
+    hits       = probe(0, "hits");
+    cores[0].hold_issue[0]        = 1'b1;
+    cores[0].hold_issue[touch_pc] = 1'b1;
+    cores[0].load(rrb_prog, 0);
+    wait_mshrs(GRF_MSHR_ENTRIES - 1, "compack8 loads", ok);
+    if (!ok) return;
+
+    // LP's load is flushed and not run again, so that its fill is used by
+    // nothing and its CompAck waits out the use window.
+    begin
+      int flushes;
+      flushes                       = cores[0].flushes;
+      cores[0].directed_flush_pc    = lp_pc;
+      cores[0].directed_restart_pc  = lp_pc + 1;
+      while (cores[0].flushes == flushes) @(posedge vifs[0].clk);
+    end
+    cores[0].hold_issue.delete(0);
+    wait_mshrs(GRF_MSHR_ENTRIES, "compack8 store to A", ok);
+    if (!ok) return;
+    $display("tb: compack8 every MSHR busy at cycle %0d", cycle);
+    wait_probe(0, "entries", entries + GRF_RRB_GROUP, "compack8 entries of P0 and P1", ok);
+    cores[0].hold_issue.delete(touch_pc);
+    if (!ok) return;
+    wait_probe(0, "hits", hits + 7, "compack8 touches of set 5", ok);
+    if (!ok) return;
+
+    // Unit 1 snoops P0 and P1, then reads the S lines
+    rrb_prog.code[1].push_back(store_to(loc_p[0]));
+    rrb_prog.code[1].push_back(gen.load(1, loc_p[1], 1'b0));
+    foreach (loc_s[k]) rrb_prog.code[1].push_back(gen.load(2 + k % 20, loc_s[k], 1'b0));
+    add_end(1, drain[1]);
+    cores[1].load(rrb_prog, 1);
+    wait_probe(0, "snoop_parks", parks + 2, "compack8 snoops of P0 and P1", ok);
+    if (!ok) return;
+    begin
+      longint start;
+      start = cycle;
+      while (home.hidden.size() < GRF_MSHR_ENTRIES - 2 && cycle - start < TB_CA_WAIT)
+        @(posedge vifs[0].clk);
+    end
+    $display("tb: compack8 %0d reads of S lines hidden at cycle %0d", home.hidden.size(), cycle);
+    if (tb_fig_probe_pkg::view[0].mshr_busy != GRF_MSHR_ENTRIES)
+      fail($sformatf("compack8: %0d MSHRs busy when the fills are let go",
+                     tb_fig_probe_pkg::view[0].mshr_busy));
+
+    // LP's fill alone, then the load fills and snoops during its park, then A
+    if (!$value$plusargs("slow_min=%d", home.knobs.slow_lat_min))
+      home.knobs.slow_lat_min = TB_CA_SLOW_MIN;
+    if (!$value$plusargs("slow_max=%d", home.knobs.slow_lat_max))
+      home.knobs.slow_lat_max = TB_CA_SLOW_MAX;
+    $display("tb: compack8 RSP and DAT credits returned %0d to %0d cycles after each flit",
+             home.knobs.slow_lat_min, home.knobs.slow_lat_max);
+    acks = home.ports[0].compack_waits.size();
+    home.held_reads.delete(line_of_loc(loc_lp));
+    wait_probe(0, "repl_parks", repl_parks + 1, "compack8 park of LP's fill", ok);
+    if (!ok) return;
+    $display("tb: compack8 LP's fill parked at cycle %0d", cycle);
+    foreach (loc_l[k]) home.held_reads.delete(line_of_loc(loc_l[k]));
+    foreach (loc_s[k]) home.release_hidden(line_of_loc(loc_s[k]));
+    answers = 0;
+    begin
+      longint start;
+      start = cycle;
+      while (probe(0, "repl_withdraws") == withdraws && cycle - start < TB_CA_WAIT) begin
+        @(negedge vifs[0].clk);
+        if (vifs[0].lsu_rsp_valid && vifs[0].lsu_rsp_opcode == GRF_RSP_SNPRESP) answers++;
+      end
+    end
+    if (probe(0, "repl_withdraws") == withdraws)
+      fail("compack8: the park of LP's fill was never withdrawn");
+    $display("tb: compack8 park withdrawn at cycle %0d", cycle);
+    home.held_reads.delete(line_of_loc(loc_a));
+
+    // Snoop answers of unit 0 until the eighth CompAck
+    begin
+      longint start;
+      start = cycle;
+      while (home.ports[0].compack_waits.size() < acks + GRF_MSHR_ENTRIES &&
+             cycle - start < TB_CA_WAIT) begin
+        @(negedge vifs[0].clk);
+        if (vifs[0].lsu_rsp_valid && vifs[0].lsu_rsp_opcode == GRF_RSP_SNPRESP) answers++;
+      end
+    end
+    wait_finished("compack8", 4 * TB_CA_WAIT);
+    home.knobs.slow_lat_max = 0;
+
+    // The eight CompAcks of the fills let go
+    worst = 0;
+    for (int k = acks; k < home.ports[0].compack_waits.size() && k < acks + GRF_MSHR_ENTRIES; k++)
+    begin
+      $display("tb: compack8 CompAck %0d of line %h after %0d credit cycles%s", k - acks,
+               home.ports[0].compack_lines[k], home.ports[0].compack_waits[k],
+               (home.ports[0].compack_lines[k] == line_of_loc(loc_lp)) ? ", the parked fill" : "");
+      if (home.ports[0].compack_waits[k] > worst) worst = home.ports[0].compack_waits[k];
+    end
+    if (home.ports[0].compack_waits.size() < acks + GRF_MSHR_ENTRIES)
+      fail($sformatf("compack8: %0d CompAcks after the fills were let go",
+                     home.ports[0].compack_waits.size() - acks));
+    if (answers == 0) fail("compack8: no snoop answer before the eighth CompAck");
+    fig_print("compack8_mshrs_busy_max", real'(tb_fig_probe_pkg::view[0].mshr_busy_max));
+    fig_print("compack8_snoop_answers_before_last_compack", real'(answers));
+    fig_print("compack8_snoops_parked", real'(probe(0, "snoop_parks") - parks));
+    fig_print("compack8_fills_parked", real'(probe(0, "repl_parks") - repl_parks));
+    fig_print("compack8_compack_worst", real'(worst));
+    fig_target("compack8_compack_worst", real'(worst), real'(GRF_COMPACK_BOUND), "<=");
+    settle("compack8");
   endtask
 
 endclass
