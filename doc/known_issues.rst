@@ -32,6 +32,17 @@ The failing tests are listed below.
        minutes and was stopped, so it has no figure there. It is listed
        because it runs the program that misses the target in the simulator.
        make coverage leaves it out.
+   * - top-compack8-starved
+     - PARK_WORST of unit 0 reads 32, above the parked-answer bound of 8,
+       and ``a_parked_answer`` fires. The home returns RSP-out and DAT-out
+       credits 8 to 24 cycles after each flit, and the released answers of
+       the group, which carry data, wait for those credits. The bound of the
+       memory model specification (section
+       3.4) counts every cycle, while the CompAck bound counts only cycles
+       with credits, so no design meets it against a home that holds its
+       credits. The specification has to say which cycles count. With
+       credits returned 2 to 8 cycles after each flit (top-compack8) the
+       figure is 8.
 
 1.2 Targets
 -----------
