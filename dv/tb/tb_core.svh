@@ -111,6 +111,20 @@ class tb_core_knobs;
 endclass
 
 // ----------------------------------------------------------------------------
+// What a directed flush did in its flush cycle F and apply cycle F+1
+// ----------------------------------------------------------------------------
+
+class tb_flush_log;
+  longint flush_cycle;
+  int     kept_issues   [2];
+  int     removed_issues[2];
+  int     retired       [2];
+  int     stores_retired[2];
+  bit     second;
+  longint first_alloc;
+endclass
+
+// ----------------------------------------------------------------------------
 // Core model
 // ----------------------------------------------------------------------------
 
@@ -154,6 +168,28 @@ class tb_core;
   int                     directed_restart_pc;
   bit                     hold_issue      [int];  // ops at these pcs wait to issue
 
+  // Directed flush cycles: work in the flush cycle itself, ops held until the
+  // flush cycle or the apply cycle after it and issued there, retirement held
+  // from a pc on until the flush cycle, a flush only in a cycle that shows a
+  // load completion, and a second flush in the apply cycle
+  bit                     flush_work;
+  bit                     issue_at_flush  [int];
+  bit                     issue_at_apply  [int];
+  int                     hold_retire_pc                 = TB_NONE;
+  int                     flush_retires                  = 2;
+  int                     race_cpl_pc                    = TB_NONE;
+  longint                 race_cpl_cycle;
+  int                     second_flush_pc                = TB_NONE;
+  int                     second_restart_pc;
+  bit                     check_flush_tails;
+  tb_uop                  late_issue      [$];
+  tb_flush_log            flush_log;
+  int                     flush_lq_tail                  = TB_NONE;
+  int                     flush_sq_tail                  = TB_NONE;
+  int                     expect_ssn      [2]            = '{TB_NONE, TB_NONE};
+  int                     expect_lq_tail  [2]            = '{TB_NONE, TB_NONE};
+  int                     expect_sq_tail  [2]            = '{TB_NONE, TB_NONE};
+
   // Port state seen last cycle
   bit                     ready_seen;
   int                     last_ld_allocs;
@@ -168,6 +204,7 @@ class tb_core;
   longint                 last_retire;
   int                     retired;
   int                     retired_memory;
+  int                     retired_stores;
   int                     errors;
   bit                     hung;
   int                     poisoned_stores;
@@ -213,6 +250,10 @@ class tb_core;
     flushed_before = 1'b0;
     last_retire    = cycle;
     removed.delete();
+    late_issue.delete();
+    expect_ssn     = '{TB_NONE, TB_NONE};
+    expect_lq_tail = '{TB_NONE, TB_NONE};
+    expect_sq_tail = '{TB_NONE, TB_NONE};
   endfunction
 
   function void load(tb_program prog, int core_of_program);
@@ -454,6 +495,7 @@ class tb_core;
     tag   = vif.lsu_ld_cpl_rob[8*port+:8];
     index = find(tag);
     note($sformatf("ld cpl port %0d rob %0d exc %0d", port, tag, vif.lsu_ld_cpl_exc[2*port+:2]));
+    if (index != TB_NONE && rob[index].pc == race_cpl_pc) race_cpl_cycle = cycle;
     if (index == TB_NONE && stale(tag)) return;
     if (index == TB_NONE) begin
       fail($sformatf("load completion on port %0d for rob %0d, %s", port, tag, absent(tag)));
@@ -595,10 +637,20 @@ class tb_core;
     // Numbers of removed store-type ops are taken again from the oldest on.
     if (last_valid && flushed_before) begin
       bit [7:0] expected;
-      expected = (flush_ssn != TB_NONE) ? 8'(flush_ssn) : last_ssn;
+      expected = (expect_ssn[1] != TB_NONE) ? 8'(expect_ssn[1]) : last_ssn;
       if (vif.lsu_ssn_next != expected) begin
         fail($sformatf("next SSN %0d after a flush, expected %0d", vif.lsu_ssn_next, expected));
       end
+    end
+    // Tails of a directed flush: the oldest removed entry, or unchanged
+    if (last_valid && flushed_before && check_flush_tails) begin
+      bit [4:0] expected;
+      expected = (expect_lq_tail[1] != TB_NONE) ? 5'(expect_lq_tail[1]) : last_lq_tail;
+      if (vif.lsu_lq_tail != expected)
+        fail($sformatf("LQ tail %0d after a flush, expected %0d", vif.lsu_lq_tail, expected));
+      expected = (expect_sq_tail[1] != TB_NONE) ? 5'(expect_sq_tail[1]) : last_sq_tail;
+      if (vif.lsu_sq_tail != expected)
+        fail($sformatf("SQ tail %0d after a flush, expected %0d", vif.lsu_sq_tail, expected));
     end
     last_lq_tail = vif.lsu_lq_tail;
     last_sq_tail = vif.lsu_sq_tail;
@@ -658,17 +710,27 @@ class tb_core;
     // An AMO, LR or SC that completed and was not refused at issue
     // (misaligned, or to a device address) was taken by the unit and keeps
     // its SSN (interface 3.4), so numbering restarts behind it.
-    flush_ssn = TB_NONE;
+    flush_ssn     = TB_NONE;
+    flush_sq_tail = TB_NONE;
     for (int i = index; i < rob.size(); i++) begin
       if (rob[i].is_stype) begin
         if (rob[i].done && rob[i].exc != GRF_EXC_MISALIGN && !rob[i].device &&
             rob[i].sop inside {GRF_SOP_AMO, GRF_SOP_LR, GRF_SOP_SC}) begin
-          flush_ssn = int'(rob[i].ssn) + 1;
+          flush_ssn     = int'(rob[i].ssn) + 1;
+          flush_sq_tail = (rob[i].sq_idx + 1) % GRF_SQ_ENTRIES;
           continue;
         end
-        flush_ssn = rob[i].ssn;
+        flush_ssn     = rob[i].ssn;
+        flush_sq_tail = rob[i].sq_idx;
         break;
       end
+    end
+    flush_lq_tail = TB_NONE;
+    for (int i = rob.size() - 1; i >= index; i--) if (rob[i].is_load) flush_lq_tail = rob[i].lq_idx;
+
+    // Removed ops that a directed test issues in the apply cycle
+    for (int i = index; i < rob.size(); i++) begin
+      if (!rob[i].issued && issue_at_apply.exists(rob[i].pc)) late_issue.push_back(rob[i]);
     end
     while (rob.size() > index) removed[rob.pop_back().rob] = cycle;
     next_tag   = target.rob;
@@ -682,6 +744,94 @@ class tb_core;
   // behind it unless it is a plain load.
   function bit flushable(int index);
     return index != 0 || rob[0].is_load && !rob[0].device;
+  endfunction
+
+  // Issues what is ready and counts the ops issued ahead of TARGET (kept)
+  // and from it on (removed)
+  function void issue_counted(int phase, tb_uop target);
+    tb_uop waiting[$];
+    int    boundary;
+    foreach (rob[i]) if (!rob[i].issued) waiting.push_back(rob[i]);
+    issue();
+    boundary = (target == null) ? rob.size() : index_of(target);
+    foreach (waiting[k]) begin
+      if (!waiting[k].issued) continue;
+      if (index_of(waiting[k]) < boundary) flush_log.kept_issues[phase]++;
+      else flush_log.removed_issues[phase]++;
+    end
+  endfunction
+
+  function void retire_counted(int phase, int limit, tb_uop stop, bit held);
+    int ops;
+    int stores;
+    ops    = retired;
+    stores = retired_stores;
+    retire(limit, stop, held);
+    flush_log.retired[phase] += retired - ops;
+    flush_log.stores_retired[phase] += retired_stores - stores;
+  endfunction
+
+  // In a directed flush cycle the ops older than the target retire and the
+  // ops held for this cycle issue, the removed ones among them included.
+  function void flush_cycle_work(tb_uop target);
+    flush_log             = new();
+    flush_log.flush_cycle = cycle;
+    if (!flush_work) return;
+    retire_counted(0, flush_retires, target, 1'b0);
+    hold_retire_pc = TB_NONE;
+    issue_at_flush.delete();
+    issue_counted(0, target);
+  endfunction
+
+  // In the apply cycle the ops held for it issue, and the removed ones among
+  // them go out on the slots left.
+  function void apply_cycle_work();
+    retire_counted(1, 6, null, 1'b1);
+    issue_at_apply.delete();
+    issue_counted(1, null);
+    foreach (late_issue[k]) begin
+      tb_uop uop;
+      int    slot;
+      uop = late_issue[k];
+      if (uop.is_load) begin
+        slot = !vif.core_ld_issue_valid[0] ? 0 : !vif.core_ld_issue_valid[1] ? 1 : TB_NONE;
+        if (slot == TB_NONE) continue;
+        prepare_access(uop);
+        vif.core_ld_issue_valid[slot]       = 1'b1;
+        vif.core_ld_issue_lq_idx[5*slot+:5] = 5'(uop.lq_idx);
+        vif.core_ld_issue_addr[44*slot+:44] = uop.pa;
+        vif.core_ld_issue_size[2*slot+:2]   = 2'(uop.size);
+        vif.core_ld_issue_signed[slot]      = uop.sign;
+        vif.core_ld_issue_device[slot]      = uop.device;
+      end else begin
+        if (vif.core_st_issue_valid) continue;
+        prepare_access(uop);
+        vif.core_st_issue_valid  = 1'b1;
+        vif.core_st_issue_sq_idx = 5'(uop.sq_idx);
+        vif.core_st_issue_addr   = uop.pa;
+        vif.core_st_issue_size   = 2'(uop.size);
+        vif.core_st_issue_data   = uop.operand;
+        vif.core_st_issue_device = uop.device;
+      end
+      uop.issued = 1'b1;
+      flush_log.removed_issues[1]++;
+      note($sformatf("issue removed %s size %0d", uop.describe(), uop.size));
+    end
+    late_issue.delete();
+  endfunction
+
+  // A second directed flush in the apply cycle of the first
+  function bit try_second_flush();
+    foreach (rob[i]) begin
+      if (rob[i].pc == second_flush_pc && flushable(i)) begin
+        second_flush_pc  = TB_NONE;
+        flush_log.second = 1'b1;
+        late_issue.delete();
+        flush_at(i, second_restart_pc, "second");
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // Returns 1 when this cycle is a flush cycle.
@@ -699,12 +849,18 @@ class tb_core;
       return 1'b1;
     end
 
-    // Flush asked for by a directed test, restarting at its own pc
-    if (directed_flush_pc != TB_NONE) begin
+    // Flush asked for by a directed test, restarting at its own pc, in a
+    // cycle that shows the completion of the load at race_cpl_pc when one is
+    // named
+    if (directed_flush_pc != TB_NONE && (race_cpl_pc == TB_NONE || race_cpl_cycle == cycle)) begin
       foreach (rob[i]) begin
         if (rob[i].pc == directed_flush_pc && flushable(i)) begin
+          tb_uop target;
+          target            = rob[i];
           directed_flush_pc = TB_NONE;
-          flush_at(i, directed_restart_pc, "directed");
+          race_cpl_pc       = TB_NONE;
+          flush_cycle_work(target);
+          flush_at(index_of(target), directed_restart_pc, "directed");
           return 1'b1;
         end
       end
@@ -743,16 +899,18 @@ class tb_core;
   // Retire
   // --------------------------------------------------------------------------
 
-  function void retire();
+  function void retire(int limit = 6, tb_uop stop = null, bit held = 1'b1);
     int loads;
     int stypes;
     int count;
     loads  = 0;
     stypes = 0;
     count  = 0;
-    while (rob.size() > 0 && count < 6) begin
+    while (rob.size() > 0 && count < limit) begin
       tb_uop head;
       head = rob[0];
+      if (head == stop) break;
+      if (held && hold_retire_pc != TB_NONE && head.pc >= hold_retire_pc) break;
       if (!head.done || head.exc != GRF_EXC_NONE) break;
       if (head.is_load && loads == 2) break;
       if (head.is_stype && stypes == 1) break;
@@ -783,6 +941,7 @@ class tb_core;
         retired_memory++;
       end
       retired++;
+      retired_stores += head.is_stype;
       last_retire = cycle;
       note($sformatf("retire %s", head.describe()));
       void'(rob.pop_front());
@@ -905,6 +1064,7 @@ class tb_core;
     end
     last_ld_allocs = loads;
     last_st_allocs = stypes;
+    if (count > 0 && flush_log != null && flush_log.first_alloc == 0) flush_log.first_alloc = cycle;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -916,6 +1076,7 @@ class tb_core;
     if (uop.ins.op inside {OP_FENCE, OP_FENCE_TSO}) return 1'b0;
     if (cycle < uop.ready_cycle) return 1'b0;
     if (hold_issue.exists(uop.pc)) return 1'b0;
+    if (issue_at_flush.exists(uop.pc) || issue_at_apply.exists(uop.pc)) return 1'b0;
     if (!uop.a_ready()) return 1'b0;
     if (uop.ins.op inside {OP_ST, OP_AMO, OP_SC} && !uop.b_ready()) return 1'b0;
     if (younger_than_squash(index)) return 1'b0;
@@ -1074,8 +1235,11 @@ class tb_core;
     // This cycle
     // Nothing is allocated in the cycle after a flush, which the unit spends
     // applying it, and the core model gives no second flush there.
-    flushed = !flushed_last && try_flush();
-    if (!flushed) begin
+    if (flushed_last && second_flush_pc != TB_NONE) flushed = try_second_flush();
+    else flushed = !flushed_last && try_flush();
+    if (!flushed && flushed_last && flush_log != null && flush_log.flush_cycle == cycle - 1) begin
+      apply_cycle_work();
+    end else if (!flushed) begin
       retire();
       if (!flushed_last) allocate();
       issue();
@@ -1084,8 +1248,14 @@ class tb_core;
       last_ld_allocs = 0;
       last_st_allocs = 0;
     end
-    flushed_before = flushed_last;
-    flushed_last   = flushed;
+    flushed_before    = flushed_last;
+    flushed_last      = flushed;
+    expect_ssn[1]     = expect_ssn[0];
+    expect_lq_tail[1] = expect_lq_tail[0];
+    expect_sq_tail[1] = expect_sq_tail[0];
+    expect_ssn[0]     = flushed ? flush_ssn : TB_NONE;
+    expect_lq_tail[0] = flushed ? flush_lq_tail : TB_NONE;
+    expect_sq_tail[0] = flushed ? flush_sq_tail : TB_NONE;
 
     if (!finished() && cycle - last_retire > TB_WATCHDOG_CYCLES) begin
       fail($sformatf(
