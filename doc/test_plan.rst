@@ -103,11 +103,13 @@ Legal global order of every run        ``grf_ref.py check`` on the trace (memory
 Litmus outcome allowed by the mode     ``grf_ref.py outcome`` on every final state
 Load data extension, exceptions        Core model at each result and completion
 Completion order after a squash        Core model: no completion at or after the squashed load
-No result for a removed op             Core model: from the cycle after a flush on, no data,
-                                       completion or squash names an op that the flush removed
+No result for a removed op             Core model: from the second cycle after a flush on, no
+                                       data, completion or squash names an op that the flush
+                                       removed
 AMO and SC at the ROB head             Core model at each AMO or SC completion
-Free counts, tails and SSNs            Core model each cycle against its own allocations; after
-                                       a flush the next SSN is that of the oldest removed op
+Free counts, tails and SSNs            Core model each cycle against its own allocations; two
+                                       cycles after a flush the next SSN is that of the oldest
+                                       removed op, and in top-flush-late both tails as well
 Credits                                Home: no flit without a credit, no credit returned twice
 Single writable copy                   Home: E or M granted only with no other holder; data or a
                                        WriteBack from a unit without a writable copy fails
@@ -200,6 +202,10 @@ top-compack8              2      Eight fills in flight, one of them parked for t
                                  against parked and streamed snoop answers, RSP and DAT credits
                                  returned 2 to 8 cycles after each flit (section 5.6)
 top-compack8-starved      2      The same with credits returned 8 to 24 cycles after each flit
+top-flush-late            2      Flushes applied a cycle after the port: issues, retirements and
+                                 results in the flush cycle and the next, a second flush, races
+                                 with a load completion and a store commit, and a flush over a
+                                 parked snoop (section 5.8)
 ========================  =====  ================================================================
 
 Every test above also runs in the Verilator build as ``top-NAME-vlt``, with
@@ -544,7 +550,7 @@ figures are listed below.
 Figure                    Target  make test-top-       make test-top-
                                   compack8             compack8-starved
 ========================  ======  ===================  ===========================
-compack8_compack_worst    <= 128  48                   23
+compack8_compack_worst    <= 128  49                   23
 PARK_WORST of unit 0      <= 8    8                    32 (missed)
 ========================  ======  ===================  ===========================
 
@@ -568,6 +574,44 @@ disagrees with ``rrb_empty`` or ``rrb_full``, and every test prints that count.
 In top-fig-store the fills return in the order of their reads, so every drain
 is in order and no entry is made. The figure reads 0 there, with no cycle of
 disagreement.
+
+5.8 Flush applied a cycle after the port
+----------------------------------------
+
+The test follows the rules of the interface specification (section 3.4) for
+the flush cycle F and the apply cycle F+1 on unit 0, in TSO with the RRB. Its
+program holds a load X0 and two stores Y0 and Y1, which are complete before
+the flush, a load X1, a store Y2 and a load X2, all older than the flush tag,
+and the removed ops: the load Z0 that the flush names, a store Z1 and loads Z2
+and Z3. The core restarts behind them with a load of Z1, which must return
+the value from before the program, and a load of Y2. The core retires nothing
+before F. In F it retires X0 and commits Y0, so that a store commit races the
+flush, and in F+1 it commits Y1. The four runs of the program are listed
+below.
+
+============  ==============================================================
+Run           Flush cycle and issues
+============  ==============================================================
+issue         X1 and Z0 issue in F, and Y2, X2 and Z2 in F+1
+race_removed  F is the cycle that shows Z0's completion; Z1 and Z2 issue in
+              F+1
+race_kept     F is the cycle that shows X2's completion; Z0 and Z1 issue in
+              F
+second        a second flush at X1 in F+1
+============  ==============================================================
+
+The core model checks that from F+2 on no result names a removed op and that
+the LQ tail, the SQ tail and the next SSN reflect the flush, and from F+3 on
+after a second flush. The test fails unless the core allocated first in F+2,
+or in F+3 after a second flush, retired a store in F and, without a second
+flush, in F+1, and issued the ops that each run names.
+
+In the last part unit 0 stores to A, whose fill the home holds, and to B, and
+runs a fenced load of Q, above both, which makes an RRB entry whose pointer is
+B's number. Unit 1 stores to Q, and its snoop parks. Unit 0 then flushes from
+B on while B is not retired and commits A in F. The test fails unless the RRB
+clamps the pointer, the snoop stays parked and the run ends once A's fill
+releases it. PARK_WORST is checked at the end as in every test.
 
 6 Coverage
 ===

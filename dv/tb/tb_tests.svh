@@ -7,6 +7,7 @@ class tb_tests extends tb_tests_fig;
 
   int unsigned       iterations;
   int                litmus_runs;
+  longint unsigned   flush_y2;
   int                prefix_stores;
   string             prog_path;
   bit          [7:0] all_units;
@@ -79,6 +80,7 @@ class tb_tests extends tb_tests_fig;
       "fig_store":    test_fig_store();
       "fig_lock":     test_fig_lock();
       "fig_wayreads": test_fig_wayreads();
+      "flush_late":   test_flush_late();
       default: begin
         bit known;
         run_rrb_test(test, known);
@@ -959,6 +961,256 @@ class tb_tests extends tb_tests_fig;
     print_figure("way_reads_per_load", real'(all_reads) / real'(all_loads));
     target("way_reads_per_load", real'(all_reads) / real'(all_loads), 1.25, 1'b1);
     settle("way reads");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Flush applied a cycle after the port
+  // --------------------------------------------------------------------------
+
+  // One directed flush of unit 0 on the program below, at LD Z0 (pc 6) and
+  // restarting behind the removed ops. Retirement is held until the flush
+  // cycle F, which retires a load and commits a store; the store Y1 commits
+  // in F+1. KIND chooses what else happens in F and F+1:
+  //   issue        X1 and Z0 issue in F, Y2, X2 and the removed Z1 and Z2 in F+1
+  //   race_removed the flush comes in the cycle that shows Z0's completion,
+  //                and the removed Z1 and Z2 issue in F+1
+  //   race_kept    the flush comes in the cycle that shows X2's completion,
+  //                and Z0 and the removed store Z1 issue in F
+  //   second       a second flush at X1 (pc 3) in F+1
+  // Z1's old value and Y2's new one are checked by loads after the restart.
+  function bit older_done();
+    for (int pc = 0; pc < 3; pc++) begin
+      tb_uop uop;
+      uop = uop_at(0, pc);
+      if (uop == null || !uop.done) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task flush_case(string kind, int loc_x[4], int loc_y[3], int loc_z[4], output bit ok);
+    tb_flush_log     log;
+    longint unsigned y2;
+    longint unsigned z1_old;
+    int              restart;
+    int              alloc_at;
+    tb_instr         instr;
+    ok     = 1'b1;
+    z1_old = rrb_prog.locs[loc_z[1]].init;
+    y2     = gen.unique_value(rrb_prog.locs[loc_y[2]]);
+
+    rrb_prog.code[0].push_back(gen.load(1, loc_x[0], 1'b0));
+    rrb_prog.code[0].push_back(store_to(loc_y[0]));
+    rrb_prog.code[0].push_back(store_to(loc_y[1]));
+    rrb_prog.code[0].push_back(gen.load(2, loc_x[1], 1'b0));
+    rrb_prog.code[0].push_back(gen.store(loc_y[2], y2));
+    rrb_prog.code[0].push_back(gen.load(3, loc_x[2], 1'b0));
+    rrb_prog.code[0].push_back(gen.load(4, loc_z[0], 1'b0));
+    rrb_prog.code[0].push_back(store_to(loc_z[1]));
+    rrb_prog.code[0].push_back(gen.load(5, loc_z[2], 1'b0));
+    rrb_prog.code[0].push_back(gen.load(6, loc_z[3], 1'b0));
+    restart = rrb_prog.code[0].size();
+    instr = checked_load(7, loc_z[1], z1_old);
+    rrb_prog.code[0].push_back(instr);
+    instr = checked_load(8, loc_y[2], (kind == "second") ? flush_y2 : y2);
+    rrb_prog.code[0].push_back(instr);
+    add_end(0, loc_x[3]);
+
+    cores[0].check_flush_tails   = 1'b1;
+    cores[0].flush_work          = 1'b1;
+    cores[0].hold_retire_pc      = 0;
+    cores[0].flush_retires       = 2;
+    cores[0].directed_flush_pc   = (kind inside {"race_removed", "race_kept"}) ? 6 : TB_NONE;
+    cores[0].directed_restart_pc = restart;
+    case (kind)
+      "issue": begin
+        cores[0].issue_at_flush[3] = 1'b1;
+        cores[0].issue_at_flush[6] = 1'b1;
+        cores[0].issue_at_apply[4] = 1'b1;
+        cores[0].issue_at_apply[5] = 1'b1;
+        cores[0].issue_at_apply[7] = 1'b1;
+        cores[0].issue_at_apply[8] = 1'b1;
+      end
+      "race_removed": begin
+        cores[0].race_cpl_pc       = 6;
+        cores[0].issue_at_apply[7] = 1'b1;
+        cores[0].issue_at_apply[8] = 1'b1;
+      end
+      "race_kept": begin
+        cores[0].race_cpl_pc       = 5;
+        cores[0].issue_at_flush[6] = 1'b1;
+        cores[0].issue_at_flush[7] = 1'b1;
+      end
+      default: begin
+        cores[0].second_flush_pc   = 3;
+        cores[0].second_restart_pc = restart;
+      end
+    endcase
+    cores[0].flush_log = null;
+    start_program(rrb_prog, 0);
+
+    // Without a race the flush waits until X0, Y0 and Y1 are complete
+    if (cores[0].race_cpl_pc == TB_NONE) begin
+      longint start;
+      start = cycle;
+      while (!older_done() && cycle - start < TB_RRB_WAIT) @(posedge vifs[0].clk);
+      cores[0].directed_flush_pc = 6;
+    end
+    wait_finished({"flush ", kind}, TB_RRB_WAIT);
+    foreach (rrb_prog.code[c]) rrb_prog.code[c].delete();
+    log                          = cores[0].flush_log;
+    cores[0].check_flush_tails   = 1'b0;
+    cores[0].flush_work          = 1'b0;
+    cores[0].hold_retire_pc      = TB_NONE;
+    cores[0].race_cpl_pc         = TB_NONE;
+    cores[0].second_flush_pc     = TB_NONE;
+    cores[0].issue_at_flush.delete();
+    cores[0].issue_at_apply.delete();
+    if (kind != "second") flush_y2 = y2;
+    if (log == null) begin
+      fail($sformatf("flush %s: the flush was never made", kind));
+      ok = 1'b0;
+      return;
+    end
+
+    // What happened in F and F+1
+    alloc_at = int'(log.first_alloc - log.flush_cycle);
+    $display("tb: flush %s at cycle %0d: F issued %0d kept %0d removed, retired %0d (%0d stores);",
+             kind, log.flush_cycle, log.kept_issues[0], log.removed_issues[0], log.retired[0],
+             log.stores_retired[0]);
+    $display("tb: flush %s F+1 issued %0d kept %0d removed, retired %0d (%0d stores)%s; %s F+%0d",
+             kind, log.kept_issues[1], log.removed_issues[1], log.retired[1],
+             log.stores_retired[1], log.second ? ", second flush" : "", "first allocation in",
+             alloc_at);
+    if (log.retired[0] == 0 || log.stores_retired[0] == 0)
+      fail($sformatf("flush %s: no store committed in the flush cycle", kind));
+    if (log.second) begin
+      if (alloc_at != 3) fail($sformatf("flush %s: first allocation in F+%0d", kind, alloc_at));
+    end else begin
+      if (alloc_at != 2) fail($sformatf("flush %s: first allocation in F+%0d", kind, alloc_at));
+      if (log.stores_retired[1] == 0)
+        fail($sformatf("flush %s: no store committed in the apply cycle", kind));
+    end
+    case (kind)
+      "issue": begin
+        if (log.kept_issues[0] == 0 || log.removed_issues[0] == 0 ||
+            log.kept_issues[1] == 0 || log.removed_issues[1] == 0)
+          fail($sformatf("flush %s: kept and removed ops not issued in both cycles", kind));
+      end
+      "race_removed": if (log.removed_issues[1] < 2)
+        fail($sformatf("flush %s: Z1 and Z2 not issued in the apply cycle", kind));
+      "race_kept":    if (log.removed_issues[0] < 2)
+        fail($sformatf("flush %s: Z0 and Z1 not issued in the flush cycle", kind));
+      "second":       if (!log.second) fail($sformatf("flush %s: no second flush made", kind));
+      default: ;
+    endcase
+  endtask
+
+  // Unit 0 stores to A, whose fill the home holds, then to B and runs a
+  // fenced load of Q, which completes past both and makes an RRB entry with
+  // B's number as its pointer. Unit 1's store to Q parks its snoop there.
+  // Unit 0 then flushes from B on, with nothing retired before the flush
+  // cycle, which commits A: the entry keeps its snoop and its pointer moves
+  // back to A. A's fill releases it.
+  task flush_parked(output bit ok);
+    int       loc_a;
+    int       loc_b;
+    int       loc_q;
+    int       drain[2];
+    longint   loads;
+    longint   parks;
+    longint   clamps;
+    tb_line_t line_a;
+
+    loc_a    = line_in_set("PA", 3, TB_PLACE_LOW);
+    loc_b    = line_in_set("PB", 4, TB_PLACE_LOW);
+    loc_q    = line_in_set("PQ", 7, TB_PLACE_HIGH);
+    drain[0] = line_in_set("pdrain0", 60);
+    drain[1] = line_in_set("pdrain1", 61);
+    line_a   = line_of_loc(loc_a);
+    place(rrb_prog);
+
+    // B and Q present in unit 0, B owned
+    rrb_prog.code[0].push_back(store_to(loc_b));
+    rrb_prog.code[0].push_back(gen.load(1, loc_q, 1'b0));
+    add_end(0, drain[0]);
+    run_code("flush parked warm-up");
+    wait_home_idle("flush parked warm-up");
+
+    home.held_reads[line_a] = 8'b01;
+    rrb_prog.code[0].push_back(store_to(loc_a));
+    rrb_prog.code[0].push_back(store_to(loc_b));
+    rrb_prog.code[0].push_back(gen.fence(4'b0011, 4'b0011));
+    rrb_prog.code[0].push_back(gen.load(2, loc_q, 1'b0));
+    rrb_prog.code[0].push_back(store_to(loc_q));
+    add_end(0, drain[0]);
+    loads                   = probe(0, "load_entries");
+    parks                   = probe(0, "snoop_parks");
+    clamps                  = probe(0, "flush_clamps");
+    cores[0].hold_retire_pc = 0;
+    cores[0].load(rrb_prog, 0);
+    wait_probe(0, "load_entries", loads + 1, "flush parked: entry of the fenced load", ok);
+    if (!ok) return;
+
+    rrb_prog.code[1].push_back(store_to(loc_q));
+    add_end(1, drain[1]);
+    cores[1].load(rrb_prog, 1);
+    wait_probe(0, "snoop_parks", parks + 1, "flush parked: snoop of Q", ok);
+    if (!ok) return;
+
+    // Flush from B on; nothing removed runs again
+    cores[0].directed_flush_pc   = 1;
+    cores[0].directed_restart_pc = rrb_prog.code[0].size() - 2;
+    cores[0].flush_work          = 1'b1;
+    cores[0].flush_retires       = 1;
+    cores[0].flush_log           = null;
+    wait_probe(0, "flush_clamps", clamps + 1, "flush parked: pointer clamp", ok);
+    cores[0].flush_work = 1'b0;
+    if (!ok) return;
+    wait_cycles(40);
+    if (probe(0, "snoop_parks") != parks + 1 || home.ports[0].snoops.size() == 0)
+      fail("flush parked: the parked snoop did not stay parked over the flush");
+    if (cores[0].flush_log == null || cores[0].flush_log.stores_retired[0] == 0)
+      fail("flush parked: A was not committed in the flush cycle");
+    else
+      $display("tb: flush parked at cycle %0d, pointer clamped, snoop still parked at cycle %0d",
+               cores[0].flush_log.flush_cycle, cycle);
+    home.held_reads.delete(line_a);
+    wait_finished("flush parked", TB_RRB_WAIT);
+    foreach (rrb_prog.code[c]) rrb_prog.code[c].delete();
+  endtask
+
+  task test_flush_late();
+    int    loc_x[4];
+    int    loc_y[3];
+    int    loc_z[4];
+    string kinds[4] = '{"issue", "race_removed", "race_kept", "second"};
+    bit    ok;
+    if (ncores != 2) begin
+      fail("flush_late runs on two units");
+      return;
+    end
+    rrb_setup();
+    rrb_prog = new("flush late", ncores);
+    foreach (loc_x[k]) loc_x[k] = line_in_set($sformatf("X%0d", k), 20 + k);
+    foreach (loc_y[k]) loc_y[k] = line_in_set($sformatf("Y%0d", k), 30 + k);
+    foreach (loc_z[k]) loc_z[k] = line_in_set($sformatf("Z%0d", k), 40 + k);
+    place(rrb_prog);
+
+    // Every line present in unit 0 and the Y lines owned
+    foreach (loc_x[k]) rrb_prog.code[0].push_back(gen.load(1, loc_x[k], 1'b0));
+    foreach (loc_z[k]) rrb_prog.code[0].push_back(gen.load(1, loc_z[k], 1'b0));
+    foreach (loc_y[k]) begin
+      flush_y2 = gen.unique_value(rrb_prog.locs[loc_y[k]]);
+      rrb_prog.code[0].push_back(gen.store(loc_y[k], flush_y2));
+    end
+    add_end(0, loc_x[3]);
+    run_code("flush late warm-up");
+
+    foreach (kinds[k]) begin
+      flush_case(kinds[k], loc_x, loc_y, loc_z, ok);
+      if (!ok) return;
+    end
+    flush_parked(ok);
   endtask
 
 endclass
