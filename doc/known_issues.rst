@@ -43,6 +43,9 @@ The failing tests are listed below.
        credits. The specification has to say which cycles count. With
        credits returned 2 to 8 cycles after each flit (top-compack8) the
        figure is 8.
+   * - top-compack8-starved-vlt
+     - The same run in the Verilator build, with the same result
+       (PARK_WORST 32).
 
 1.2 Targets
 -----------
@@ -96,9 +99,11 @@ below. A figure names the make target that measured it.
      - within GRF_COMPACK_BOUND (128) credit cycles
      - longest seen 62 in make test-top-random-set; the bound is shown for one fill on its own (119
        cycles, microarchitecture section 4.13.1), not with all eight MSHRs
-       contending, where offer and CompAck turns can add up to 105 cycles
+       contending, where offer and CompAck turns can add up to 105 cycles.
+       With all eight MSHRs busy and one fill parked for the full limit,
+       make test-top-compack8 measured 49 (47 in the Verilator build).
      - checked in every top-level test by the home model;
-       make test-top-random-set
+       make test-top-random-set, make test-top-compack8
 
 1.3 Weaknesses found by tests, proofs and reasoning
 ---------------------------------------------------
