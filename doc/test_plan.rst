@@ -202,6 +202,7 @@ top-compack8              2      Eight fills in flight, one of them parked for t
                                  against parked and streamed snoop answers, RSP and DAT credits
                                  returned 2 to 8 cycles after each flit (section 5.6)
 top-compack8-starved      2      The same with credits returned 8 to 24 cycles after each flit
+top-group-reopen          2      Release group freed by A's fill, then two entries made again
 top-flush-late            2      Flushes applied a cycle after the port: issues, retirements and
                                  results in the flush cycle and the next, a second flush, races
                                  with a load completion and a store commit, and a flush over a

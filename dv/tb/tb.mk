@@ -336,7 +336,7 @@ test-top-clock-gate:
 # Coherence progress and flush timing at the top level
 # ============================================================================
 
-TB_TESTS_PROGRESS := top-compack8 top-compack8-starved top-flush-late
+TB_TESTS_PROGRESS := top-compack8 top-compack8-starved top-group-reopen top-flush-late
 
 TB_TESTS += $(TB_TESTS_PROGRESS)
 TESTS    += $(TB_TESTS_PROGRESS)
@@ -351,6 +351,11 @@ test-top-compack8:
 
 test-top-compack8-starved:
 	$(call tb_run,compack8-starved,$(TB_SOURCES),47,tso,+test=compack8 +slow_min=8 +slow_max=24)
+
+# A release group that reopened after its entries were freed takes two
+# entries again
+test-top-group-reopen:
+	$(call tb_run,group-reopen,$(TB_SOURCES),49,tso,+test=group_reopen)
 
 # Flushes applied a cycle after the port: issues, retirements and results in
 # the flush cycle and the next, a second flush, races with a load completion

@@ -81,6 +81,7 @@ class tb_tests extends tb_tests_fig;
       "fig_lock":     test_fig_lock();
       "fig_wayreads": test_fig_wayreads();
       "flush_late":   test_flush_late();
+      "group_reopen": test_group_reopen();
       default: begin
         bit known;
         run_rrb_test(test, known);
@@ -1074,13 +1075,13 @@ class tb_tests extends tb_tests_fig;
 
     // What happened in F and F+1
     alloc_at = int'(log.first_alloc - log.flush_cycle);
-    $display("tb: flush %s at cycle %0d: F issued %0d kept %0d removed, retired %0d (%0d stores);",
+    $display("tb: flush %s at cycle %0d: F issued %0d kept %0d removed, retired %0d (%0d stores)",
              kind, log.flush_cycle, log.kept_issues[0], log.removed_issues[0], log.retired[0],
              log.stores_retired[0]);
-    $display("tb: flush %s F+1 issued %0d kept %0d removed, retired %0d (%0d stores)%s; %s F+%0d",
-             kind, log.kept_issues[1], log.removed_issues[1], log.retired[1],
-             log.stores_retired[1], log.second ? ", second flush" : "", "first allocation in",
-             alloc_at);
+    $display("tb: flush %s F+1 issued %0d kept %0d removed, retired %0d (%0d stores)", kind,
+             log.kept_issues[1], log.removed_issues[1], log.retired[1], log.stores_retired[1]);
+    if (log.second) $display("tb: flush %s second flush in F+1", kind);
+    $display("tb: flush %s first allocation in F+%0d", kind, alloc_at);
     if (log.retired[0] == 0 || log.stores_retired[0] == 0)
       fail($sformatf("flush %s: no store committed in the flush cycle", kind));
     if (log.second) begin
@@ -1211,6 +1212,56 @@ class tb_tests extends tb_tests_fig;
       if (!ok) return;
     end
     flush_parked(ok);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Release group after it reopens
+  // --------------------------------------------------------------------------
+
+  // Twice in a row: a store to a missing line A, whose fill the home holds,
+  // then stores to two owned lines above it, which drain past it and make
+  // the two entries of one release group. A's fill frees them, and the group
+  // must take two entries again the second time.
+  task test_group_reopen();
+    int       loc_a[2];
+    int       loc_p[2][2];
+    int       drain;
+    longint   entries;
+    longint   boundaries;
+    bit       ok;
+    rrb_setup();
+    rrb_prog = new("group reopen", ncores);
+    foreach (loc_a[r]) loc_a[r] = line_in_set($sformatf("A%0d", r), 3 + r, TB_PLACE_LOW);
+    foreach (loc_p[r, k]) loc_p[r][k] = line_in_set($sformatf("P%0d_%0d", r, k), 10 + 2 * r + k,
+                                                     TB_PLACE_HIGH);
+    drain = line_in_set("drain0", 60);
+    place(rrb_prog);
+    foreach (loc_p[r, k]) rrb_prog.code[0].push_back(store_to(loc_p[r][k]));
+    add_end(0, drain);
+    run_code("group reopen warm-up");
+    wait_home_idle("group reopen warm-up");
+
+    for (int r = 0; r < 2; r++) begin
+      tb_line_t line;
+      line       = line_of_loc(loc_a[r]);
+      entries    = probe(0, "entries");
+      boundaries = probe(0, "boundaries");
+      home.held_reads[line] = 8'b01;
+      rrb_prog.code[0].push_back(store_to(loc_a[r]));
+      foreach (loc_p[r][k]) rrb_prog.code[0].push_back(store_to(loc_p[r][k]));
+      add_end(0, drain);
+      cores[0].load(rrb_prog, 0);
+      wait_probe(0, "entries", entries + GRF_RRB_GROUP, $sformatf("group reopen round %0d", r),
+                 ok);
+      $display("tb: group reopen round %0d: %0d entries, %0d boundaries, RRB empty %0d", r,
+               probe(0, "entries") - entries, probe(0, "boundaries") - boundaries,
+               tb_rrb_probe_pkg::view[0].rrb_empty);
+      home.held_reads.delete(line);
+      wait_finished("group reopen", TB_RRB_WAIT);
+      foreach (rrb_prog.code[c]) rrb_prog.code[c].delete();
+      wait_cycles(20);
+      if (!tb_rrb_probe_pkg::view[0].rrb_empty) fail("group reopen: RRB not empty after the round");
+    end
   endtask
 
 endclass

@@ -780,9 +780,10 @@ class tb_tests_fig extends tb_tests_rrb;
     worst = 0;
     for (int k = acks; k < home.ports[0].compack_waits.size() && k < acks + GRF_MSHR_ENTRIES; k++)
     begin
-      $display("tb: compack8 CompAck %0d of line %h after %0d credit cycles%s", k - acks,
-               home.ports[0].compack_lines[k], home.ports[0].compack_waits[k],
-               (home.ports[0].compack_lines[k] == line_of_loc(loc_lp)) ? ", the parked fill" : "");
+      $display("tb: compack8 CompAck %0d of line %h after %0d credit cycles", k - acks,
+               home.ports[0].compack_lines[k], home.ports[0].compack_waits[k]);
+      if (home.ports[0].compack_lines[k] == line_of_loc(loc_lp))
+        $display("tb: compack8 CompAck %0d is that of the parked fill", k - acks);
       if (home.ports[0].compack_waits[k] > worst) worst = home.ports[0].compack_waits[k];
     end
     if (home.ports[0].compack_waits.size() < acks + GRF_MSHR_ENTRIES)
