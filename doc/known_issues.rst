@@ -121,19 +121,6 @@ The weaknesses below are known and not fixed.
        at once, so the sixteen entries, a full RRB and seven pinned ways of
        one set are reached only in a build with GRF_RRB_GROUP_CFG=16. The
        tests top-rrb-pin7, top-rrb-dr5 and top-rrb-full use that build.
-   * - Release group after it reopens
-     - Seen before the registered flush was merged, in an earlier form of
-       top-compack8 (seed 47) whose warm-up ran in TSO with the RRB. Two
-       out-of-order drains made two entries, which were released, and
-       ``rrb_group_full`` fell with no boundary pulse. Later a drain of P0
-       past the missing store A made one entry, ``rrb_group_full`` rose in
-       the next cycle, and the store to P1, also above A and owned, was made
-       a boundary and waited for A. The memory model specification (section
-       3.5) lets a group hold two entries. In the present form of that
-       warm-up ``rrb_group_full`` was high for 144 cycles while no entry was
-       granted. The cause was not found. top-group-reopen, which frees a full
-       group and makes two entries again, passes, and top-compack8 warms up
-       in plain TSO.
    * - RRB grants
      - rrb_lq_grant and rrb_sb_grant_d0 are formed combinationally through
        about 650 and 580 ps of logic, mostly the 38-bit line compare.
