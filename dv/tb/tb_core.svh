@@ -1234,7 +1234,7 @@ class tb_core;
 
     // This cycle
     // Nothing is allocated in the cycle after a flush, which the unit spends
-    // applying it, and the core model gives no second flush there.
+    // applying it, and a second flush comes there only from a directed test.
     if (flushed_last && second_flush_pc != TB_NONE) flushed = try_second_flush();
     else flushed = !flushed_last && try_flush();
     if (!flushed && flushed_last && flush_log != null && flush_log.flush_cycle == cycle - 1) begin

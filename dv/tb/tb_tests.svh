@@ -1175,6 +1175,7 @@ class tb_tests extends tb_tests_fig;
     else
       $display("tb: flush parked at cycle %0d, pointer clamped, snoop still parked at cycle %0d",
                cores[0].flush_log.flush_cycle, cycle);
+    cores[0].flush_retires = 2;
     home.held_reads.delete(line_a);
     wait_finished("flush parked", TB_RRB_WAIT);
     foreach (rrb_prog.code[c]) rrb_prog.code[c].delete();
