@@ -42,6 +42,20 @@ The failing tests are listed below.
        cancelled in d1 by the eviction. A cancel by a snoop is ruled out by
        the drain's wait on a snoop of its line in m1 or m2. The Verilator
        twin was not run.
+   * - top-compack8-starved
+     - PARK_WORST of unit 0 reads 32, above the parked-answer bound of 8,
+       and ``a_parked_answer`` fires. The home returns RSP-out and DAT-out
+       credits 8 to 24 cycles after each flit, and the released answers of
+       the group, which carry data, wait for those credits. The bound of the
+       memory model specification (section
+       3.4) counts every cycle, while the CompAck bound counts only cycles
+       with credits, so no design meets it against a home that holds its
+       credits. The specification has to say which cycles count. With
+       credits returned 2 to 8 cycles after each flit (top-compack8) the
+       figure is 8.
+   * - top-compack8-starved-vlt
+     - The same run in the Verilator build, with the same result
+       (PARK_WORST 32).
 
 1.2 Targets
 -----------
@@ -104,9 +118,11 @@ below. A figure names the make target that measured it.
      - within GRF_COMPACK_BOUND (128) credit cycles
      - longest seen 62 in make test-top-random-set; the bound is shown for one fill on its own (119
        cycles, microarchitecture section 4.13.1), not with all eight MSHRs
-       contending, where offer and CompAck turns can add up to 105 cycles
+       contending, where offer and CompAck turns can add up to 105 cycles.
+       With all eight MSHRs busy and one fill parked for the full limit,
+       make test-top-compack8 measured 49 (47 in the Verilator build).
      - checked in every top-level test by the home model;
-       make test-top-random-set
+       make test-top-random-set, make test-top-compack8
 
 1.3 Weaknesses found by tests, proofs and reasoning
 ---------------------------------------------------

@@ -47,7 +47,8 @@ APB master    Register reads and writes with setup and access phases.
 The measurement tests watch the core port and a few unit-to-unit signals
 through ``tb_fig_probe``, also bound into every ``grf_top``: the load pipes'
 s0 selection and s3 results, the address arrivals and commits of the queues,
-and the clock-gate status signals of section 4.17 of the microarchitecture.
+the clock-gate status signals of section 4.17 of the microarchitecture, the
+MSHRs in use (``mshr_busy_count``) and the RRB entries alive (section 5.6).
 
 Directed tests of the RRB also watch a few unit-to-unit signals of the
 microarchitecture (section 4) through ``tb_rrb_probe``, which is bound into
@@ -105,11 +106,13 @@ Legal global order of every run        ``grf_ref.py check`` on the trace (memory
 Litmus outcome allowed by the mode     ``grf_ref.py outcome`` on every final state
 Load data extension, exceptions        Core model at each result and completion
 Completion order after a squash        Core model: no completion at or after the squashed load
-No result for a removed op             Core model: from the cycle after a flush on, no data,
-                                       completion or squash names an op that the flush removed
+No result for a removed op             Core model: from the second cycle after a flush on, no
+                                       data, completion or squash names an op that the flush
+                                       removed
 AMO and SC at the ROB head             Core model at each AMO or SC completion
-Free counts, tails and SSNs            Core model each cycle against its own allocations; after
-                                       a flush the next SSN is that of the oldest removed op
+Free counts, tails and SSNs            Core model each cycle against its own allocations; two
+                                       cycles after a flush the next SSN is that of the oldest
+                                       removed op, and in top-flush-late both tails as well
 Credits                                Home: no flit without a credit, no credit returned twice
 Single writable copy                   Home: E or M granted only with no other holder; data or a
                                        WriteBack from a unit without a writable copy fails
@@ -127,6 +130,9 @@ Port rules                             ``tb_grf_port_check``: quiet in reset, kn
 Error status and interrupt             Register reads against dropped stores and device errors
 Forward progress                       No retirement for 20,000 cycles in any core fails; a snoop
                                        unanswered for 20,000 cycles fails
+Parked-answer bound                    End of every test: PARK_WORST of every unit at most
+                                       GRF_PARK_ANSWER_BOUND, read over APB at the end and
+                                       before every clear of the counters
 =====================================  ===========================================================
 
 A reset of every unit in mid-traffic loses dirty data, so the trace is checked
@@ -204,6 +210,15 @@ top-rrb-p3                2      An out-of-order drain cancelled by an eviction 
                                  a snoop of the line is in m1 (P-3)
 top-rrb-p5-d1             2      A snoop parks in the joining drain's d1 (P-5), swept one cycle
                                  at a time
+top-compack8              2      Eight fills in flight, one of them parked for the full limit,
+                                 against parked and streamed snoop answers, RSP and DAT credits
+                                 returned 2 to 8 cycles after each flit (section 5.6)
+top-compack8-starved      2      The same with credits returned 8 to 24 cycles after each flit
+top-group-reopen          2      Release group freed by A's fill, then two entries made again
+top-flush-late            2      Flushes applied a cycle after the port: issues, retirements and
+                                 results in the flush cycle and the next, a second flush, races
+                                 with a load completion and a store commit, and a flush over a
+                                 parked snoop (section 5.8)
 ========================  =====  ================================================================
 
 Every test above also runs in the Verilator build as ``top-NAME-vlt``, with
@@ -364,11 +379,15 @@ rrb_entry_run_added
 gate_directed_GATE_closures         Closures in the runs with gating disabled or forced on    = 0
 gate_PHASE_mshr_gated_with_request  Cycles with an MSHR request while ``mshr_clk_gated`` is   = 0
                                     high
+compack8_compack_worst              Most credit cycles from the second fill beat to the       <= 128
+                                    CompAck among the eight fills of top-compack8
+compack8_mshrs_busy_max             Most MSHRs in use at once in the same run                 = 8
+rrb_entries_alive_max               Most RRB entries alive at once in top-fig-store           reported
 ==================================  ========================================================  ==========
 
 The parked-answer bound is not measured at the ports, because the time from a
 snoop to its response includes the wait for older stores. Only the unit's own
-PARK_WORST counter is read.
+PARK_WORST counter is read, in every test (section 2).
 
 5.1 Lock hand-off program
 -------------------------
@@ -519,6 +538,101 @@ The test runs three times with the same seed: with gating on, with ENABLE
 bit 3 clear, and with POWER bit 0 set. In the last two no gate may close.
 The port events of the three runs (``+log``) and their traces must be
 identical, cycle for cycle.
+
+5.6 CompAck bound with every MSHR busy
+--------------------------------------
+
+The test builds the worst case of section 4.13.1 of the microarchitecture on
+unit 0, in TSO with the RRB and with the prefetcher off. Unit 0 first owns
+two lines P0 and P1 and 40 lines S, and fills set 5 with P0 and seven other
+lines, all in plain TSO so that the release group under test is the first of
+the run. It then runs a store to A, a line below every random page, the stores
+to P0 and P1, a load of LP (a ninth line of set 5) and six loads to lines of
+six other sets. The home holds the reads of all eight lines. The store to A
+issues only once the seven loads hold MSHRs, so that it takes the MSHR kept
+for the oldest operation, and all eight MSHRs are then busy. LP's load is
+flushed and not run again, so that nothing uses its fill. P0 and P1 drain past
+A and make one release group, and loads of the seven other ways of set 5
+leave P0's way least recently used. Unit 1 then stores to P0 and loads P1,
+whose snoops park, and loads the S lines, whose reads the home hides.
+
+The home lets LP's fill go first and alone. Its victim is P0's pinned way, so
+it parks. The six other load fills and unit 1's reads of the S lines follow
+during the park, and A's fill only after the park is withdrawn, which
+releases the group. From LP's fill on, the home returns RSP and DAT credits
+2 to 8 cycles after each flit, or 8 to 24 in top-compack8-starved.
+
+The test fails unless eight MSHRs were busy at once, both snoops and LP's fill
+parked, the park was withdrawn and unit 0 answered snoops before the eighth
+CompAck. The home checks the CompAck bound of every read as in every test. The
+figures are listed below.
+
+========================  ======  ===================  ===========================
+Figure                    Target  make test-top-       make test-top-
+                                  compack8             compack8-starved
+========================  ======  ===================  ===========================
+compack8_compack_worst    <= 128  49                   23
+PARK_WORST of unit 0      <= 8    8                    32 (missed)
+========================  ======  ===================  ===========================
+
+Credits returned 8 to 24 cycles after each flit leave most cycles without a
+credit. Those cycles do not count towards the CompAck bound, so the figure is
+lower, but the parked answers of the group wait for them, and PARK_WORST
+exceeds the bound (known issues).
+
+5.7 RRB entries alive
+---------------------
+
+No signal of the microarchitecture gives the number of RRB entries in use, so
+``tb_fig_probe`` follows them. An entry is taken to be alive from the cycle
+after its grant (``rrb_sb_grant_d0``, ``rrb_lq_grant``) until the cycle after
+its pointer is satisfied (``sb_ssn_oldest``, ``sb_ssn_any``), with the flush
+clamp of ``sq_flush_ssn``. An entry that holds a parked snoop lives until the
+snoop is handed back (``rrb_rel_valid`` with ``dp_rel_ready``). Parked
+replacements are not followed. The probe counts the cycles in which this view
+disagrees with ``rrb_empty`` or ``rrb_full``, and every test prints that count.
+
+In top-fig-store the fills return in the order of their reads, so every drain
+is in order and no entry is made. The figure reads 0 there, with no cycle of
+disagreement.
+
+5.8 Flush applied a cycle after the port
+----------------------------------------
+
+The test follows the rules of the interface specification (section 3.4) for
+the flush cycle F and the apply cycle F+1 on unit 0, in TSO with the RRB. Its
+program holds a load X0 and two stores Y0 and Y1, which are complete before
+the flush, a load X1, a store Y2 and a load X2, all older than the flush tag,
+and the removed ops: the load Z0 that the flush names, a store Z1 and loads Z2
+and Z3. The core restarts behind them with a load of Z1, which must return
+the value from before the program, and a load of Y2. The core retires nothing
+before F. In F it retires X0 and commits Y0, so that a store commit races the
+flush, and in F+1 it commits Y1. The four runs of the program are listed
+below.
+
+============  ==============================================================
+Run           Flush cycle and issues
+============  ==============================================================
+issue         X1 and Z0 issue in F, and Y2, X2 and Z2 in F+1
+race_removed  F is the cycle that shows Z0's completion; Z1 and Z2 issue in
+              F+1
+race_kept     F is the cycle that shows X2's completion; Z0 and Z1 issue in
+              F
+second        a second flush at X1 in F+1
+============  ==============================================================
+
+The core model checks that from F+2 on no result names a removed op and that
+the LQ tail, the SQ tail and the next SSN reflect the flush, and from F+3 on
+after a second flush. The test fails unless the core allocated first in F+2,
+or in F+3 after a second flush, retired a store in F and, without a second
+flush, in F+1, and issued the ops that each run names.
+
+In the last part unit 0 stores to A, whose fill the home holds, and to B, and
+runs a fenced load of Q, above both, which makes an RRB entry whose pointer is
+B's number. Unit 1 stores to Q, and its snoop parks. Unit 0 then flushes from
+B on while B is not retired and commits A in F. The test fails unless the RRB
+clamps the pointer, the snoop stays parked and the run ends once A's fill
+releases it. PARK_WORST is checked at the end as in every test.
 
 6 Coverage
 ==========
