@@ -225,6 +225,15 @@ whose lower neighbour is kept (or the head), so the counts and the tail of
 the next cycle need no scan. A load in s0 of the apply cycle is checked
 against the removal in s1, from a registered copy of the removal vector.
 
+Issues and load retirements reach the entry states and the address rows one
+cycle after the port, from registered copies. A load sent straight into a pipe
+is watched in that cycle for store issues and line losses through the
+registered port address, and a load that finds no free pipe can be replayed
+from the second cycle after its issue. The pipe of a new load is fixed by its
+issue port (port n to pipe n, or port 0 to pipe 1 while one replay takes pipe
+0), so the address sent to the pipes is chosen from registered state only. With
+exactly one replay pending, a load on port 1 therefore waits in the queue.
+
 The same-line order matrix is searched one cycle after the issue, from
 registered copies of the issue index and line, so that no address compare
 starts at a core port. The row of a load is written whole by its search, and
@@ -249,8 +258,14 @@ its entry through a decoded copy of the index of the last stage.
 
 The SQ applies a flush one cycle after the port, from registered copies of
 ``core_flush_valid`` and ``core_flush_rob``, so ``sq_flush_valid`` and
-``sq_flush_ssn`` leave the unit without a path from a core port. The SQ is
-split into the parts listed below.
+``sq_flush_ssn`` leave the unit without a path from a core port. The store
+issue port is registered as well, and an issue is acted on one cycle after the
+port. An issue whose entry has been removed by then is dropped. At commit the
+ownership hint is read from registers, and the SB applies the fills and losses
+of the commit cycle to the line it takes. ``rrb_max_ptr`` is taken a cycle
+late, which is safe because an entry that covers the head store cannot be
+released before that store is written. The SQ is split into the parts listed
+below.
 
 ================  ==============================================================
 Module            Content
