@@ -38,6 +38,7 @@ module grf_coh_sva #(
     input logic             mshr_req_valid,
     input logic             coh_req_ready,
     input logic             mshr_compack_valid,
+    input logic [      3:0] mshr_compack_txn,
     input logic             coh_compack_ready,
     input logic             mshr_wbdat_valid,
     input logic             coh_wbdat_ready,
@@ -49,6 +50,7 @@ module grf_coh_sva #(
     input logic             coh_snp_res_ready,
     input logic             coh_park_lat_valid,
     input logic             dp_vicq_valid_m1,
+    input logic [      2:0] dp_vicq_mshr_m1,
     input logic [ WAYS-1:0] dp_vicq_reserved_m1,
     input logic [ WAYS-1:0] rrb_pin_mask,
     input logic             coh_vic_valid_m2,
@@ -230,9 +232,10 @@ module grf_coh_sva #(
 
   // An accepted snoop waits one dp_snp_ready cycle for each snoop ahead of
   // it and for each cycle it is held. An answer waits one RSP credit cycle
-  // for each of three answers ahead, itself, one urgent CompAck and the flit.
+  // for each of three answers ahead, itself, one chain of urgent CompAcks
+  // (one for each MSHR) and the flit.
   localparam int HAND_BOUND = SNPQ_ENTRIES + SNOOP_HOLD;
-  localparam int RSP_BOUND = 6;
+  localparam int RSP_BOUND = 5 + READ_TXNS;
 
   logic [63:0] snp_queued;
   logic [63:0] snp_in_pipe;
@@ -363,6 +366,31 @@ module grf_coh_sva #(
   a_vic_pin_limit :
   assert property (@(posedge clk) disable iff (!rst_n) dp_vicq_valid_m1 |-> rrb_pin_mask != '1)
   else $error("grf_coh: every way of the set pinned");
+
+  // A fill parks only while no other read holds fill data, counted from its
+  // first beat on DAT in to its CompAck taken
+  logic [READ_TXNS-1:0] data_held;
+  logic [READ_TXNS-1:0] others_held_m2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_held      <= '0;
+      others_held_m2 <= '0;
+    end else begin
+      for (int t = 0; t < READ_TXNS; t++) begin
+        if (home_dat_valid && home_dat_txn == t) begin
+          data_held[t] <= 1'b1;
+        end else if (mshr_compack_valid && coh_compack_ready && mshr_compack_txn == t) begin
+          data_held[t] <= 1'b0;
+        end
+      end
+      others_held_m2 <= data_held & ~(READ_TXNS'(1) << dp_vicq_mshr_m1);
+    end
+  end
+
+  a_park_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) coh_repl_park_valid |-> others_held_m2 == '0)
+  else $error("grf_coh: fill parked while another read held fill data");
 
   a_park_with_answer :
   assert property (@(posedge clk) disable iff (!rst_n)

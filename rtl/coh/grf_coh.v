@@ -319,6 +319,43 @@ module grf_coh (
   end
 
   // --------------------------------------------------------------------------
+  // Reads holding fill data
+  // --------------------------------------------------------------------------
+
+  // A read holds fill data from its first beat on DAT in until its CompAck
+  // is taken. A fill may park its replacement only while no other read holds
+  // data, so that at most one fill is parked and the others are not held
+  // behind a second pass of theirs.
+  reg  [GRF_MSHR_ENTRIES-1:0] fill_open_q;
+  reg  [GRF_MSHR_ENTRIES-1:0] fill_open_set;
+  reg  [GRF_MSHR_ENTRIES-1:0] fill_open_clear;
+  reg  [GRF_MSHR_ENTRIES-1:0] vic_self;
+  wire                        compack_taken = mshr_compack_valid && coh_compack_ready;
+
+  always @(*) begin
+    fill_open_set   = {GRF_MSHR_ENTRIES{1'b0}};
+    fill_open_clear = {GRF_MSHR_ENTRIES{1'b0}};
+    vic_self        = {GRF_MSHR_ENTRIES{1'b0}};
+    if (home_dat_valid && !home_dat_txn[GRF_TXN_W-1]) begin
+      fill_open_set[home_dat_txn[GRF_MSHR_IDX_W-1:0]] = 1'b1;
+    end
+    if (compack_taken) begin
+      fill_open_clear[mshr_compack_txn[GRF_MSHR_IDX_W-1:0]] = 1'b1;
+    end
+    vic_self[dp_vicq_mshr_m1] = 1'b1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_open_q <= {GRF_MSHR_ENTRIES{1'b0}};
+    end else begin
+      fill_open_q <= (fill_open_q & ~fill_open_clear) | fill_open_set;
+    end
+  end
+
+  wire vic_other_fill = |(fill_open_q & ~vic_self);
+
+  // --------------------------------------------------------------------------
   // Snoop queue
   // --------------------------------------------------------------------------
 
@@ -409,6 +446,7 @@ module grf_coh (
       .mshr_q_has_store     (mshr_q_has_store),
       .mshr_q_store_ssn     (mshr_q_store_ssn),
       .mshr_q_park_spent    (mshr_q_park_spent),
+      .other_fill           (vic_other_fill),
       .coh_vic_valid_m2     (coh_vic_valid_m2),
       .coh_vic_way_m2       (coh_vic_way_m2),
       .coh_vic_park_m2      (coh_vic_park_m2),

@@ -46,10 +46,13 @@ module grf_coh_rsp (
   localparam integer LAT_W = 8;
 
   localparam integer CK_WAIT_W = 3;
+  localparam integer CHAIN_W = 3;
   localparam integer PASS_W = 2;
 
   localparam [LAT_W-1:0] LAT_MAX = {LAT_W{1'b1}};
   localparam [CK_WAIT_W-1:0] CK_PATIENCE = 3'd4;
+  localparam integer CHAIN_LAST_INT = GRF_MSHR_ENTRIES - 1;
+  localparam [CHAIN_W-1:0] CHAIN_LAST = CHAIN_LAST_INT[CHAIN_W-1:0];
   localparam [PASS_W-1:0] REL_PASS_MAX = GRF_RRB_GROUP[PASS_W-1:0];
 
   input clk;
@@ -156,19 +159,24 @@ module grf_coh_rsp (
   // --------------------------------------------------------------------------
 
   // A CompAck that has lost CK_PATIENCE cycles in a row goes ahead of the
-  // snoop responses once, so that a stream of snoops cannot hold it back. A
-  // released parked snoop still goes first, because its answer time is
-  // bounded. At most one release group is waiting at a time, so an urgent
-  // CompAck lets at most one group's worth of released responses pass and
-  // then goes regardless. The cap never acts while the RRB keeps its group
-  // rule, and it bounds the CompAck inside this unit.
+  // snoop responses, so that a stream of snoops cannot hold it back. The
+  // urgency passes to the CompAck loaded right behind it, up to
+  // GRF_MSHR_ENTRIES CompAcks in a row, so that CompAcks queued in the MSHR
+  // do not each wait their own CK_PATIENCE cycles. A released parked snoop
+  // still goes first, because its answer time is bounded. At most one
+  // release group is waiting at a time, so an urgent CompAck lets at most
+  // one group's worth of released responses pass and then goes regardless.
+  // The cap never acts while the RRB keeps its group rule, and it bounds the
+  // CompAck inside this unit.
   //
   // A CompAck that is not yet urgent leaves the last credit to the snoop
   // responses. Otherwise a burst of CompAcks can take every credit just
   // before a released snoop reaches RSP out, which then waits for the home.
   reg [CK_WAIT_W-1:0] ck_wait_q;
+  reg [CHAIN_W-1:0] ck_chain_q;
   reg [PASS_W-1:0] rel_passed_q;
   wire ck_urgent = compack_valid && (ck_wait_q == CK_PATIENCE);
+  wire ck_carry = ck_urgent && (ck_chain_q != CHAIN_LAST);
   wire rel_waiting = resp_empty ? (accept && snp_res_rel) : resp_rel_q[resp_head_q];
   wire rel_first = rel_waiting && (rel_passed_q != REL_PASS_MAX);
   wire snoop_turn = !ck_urgent || rel_first;
@@ -197,6 +205,7 @@ module grf_coh_rsp (
       park_lat_valid <= 1'b0;
       park_lat       <= {LAT_W{1'b0}};
       ck_wait_q      <= {CK_WAIT_W{1'b0}};
+      ck_chain_q     <= {CHAIN_W{1'b0}};
       rel_passed_q   <= {PASS_W{1'b0}};
       resp_head_q    <= {RESP_IDX_W{1'b0}};
       resp_tail_q    <= {RESP_IDX_W{1'b0}};
@@ -210,8 +219,12 @@ module grf_coh_rsp (
     end else begin
       rsp_valid      <= rsp_send;
       park_lat_valid <= 1'b0;
-      if (!compack_valid || send_compack) begin
-        ck_wait_q <= {CK_WAIT_W{1'b0}};
+      if (!compack_valid) begin
+        ck_wait_q  <= {CK_WAIT_W{1'b0}};
+        ck_chain_q <= {CHAIN_W{1'b0}};
+      end else if (send_compack) begin
+        ck_wait_q  <= ck_carry ? CK_PATIENCE : {CK_WAIT_W{1'b0}};
+        ck_chain_q <= ck_carry ? ck_chain_q + 1'b1 : {CHAIN_W{1'b0}};
       end else if (rsp_available && !ck_urgent) begin
         ck_wait_q <= ck_wait_q + 1'b1;
       end

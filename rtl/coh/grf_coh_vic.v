@@ -22,6 +22,7 @@ module grf_coh_vic (
     mshr_q_has_store,
     mshr_q_store_ssn,
     mshr_q_park_spent,
+    other_fill,
     coh_vic_valid_m2,
     coh_vic_way_m2,
     coh_vic_park_m2,
@@ -54,6 +55,7 @@ module grf_coh_vic (
   input mshr_q_has_store;
   input [GRF_SSN_W-1:0] mshr_q_store_ssn;
   input mshr_q_park_spent;
+  input other_fill;
   output reg coh_vic_valid_m2;
   output reg [GRF_WAY_W-1:0] coh_vic_way_m2;
   output reg coh_vic_park_m2;
@@ -138,7 +140,7 @@ module grf_coh_vic (
 
   wire plru_pinned = rrb_pin_mask[plru_way];
   wire store_blocks = mshr_q_has_store && ssn_at_or_before(mshr_q_store_ssn, plru_ptr);
-  wire may_park = !mshr_q_kept && !mshr_q_park_spent && !store_blocks &&
+  wire may_park = !mshr_q_kept && !mshr_q_park_spent && !other_fill && !store_blocks &&
       !rrb_pin_slot_busy[plru_way];
 
   reg [GRF_WAY_W-1:0] way_m1;

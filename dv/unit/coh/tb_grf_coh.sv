@@ -279,7 +279,13 @@ module tb_grf_coh;
   logic [7:0] vic_ptr;
   logic [7:0] vic_reserved_m2;
   int n_vic, n_vic_park, n_vic_drop, n_vic_invalid, n_vic_next;
-  int n_vic_none, n_vic_reserved, n_vic_spent;
+  int n_vic_none, n_vic_reserved, n_vic_spent, n_vic_other;
+
+  // Reads holding fill data, from the first beat on DAT in to the CompAck
+  // taken, as the agent sees them at the start of the cycle
+  logic [7:0] fill_open;
+  logic [7:0] fill_open_seen;
+  int         n_ck_taken;
 
   // --------------------------------------------------------------------------
   // Victim reference: rank ways by PLRU order
@@ -345,7 +351,7 @@ module tb_grf_coh;
       n_vic_drop++;
     end else if (!mshr_q_kept && !mshr_q_park_spent && !(mshr_q_has_store && ssn_le(
             mshr_q_store_ssn, vic_ptr
-        )) && !rrb_pin_slot_busy[plru_way]) begin
+        )) && !rrb_pin_slot_busy[plru_way] && (fill_open_seen & ~(8'h1 << vic_mshr)) == 0) begin
       vic_way  = 3'(plru_way);
       vic_park = 1;
       n_vic_park++;
@@ -353,6 +359,7 @@ module tb_grf_coh;
       vic_way = 3'(first_in_order(dp_vicq_plru_m1, unpinned));
       n_vic_next++;
       if (mshr_q_park_spent) n_vic_spent++;
+      if ((fill_open_seen & ~(8'h1 << vic_mshr)) != 0) n_vic_other++;
     end else begin
       vic_found = 0;
       n_vic_none++;
@@ -434,6 +441,8 @@ module tb_grf_coh;
       rd_sent[t]  = 0;
       ck_beats[t] = 0;
     end
+    fill_open      = '0;
+    fill_open_seen = '0;
     vic_due = 0;
     pipe.delete();
     res_hold = 0;
@@ -460,6 +469,8 @@ module tb_grf_coh;
 
   task automatic step();
     int k;
+
+    fill_open_seen = fill_open;
 
     // credits the unit holds: a flit needs one
     if (lsu_req_valid) begin
@@ -619,6 +630,7 @@ module tb_grf_coh;
       datin_credits--;
       rd_sent[home_dat_txn[2:0]]++;
       if (rd_sent[home_dat_txn[2:0]] == 2) rd_done_at[home_dat_txn[2:0]] = cycle;
+      fill_open[home_dat_txn[2:0]] = 1'b1;
     end
 
     // snoop queue order and the reservation hold
@@ -679,6 +691,8 @@ module tb_grf_coh;
     req_taken = coh_req_ready;
     if (mshr_compack_valid && coh_compack_ready) begin
       ck_expect.push_back(mshr_compack_txn);
+      n_ck_taken++;
+      fill_open[mshr_compack_txn[2:0]] = 1'b0;
     end
     if (mshr_wbdat_valid && coh_wbdat_ready) begin
       dbeat_t b;
@@ -1030,6 +1044,85 @@ module tb_grf_coh;
     compack_behind_stream(100, 10, "released snoop responses");
   endtask
 
+  // Eight CompAcks queued in the MSHR behind a stream of plain snoop
+  // responses: once the first is urgent the others follow it back to back.
+  task automatic test_compack_queue();
+    int start;
+    int taken_before;
+    int waited;
+    $display("[%0d] test: eight CompAcks among back-to-back snoop responses", cycle);
+    traffic     = 0;
+    ready_rate  = 100;
+    credit_rate = 0;
+    park_rate   = 0;
+    res_rate    = 100;
+    res_nodata  = 1;
+    ck_hold     = 1;
+    for (int t = 0; t < READ_TXNS; t++) force_fill(t);
+    for (int k = 0; k < 16; k++) force_snoop(pool_line(100 + k));
+    tick(30);
+    @(negedge clk);
+    ck_hold      = 0;
+    credit_rate  = 100;
+    start        = cycle;
+    taken_before = n_ck_taken;
+    tick(2);
+    while (n_ck_taken < taken_before + READ_TXNS && cycle < start + 300) tick();
+    waited = cycle - start;
+    if (waited > 8 + READ_TXNS)
+      fail($sformatf("eight CompAcks took %0d cycles behind snoop responses", waited));
+    $display("[%0d] eight CompAcks left after %0d cycles behind snoop responses", cycle, waited);
+    drain();
+    park_rate  = 20;
+    res_rate   = 80;
+    res_nodata = 0;
+  endtask
+
+  // A fill does not park while another read holds fill data, and parks
+  // again once that read's CompAck is taken.
+  task automatic test_vic_other_fill();
+    int parks_before;
+    int others_before;
+    $display("[%0d] test: no park while another read holds fill data", cycle);
+    traffic  = 0;
+    vic_rate = 0;
+    ck_hold  = 1;
+    force_fill(3);
+    tick(4);
+    parks_before  = n_vic_park;
+    others_before = n_vic_other;
+    for (int k = 0; k < 2; k++) begin
+      for (int q = 0; q < 40; q++) begin
+        @(negedge clk);
+        #0.1;
+        dp_vicq_valid_m1      = 1;
+        dp_vicq_set_m1        = 6'(q);
+        dp_vicq_mshr_m1       = (k == 0) ? 3'(4 + q % 4) : 3'(q);
+        dp_vicq_plru_m1       = 7'($urandom);
+        dp_vicq_valid_ways_m1 = 8'hFF;
+        dp_vicq_reserved_m1   = 8'h00;
+        dp_vicq_prefetch_m1   = 0;
+        rrb_pin_mask          = 8'h7F;
+        rrb_pin_slot_busy     = 8'h00;
+        mshr_q_kept           = 0;
+        mshr_q_park_spent     = 0;
+        mshr_q_has_store      = 0;
+      end
+      @(negedge clk);
+      tick(2);
+      if (k == 0) begin
+        if (n_vic_park != parks_before) fail("a fill parked while another read held fill data");
+        if (n_vic_other == others_before) fail("no fill took the next way beside another fill");
+        ck_hold = 0;
+        drain();
+      end else if (n_vic_park == parks_before) begin
+        fail("no fill parked once the other read's CompAck was taken");
+      end
+    end
+    rrb_pin_mask = 8'h00;
+    vic_rate     = 40;
+  endtask
+
   // With every candidate way reserved or pinned the query gets no answer;
   // otherwise a reserved way is never the victim, even when it is the PLRU
   // way or the only invalid way.
@@ -1156,6 +1249,7 @@ module tb_grf_coh;
     dp_vicq_reserved_m1   = 0;
     ck_hold               = 0;
     ck_worst              = 0;
+    n_ck_taken            = 0;
     dp_vicq_set_m1        = 0;
     dp_vicq_mshr_m1       = 0;
     dp_vicq_valid_ways_m1 = 0;
@@ -1175,8 +1269,10 @@ module tb_grf_coh;
     test_credit_stall();
     test_compack_starve();
     test_compack_released();
+    test_compack_queue();
     test_vic_reserved();
     test_vic_park_spent();
+    test_vic_other_fill();
 
     $display("[%0d] test: random traffic", cycle);
     traffic = 1;
@@ -1207,8 +1303,9 @@ module tb_grf_coh;
              n_park_lat, n_held, n_cap);
     $display("victims %0d: invalid %0d, park %0d, drop %0d, next unpinned %0d, none %0d", n_vic,
              n_vic_invalid, n_vic_park, n_vic_drop, n_vic_next, n_vic_none);
-    $display("victims beside reserved ways %0d, after a spent park %0d, CompAck worst %0d cycles",
-             n_vic_reserved, n_vic_spent, ck_worst);
+    $display("victims beside reserved ways %0d, after a spent park %0d, beside another fill %0d",
+             n_vic_reserved, n_vic_spent, n_vic_other);
+    $display("CompAck worst %0d cycles", ck_worst);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");
     $finish;
