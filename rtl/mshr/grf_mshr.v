@@ -509,23 +509,102 @@ module grf_mshr (
   end
 
   // --------------------------------------------------------------------------
+  // Fill age
+  // --------------------------------------------------------------------------
+
+  // Fills are ordered by the arrival of their first beat, and that order
+  // picks both the fill offer and the CompAck. Beats arrive one a cycle, so
+  // at most one fill starts in a cycle. A row keeps stale bits for fills that
+  // have since left, which the masks below ignore, and a fill that starts
+  // again clears its column.
+  wire [GRF_MSHR_ENTRIES-1:0] started;
+  wire [GRF_MSHR_ENTRIES-1:0] complete;
+  reg [GRF_MSHR_ENTRIES-1:0] started_q;
+  wire [GRF_MSHR_ENTRIES-1:0] newly_started = started & ~started_q;
+  wire [GRF_MSHR_ENTRIES*GRF_MSHR_ENTRIES-1:0] ahead;
+
+  generate
+    for (e = 0; e < GRF_MSHR_ENTRIES; e = e + 1) begin : g_age
+      reg [GRF_MSHR_ENTRIES-1:0] ahead_q;
+
+      assign started[e] = entry_busy[e] && |entry_arrived[e*GRF_BEATS+:GRF_BEATS];
+      assign complete[e] = entry_busy[e] && entry_arrived[e*GRF_BEATS+:GRF_BEATS] == ALL_BEATS;
+      assign ahead[e*GRF_MSHR_ENTRIES+:GRF_MSHR_ENTRIES] = ahead_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ahead_q <= {GRF_MSHR_ENTRIES{1'b0}};
+        end else if (newly_started[e]) begin
+          ahead_q <= started_q;
+        end else begin
+          ahead_q <= ahead_q & ~newly_started;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= {GRF_MSHR_ENTRIES{1'b0}};
+    end else begin
+      started_q <= started;
+    end
+  end
+
+  // Oldest fill in a mask of started fills, which has no other of the mask
+  // ahead of it
+  function [GRF_MSHR_IDX_W:0] age_pick;
+    input [GRF_MSHR_ENTRIES-1:0] mask;
+    input [GRF_MSHR_ENTRIES*GRF_MSHR_ENTRIES-1:0] order;
+    integer k;
+    reg [GRF_MSHR_ENTRIES-1:0] ahead_mask;
+    begin
+      age_pick = {(GRF_MSHR_IDX_W + 1) {1'b0}};
+      for (k = GRF_MSHR_ENTRIES - 1; k >= 0; k = k - 1) begin
+        ahead_mask = order[k*GRF_MSHR_ENTRIES+:GRF_MSHR_ENTRIES] & mask;
+        if (mask[k] && ahead_mask == {GRF_MSHR_ENTRIES{1'b0}}) begin
+          age_pick = {1'b1, k[GRF_MSHR_IDX_W-1:0]};
+        end
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Fill passes for the maintenance pipe
   // --------------------------------------------------------------------------
 
-  // The offer moves round the MSHRs with beats and carries every beat that
-  // has arrived. The pipe takes only an offer with beats it has not written
-  // and no pass of that MSHR in flight, and a pass it abandons is simply
-  // taken again later.
+  // The offer carries every beat that has arrived. The pipe takes only an
+  // offer with beats it has not written and no pass of that MSHR in flight,
+  // and a pass it abandons is simply taken again later.
   //
-  // An offer that is not taken stays for OFFER_HOLD more cycles before the
-  // next MSHR is offered. The pipe starts nothing for up to three cycles
-  // after a fill pass or an AMO, and an offer that moved on every cycle could
-  // meet those gaps on every round, so that the second pass of a fill that
-  // holds a way was never taken.
+  // A fill with every beat in is offered oldest first and stays on offer
+  // until the pipe takes it, so that the pass the pipe grants after refusing
+  // others goes to the oldest. A fill whose pass was taken is left out for the
+  // three cycles that pass spends in m1 to m3.
+  //
+  // Fills with one beat are offered in turn only while no complete fill
+  // waits. An offer that is not taken stays for OFFER_HOLD more cycles
+  // before the next MSHR is offered. The pipe starts nothing for up to three
+  // cycles after a fill pass or an AMO, and an offer that moved on every
+  // cycle could meet those gaps on every round.
   reg [GRF_MSHR_IDX_W-1:0] mpf_rr_q;
   reg [HOLD_W-1:0] mpf_hold_q;
-  wire [GRF_MSHR_IDX_W:0] mpf_pick = rr_pick(entry_want_offer, mpf_rr_q);
-  wire [GRF_MSHR_IDX_W-1:0] mpf_pick_idx = mpf_pick[GRF_MSHR_IDX_W-1:0];
+  reg [GRF_MSHR_ENTRIES-1:0] taken_now;
+  reg [GRF_MSHR_ENTRIES-1:0] taken_1_q;
+  reg [GRF_MSHR_ENTRIES-1:0] taken_2_q;
+
+  always @(*) begin
+    taken_now = {GRF_MSHR_ENTRIES{1'b0}};
+    if (mpf_taken) begin
+      taken_now[mpf_idx_q] = 1'b1;
+    end
+  end
+
+  wire [GRF_MSHR_ENTRIES-1:0] pass_busy = taken_now | taken_1_q | taken_2_q;
+  wire [GRF_MSHR_ENTRIES-1:0] full_waiting = entry_want_offer & complete & ~pass_busy;
+  wire [GRF_MSHR_IDX_W:0] full_pick = age_pick(full_waiting, ahead);
+  wire [GRF_MSHR_IDX_W:0] part_pick = rr_pick(entry_want_offer & ~complete, mpf_rr_q);
+  wire [GRF_MSHR_IDX_W-1:0] part_pick_idx = part_pick[GRF_MSHR_IDX_W-1:0];
   wire mpf_keep = mshr_mpf_valid && !dp_mpf_ready && (mpf_hold_q != OFFER_HOLD);
 
   always @(posedge clk or negedge rst_n) begin
@@ -534,17 +613,25 @@ module grf_mshr (
       mpf_idx_q    <= {GRF_MSHR_IDX_W{1'b0}};
       mpf_rr_q     <= {GRF_MSHR_IDX_W{1'b0}};
       mpf_hold_q   <= {HOLD_W{1'b0}};
+      taken_1_q    <= {GRF_MSHR_ENTRIES{1'b0}};
+      taken_2_q    <= {GRF_MSHR_ENTRIES{1'b0}};
       fill_ready_q <= 1'b0;
     end else begin
       fill_ready_q <= 1'b1;
-      if (mpf_keep) begin
+      taken_1_q    <= taken_now;
+      taken_2_q    <= taken_1_q;
+      if (full_pick[GRF_MSHR_IDX_W]) begin
+        mpf_hold_q  <= {HOLD_W{1'b0}};
+        mpf_valid_q <= 1'b1;
+        mpf_idx_q   <= full_pick[GRF_MSHR_IDX_W-1:0];
+      end else if (mpf_keep) begin
         mpf_hold_q <= mpf_hold_q + 1'b1;
       end else begin
         mpf_hold_q  <= {HOLD_W{1'b0}};
-        mpf_valid_q <= mpf_pick[GRF_MSHR_IDX_W];
-        if (mpf_pick[GRF_MSHR_IDX_W]) begin
-          mpf_idx_q <= mpf_pick_idx;
-          mpf_rr_q  <= next_index(mpf_pick_idx);
+        mpf_valid_q <= part_pick[GRF_MSHR_IDX_W];
+        if (part_pick[GRF_MSHR_IDX_W]) begin
+          mpf_idx_q <= part_pick_idx;
+          mpf_rr_q  <= next_index(part_pick_idx);
         end
       end
     end
@@ -563,7 +650,8 @@ module grf_mshr (
   // CompAck
   // --------------------------------------------------------------------------
 
-  reg [GRF_MSHR_IDX_W-1:0] ck_rr_q;
+  // Every fill that waits for its CompAck has started, so the oldest goes
+  // first.
   reg [GRF_MSHR_ENTRIES-1:0] ck_held;
   wire ck_load = !ck_valid_q || coh_compack_ready;
 
@@ -574,13 +662,12 @@ module grf_mshr (
     end
   end
 
-  wire [GRF_MSHR_IDX_W:0] ck_pick = rr_pick(entry_want_compack & ~ck_held, ck_rr_q);
+  wire [GRF_MSHR_IDX_W:0] ck_pick = age_pick(entry_want_compack & ~ck_held, ahead);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ck_valid_q      <= 1'b0;
       ck_idx_q        <= {GRF_MSHR_IDX_W{1'b0}};
-      ck_rr_q         <= {GRF_MSHR_IDX_W{1'b0}};
       mshr_free_valid <= 1'b0;
     end else begin
       mshr_free_valid <= ck_accept && entry_ack_frees[ck_idx_q];
@@ -588,7 +675,6 @@ module grf_mshr (
         ck_valid_q <= ck_pick[GRF_MSHR_IDX_W];
         if (ck_pick[GRF_MSHR_IDX_W]) begin
           ck_idx_q <= ck_pick[GRF_MSHR_IDX_W-1:0];
-          ck_rr_q  <= next_index(ck_pick[GRF_MSHR_IDX_W-1:0]);
         end
       end
     end
