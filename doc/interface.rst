@@ -290,9 +290,9 @@ installed and either the operation that caused the miss has used it or 16
 cycles have passed. In every mode CompAck leaves RSP out within
 GRF_COMPACK_BOUND cycles of the second fill beat, counting only the cycles in
 which the unit holds an RSP-out credit and a DAT-out credit. The bound holds
-for error fills as well. No CompAck waits for an RRB release, because a
-parked replacement is withdrawn after GRF_REPL_PARK_LIMIT cycles (memory
-model, section 4).
+for error fills as well, and with a fill arriving for every MSHR at once. No
+CompAck waits for an RRB release, because a parked replacement is withdrawn
+after GRF_REPL_PARK_LIMIT cycles (memory model, section 4).
 
 A WriteBack is a REQ flit followed by two DAT-out beats of kind GRF_DAT_WB
 with the WriteBack's txn. The home answers every WriteBack it receives with

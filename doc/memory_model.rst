@@ -155,9 +155,11 @@ below close the remaining cycles.
    or a store younger than the entry's pointer and the MSHR is not the kept
    one; otherwise the next unpinned way in PLRU order is taken. If a store at
    or older than the pointer later merges into that MSHR, the parking is
-   withdrawn and the next unpinned way is taken. A prefetch whose victim would
-   be pinned is dropped. Ways reserved by another unfinished fill are never
-   chosen.
+   withdrawn and the next unpinned way is taken. A fill parks only while no
+   other read of the unit holds fill data (from its first beat to its
+   CompAck), so at most one fill is parked at a time. A prefetch whose victim
+   would be pinned is dropped. Ways reserved by another unfinished fill are
+   never chosen.
 5. A replacement stays parked for at most GRF_REPL_PARK_LIMIT cycles. If its
    entry has not been released by then, the parking is withdrawn and the fill
    takes the next unpinned way in PLRU order without parking again. No
@@ -173,7 +175,8 @@ below close the remaining cycles.
 7. Parked snoops leave the snoop queue, so the queue keeps draining and its
    credits keep returning.
 8. A fill's CompAck is sent after the operation that caused the miss has used
-   the line, or after 16 cycles.
+   the line, or after 16 cycles. Fills are served and CompAcks sent oldest
+   first, so no fill waits for a younger one.
 9. After an LR, a snoop to the reserved line waits in the snoop queue for at
    most 64 cycles while other snoops pass it.
 10. Snoop responses and CompAcks travel on RSP out, which never waits for REQ.

@@ -742,9 +742,12 @@ coh_vic_drop_m2         1                 prefetch dropped (victim pinned)
 The candidates are the ways that no other fill has reserved. Among them the
 victim is the first invalid unpinned way in PLRU order, else the first
 candidate in PLRU order if it is unpinned. A pinned first candidate drops a
-prefetch, parks the fill when the memory model allows it and
-``mshr_q_park_spent`` is low, and otherwise gives way to the first unpinned
-candidate. When every way is reserved, or every candidate is pinned and the
+prefetch, parks the fill when the memory model allows it,
+``mshr_q_park_spent`` is low and no other read holds fill data, and otherwise
+gives way to the first unpinned candidate. grf_coh marks a read as holding
+fill data from its first beat on DAT in until its CompAck is taken, so at most
+one fill is parked at a time and every fill that starts during a park is
+younger than the parked one. When every way is reserved, or every candidate is pinned and the
 fill may not park, ``coh_vic_valid_m2`` stays low and the pipe abandons the
 pass, which the MSHR offers again.
 
@@ -760,11 +763,29 @@ withdrawal grant wins, and the flag stays clear.
 ^^^^^^^^^^^^^^^^^^^^
 
 The bound of GRF_COMPACK_BOUND cycles is counted from the second fill beat
-over the cycles in which RSP out and DAT out both have a credit. The terms of
-one fill's own chain, in the worst order, are listed below. The chain is a
-first pass that parks for the full limit, a second pass that installs, and a
-CompAck that waits out the whole use window behind a stream of snoop
-answers.
+over the cycles in which RSP out and DAT out both have a credit. Four rules
+keep it when all eight MSHRs wait for fills at once:
+
+1. grf_mshr orders the fills by the arrival of their first beat. A fill with
+   both beats in is offered to the maintenance pipe oldest first and stays on
+   offer until the pipe takes it, and a fill whose pass was taken is left out
+   for the three cycles of that pass. A fill with one beat is offered, in
+   turn, only while no fill with both beats waits.
+2. CompAcks leave grf_mshr in the same age order.
+3. A fill parks only while no other read holds fill data (section 4.13).
+4. In grf_coh the urgency of a CompAck passes to the CompAck loaded right
+   behind it, up to GRF_MSHR_ENTRIES CompAcks in a row, so a queue of
+   CompAcks waits the four urgency cycles once.
+
+The maintenance pipe must also keep the fill class raised after a grant made
+while it was starving, for as long as the next offer is ready. Without that,
+a refused fill class gets one pass per 16 lost cycles (a parked snoop while
+drains stream), and eight fills need more than 128 cycles in the pipe alone.
+
+The bound is derived for two cases, and every fill is in one of them. In the
+first, the fill parks. It was the only read with fill data when it parked, so
+every other fill is younger, and it goes ahead of them for its second pass
+and its CompAck. Its terms in the worst order are listed below.
 
 =====================================  ======  ===================================================
 Term                                   Cycles  Reason
@@ -772,38 +793,74 @@ Term                                   Cycles  Reason
 DAT-in queue into the MSHR             5       three beats ahead (four DAT-in credits), one taken
                                                a cycle, one cycle to mark the beat
 Offer register                         1       the offer is picked from the MSHR flags
-Start in the maintenance pipe          25      16 lost cycles before the fill class is raised,
+Start in the maintenance pipe          27      16 lost cycles before the fill class is raised,
                                                then the three lower classes raised before it,
-                                               one returning snoop, two released snoops (one
-                                               group) and three idle cycles after an AMO
+                                               one returning snoop, two release groups of two
+                                               (one every eight cycles) and three idle cycles
+                                               after an AMO
 Victim query to park                   3       m0 to the registered answer of m2
 Park                                   32      GRF_REPL_PARK_LIMIT, withdrawal included
-Second offer and start                 26      as above
+Second offer and start                 28      as above
+Pass of a younger fill                 2       idle cycles after a pass taken as the park ends
 Install pass                           4       m0 to the final write in m3
 Use window                             16      GRF_COMPACK_TIMEOUT, ACK phase and CompAck
                                                register included
-Turn on RSP out                        7       four credit cycles to become urgent, one group of
-                                               two released answers, the flit register
+Turn on RSP out                        8       four credit cycles to become urgent, one group of
+                                               two released answers, a younger CompAck already in
+                                               the CompAck register, the flit register
+Total                                  126
+=====================================  ======  ===================================================
+
+In the second case the fill does not park, and up to seven older fills are in
+flight. Each of them needs at most one more pass: it may not park while this
+fill holds data, and an older fill parked earlier comes back for one pass. The
+terms are listed below.
+
+=====================================  ======  ===================================================
+Term                                   Cycles  Reason
+=====================================  ======  ===================================================
+DAT-in queue into the MSHR             5       as above
+Offer register                         1       as above
+Pass of a younger fill                 2       idle cycles after a one-beat pass taken before this
+                                               fill had both beats
+Start of the oldest waiting pass       27      as in the first case
+Seven more passes                      21      six older fills and this one, each a grant and two
+                                               idle cycles with the fill class kept raised
+Lower classes raised again             12      snoop, AMO and probe twice more each within the
+                                               passes, and three idle cycles after each AMO
+Released snoops                        12      six more release groups of two, one every eight
+                                               cycles over the passes
+Returning snoops                       2       one after each snoop taken from the queue
+Install pass                           4       m0 to the final write in m3
+Use window                             16      as above
+Turn on RSP out                        17      four credit cycles to become urgent, seven older
+                                               CompAcks and this one in one chain, two release
+                                               groups of two answers, the flit register
 Total                                  119
 =====================================  ======  ===================================================
 
 A non-urgent CompAck leaves the last RSP credit to snoop answers, and an
 urgent one goes ahead of every answer except one release group. Released
 answers come at most one group at a time, because a release boundary drains
-only after the requests released before it are answered, so no stream of
-snoop answers can hold a CompAck beyond the last row.
+only after the requests released before it have reached grf_coh. The boundary
+is written two cycles after it drains and the next group reaches m0 two cycles
+after that write, so release groups enter the pipe, and reach RSP out, at least
+eight cycles apart. A snoop answer
+that is not a released one can wait behind one chain of urgent CompAcks (up to
+GRF_MSHR_ENTRIES flits).
 
-The other seven MSHRs are not part of the chain. Their offers can stand
-ahead of this fill's twice (four cycles each, OFFER_HOLD included), and their
-CompAcks ahead of its own (seven credit cycles each), which adds up to 105
-cycles to the total. A fill pass that the pipe refuses while another MSHR's
-offer is on display can also be served to that MSHR, so under sustained
-refusal (a parked snoop while drains stream) the wait for a pass grows with
-the number of fills in flight. These cases are outside the figure above.
+The worst case is the first, 126 cycles, for a fill that parks for the full
+limit while the seven other MSHRs receive their fills. The directed test
+top-compack8 builds it: a load whose victim way is pinned by an RRB entry with
+an unsatisfied pointer parks, the other seven reads are answered during the
+park, and the home streams snoop answers that hold RSP out.
 
 A dirty victim also needs a write-back buffer entry. The tracker frees only
 on WbAck and the WriteBack request needs a REQ credit, so the bound further
-assumes that the home returns REQ credits and answers WriteBacks.
+assumes that the home returns REQ credits and answers WriteBacks. It also
+assumes that every pass finds a victim way. A pass finds none only when every
+way of the set is reserved by other fills or pinned, and then waits for one
+of those to finish.
 
 4.14 Atomics and the device path
 --------------------------------
