@@ -47,6 +47,7 @@ module grf_coh_sva #(
     input logic             coh_snp_valid,
     input logic             dp_snp_ready,
     input logic             dp_snp_res_valid_m3,
+    input logic             dp_snp_res_rel_m3,
     input logic             coh_snp_res_ready,
     input logic             coh_park_lat_valid,
     input logic             dp_vicq_valid_m1,
@@ -316,6 +317,36 @@ module grf_coh_sva #(
   a_snp_rsp_once :
   assert property (@(posedge clk) disable iff (!rst_n) snp_rsp_flit |-> snp_answered[lsu_rsp_id])
   else $error("grf_coh: response flit for snoop id %0d without one answer", lsu_rsp_id);
+
+  // A released response meets one CompAck at most between the pipe and
+  // RSP out, because CompAck urgency does not pass along while it waits
+  logic [63:0] rel_waiting;
+  logic [ 1:0] rel_ck_passed                                      [64];
+  wire         ck_taken = mshr_compack_valid && coh_compack_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_waiting <= '0;
+      for (int id = 0; id < 64; id++) rel_ck_passed[id] <= '0;
+    end else begin
+      for (int id = 0; id < 64; id++) begin
+        if (snp_answer && dp_snp_res_rel_m3 && dp_snp_res_id_m3 == id) begin
+          rel_waiting[id]   <= 1'b1;
+          rel_ck_passed[id] <= {1'b0, ck_taken};
+        end else if (snp_rsp_flit && lsu_rsp_id == id) begin
+          rel_waiting[id] <= 1'b0;
+        end else if (rel_waiting[id] && ck_taken && rel_ck_passed[id] != 2'd3) begin
+          rel_ck_passed[id] <= rel_ck_passed[id] + 2'd1;
+        end
+      end
+    end
+  end
+
+  a_rel_one_compack :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_rsp_flit && rel_waiting[lsu_rsp_id] |-> rel_ck_passed[lsu_rsp_id] <= 2'd1)
+  else
+    $error("grf_coh: released response for snoop %0d passed by more than one CompAck", lsu_rsp_id);
 
   a_snp_hand_bound :
   assert property (@(posedge clk) disable iff (!rst_n) !hand_late)

@@ -162,7 +162,9 @@ module grf_coh_rsp (
   // snoop responses, so that a stream of snoops cannot hold it back. The
   // urgency passes to the CompAck loaded right behind it, up to
   // GRF_MSHR_ENTRIES CompAcks in a row, so that CompAcks queued in the MSHR
-  // do not each wait their own CK_PATIENCE cycles. A released parked snoop
+  // do not each wait their own CK_PATIENCE cycles. It does not pass while a
+  // released response waits behind others in the queue, so that response
+  // meets one urgent CompAck at most. A released parked snoop at the head
   // still goes first, because its answer time is bounded. At most one
   // release group is waiting at a time, so an urgent CompAck lets at most
   // one group's worth of released responses pass and then goes regardless.
@@ -175,8 +177,10 @@ module grf_coh_rsp (
   reg [CK_WAIT_W-1:0] ck_wait_q;
   reg [CHAIN_W-1:0] ck_chain_q;
   reg [PASS_W-1:0] rel_passed_q;
+  reg [RESP_IDX_W:0] rel_count_q;
   wire ck_urgent = compack_valid && (ck_wait_q == CK_PATIENCE);
-  wire ck_carry = ck_urgent && (ck_chain_q != CHAIN_LAST);
+  wire rel_queued = (rel_count_q != {(RESP_IDX_W + 1) {1'b0}}) || (accept && snp_res_rel);
+  wire ck_carry = ck_urgent && (ck_chain_q != CHAIN_LAST) && !rel_queued;
   wire rel_waiting = resp_empty ? (accept && snp_res_rel) : resp_rel_q[resp_head_q];
   wire rel_first = rel_waiting && (rel_passed_q != REL_PASS_MAX);
   wire snoop_turn = !ck_urgent || rel_first;
@@ -207,6 +211,7 @@ module grf_coh_rsp (
       ck_wait_q      <= {CK_WAIT_W{1'b0}};
       ck_chain_q     <= {CHAIN_W{1'b0}};
       rel_passed_q   <= {PASS_W{1'b0}};
+      rel_count_q    <= {(RESP_IDX_W + 1) {1'b0}};
       resp_head_q    <= {RESP_IDX_W{1'b0}};
       resp_tail_q    <= {RESP_IDX_W{1'b0}};
       resp_count_q   <= {(RESP_IDX_W + 1) {1'b0}};
@@ -270,6 +275,8 @@ module grf_coh_rsp (
       end
       resp_count_q <= resp_count_q + {{RESP_IDX_W{1'b0}}, push_resp} -
           {{RESP_IDX_W{1'b0}}, send_queued};
+      rel_count_q <= rel_count_q + {{RESP_IDX_W{1'b0}}, push_resp && snp_res_rel} -
+          {{RESP_IDX_W{1'b0}}, send_queued && resp_rel_q[resp_head_q]};
     end
   end
 
