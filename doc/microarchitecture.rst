@@ -775,7 +775,9 @@ keep it when all eight MSHRs wait for fills at once:
 3. A fill parks only while no other read holds fill data (section 4.13).
 4. In grf_coh the urgency of a CompAck passes to the CompAck loaded right
    behind it, up to GRF_MSHR_ENTRIES CompAcks in a row, so a queue of
-   CompAcks waits the four urgency cycles once.
+   CompAcks waits the four urgency cycles once. The urgency does not pass
+   while a released snoop answer waits behind other answers, so a released
+   answer meets one urgent CompAck at most, as before.
 
 The maintenance pipe must also keep the fill class raised after a grant made
 while it was starving, for as long as the next offer is ready. Without that,
@@ -805,10 +807,12 @@ Pass of a younger fill                 2       idle cycles after a pass taken as
 Install pass                           4       m0 to the final write in m3
 Use window                             16      GRF_COMPACK_TIMEOUT, ACK phase and CompAck
                                                register included
-Turn on RSP out                        8       four credit cycles to become urgent, one group of
-                                               two released answers, a younger CompAck already in
-                                               the CompAck register, the flit register
-Total                                  126
+Turn on RSP out                        10      a younger CompAck already in the CompAck register
+                                               that becomes urgent after four credit cycles and
+                                               passes no urgency because a released answer waits,
+                                               four more credit cycles for this one, the flit
+                                               register
+Total                                  128
 =====================================  ======  ===================================================
 
 In the second case the fill does not park, and up to seven older fills are in
@@ -833,10 +837,11 @@ Released snoops                        12      six more release groups of two, o
 Returning snoops                       2       one after each snoop taken from the queue
 Install pass                           4       m0 to the final write in m3
 Use window                             16      as above
-Turn on RSP out                        17      four credit cycles to become urgent, seven older
-                                               CompAcks and this one in one chain, two release
-                                               groups of two answers, the flit register
-Total                                  119
+Turn on RSP out                        25      four credit cycles to become urgent, seven older
+                                               CompAcks and this one, three release groups that
+                                               each stop the chain for four more credit cycles
+                                               (one group every eight cycles), the flit register
+Total                                  127
 =====================================  ======  ===================================================
 
 A non-urgent CompAck leaves the last RSP credit to snoop answers, and an
@@ -849,8 +854,10 @@ eight cycles apart. A snoop answer
 that is not a released one can wait behind one chain of urgent CompAcks (up to
 GRF_MSHR_ENTRIES flits).
 
-The worst case is the first, 126 cycles, for a fill that parks for the full
-limit while the seven other MSHRs receive their fills. The directed test
+The worst case is the first, 128 cycles, for a fill that parks for the full
+limit while the seven other MSHRs receive their fills. Both cases meet the
+bound with no margin to spare, so a change to any term above needs the
+tables redone. The directed test
 top-compack8 builds it: a load whose victim way is pinned by an RRB entry with
 an unsatisfied pointer parks, the other seven reads are answered during the
 park, and the home streams snoop answers that hold RSP out.
