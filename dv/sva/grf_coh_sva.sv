@@ -38,6 +38,7 @@ module grf_coh_sva #(
     input logic             mshr_req_valid,
     input logic             coh_req_ready,
     input logic             mshr_compack_valid,
+    input logic [      3:0] mshr_compack_txn,
     input logic             coh_compack_ready,
     input logic             mshr_wbdat_valid,
     input logic             coh_wbdat_ready,
@@ -46,9 +47,11 @@ module grf_coh_sva #(
     input logic             coh_snp_valid,
     input logic             dp_snp_ready,
     input logic             dp_snp_res_valid_m3,
+    input logic             dp_snp_res_rel_m3,
     input logic             coh_snp_res_ready,
     input logic             coh_park_lat_valid,
     input logic             dp_vicq_valid_m1,
+    input logic [      2:0] dp_vicq_mshr_m1,
     input logic [ WAYS-1:0] dp_vicq_reserved_m1,
     input logic [ WAYS-1:0] rrb_pin_mask,
     input logic             coh_vic_valid_m2,
@@ -230,9 +233,10 @@ module grf_coh_sva #(
 
   // An accepted snoop waits one dp_snp_ready cycle for each snoop ahead of
   // it and for each cycle it is held. An answer waits one RSP credit cycle
-  // for each of three answers ahead, itself, one urgent CompAck and the flit.
+  // for each of three answers ahead, itself, one chain of urgent CompAcks
+  // (one for each MSHR) and the flit.
   localparam int HAND_BOUND = SNPQ_ENTRIES + SNOOP_HOLD;
-  localparam int RSP_BOUND = 6;
+  localparam int RSP_BOUND = 5 + READ_TXNS;
 
   logic [63:0] snp_queued;
   logic [63:0] snp_in_pipe;
@@ -314,6 +318,36 @@ module grf_coh_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) snp_rsp_flit |-> snp_answered[lsu_rsp_id])
   else $error("grf_coh: response flit for snoop id %0d without one answer", lsu_rsp_id);
 
+  // A released response meets one CompAck at most between the pipe and
+  // RSP out, because CompAck urgency does not pass along while it waits
+  logic [63:0] rel_waiting;
+  logic [ 1:0] rel_ck_passed                                      [64];
+  wire         ck_taken = mshr_compack_valid && coh_compack_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_waiting <= '0;
+      for (int id = 0; id < 64; id++) rel_ck_passed[id] <= '0;
+    end else begin
+      for (int id = 0; id < 64; id++) begin
+        if (snp_answer && dp_snp_res_rel_m3 && dp_snp_res_id_m3 == id) begin
+          rel_waiting[id]   <= 1'b1;
+          rel_ck_passed[id] <= {1'b0, ck_taken};
+        end else if (snp_rsp_flit && lsu_rsp_id == id) begin
+          rel_waiting[id] <= 1'b0;
+        end else if (rel_waiting[id] && ck_taken && rel_ck_passed[id] != 2'd3) begin
+          rel_ck_passed[id] <= rel_ck_passed[id] + 2'd1;
+        end
+      end
+    end
+  end
+
+  a_rel_one_compack :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_rsp_flit && rel_waiting[lsu_rsp_id] |-> rel_ck_passed[lsu_rsp_id] <= 2'd1)
+  else
+    $error("grf_coh: released response for snoop %0d passed by more than one CompAck", lsu_rsp_id);
+
   a_snp_hand_bound :
   assert property (@(posedge clk) disable iff (!rst_n) !hand_late)
   else $error("grf_coh: snoop not handed out within %0d ready cycles", HAND_BOUND);
@@ -363,6 +397,31 @@ module grf_coh_sva #(
   a_vic_pin_limit :
   assert property (@(posedge clk) disable iff (!rst_n) dp_vicq_valid_m1 |-> rrb_pin_mask != '1)
   else $error("grf_coh: every way of the set pinned");
+
+  // A fill parks only while no other read holds fill data, counted from its
+  // first beat on DAT in to its CompAck taken
+  logic [READ_TXNS-1:0] data_held;
+  logic [READ_TXNS-1:0] others_held_m2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_held      <= '0;
+      others_held_m2 <= '0;
+    end else begin
+      for (int t = 0; t < READ_TXNS; t++) begin
+        if (home_dat_valid && home_dat_txn == t) begin
+          data_held[t] <= 1'b1;
+        end else if (mshr_compack_valid && coh_compack_ready && mshr_compack_txn == t) begin
+          data_held[t] <= 1'b0;
+        end
+      end
+      others_held_m2 <= data_held & ~(READ_TXNS'(1) << dp_vicq_mshr_m1);
+    end
+  end
+
+  a_park_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) coh_repl_park_valid |-> others_held_m2 == '0)
+  else $error("grf_coh: fill parked while another read held fill data");
 
   a_park_with_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
