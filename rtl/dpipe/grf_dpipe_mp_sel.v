@@ -70,7 +70,9 @@ module grf_dpipe_mp_sel (
 
   // A class that lost 16 cycles in a row goes ahead of the normal order, the
   // lowest class first. Released and returning snoops stay on top because
-  // their answer time is bounded.
+  // their answer time is bounded. While a release is coming, new snoops, fills
+  // and AMOs wait unless starving, so that no plain snoop answer takes the RSP
+  // credits ahead of the released ones.
   function [CLASSES-1:0] arbitrate;
     input [CLASSES-1:0] requests;
     input [CLASSES-1:0] waited;
@@ -82,7 +84,7 @@ module grf_dpipe_mp_sel (
     begin
       arbitrate = {CLASSES{1'b0}};
       raised    = requests & waited;
-      ordinary  = requests & ~{1'b0, soon, 1'b0, soon};
+      ordinary  = requests & ~{1'b0, soon, soon, soon};
       if (open && |raised) begin
         for (candidate = 0; candidate < CLASSES; candidate = candidate + 1) begin
           if (raised[candidate]) begin
@@ -131,8 +133,12 @@ module grf_dpipe_mp_sel (
       end
       prefer_pf <= 1'b0;
     end else begin
+      // A fill granted while starving keeps its class raised, so that the
+      // fills queued behind it are not starved again one by one. This bounds
+      // the CompAck wait with every MSHR busy.
       for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin
-        if (!class_req[class_index] || class_gnt[class_index]) begin
+        if (!class_req[class_index] ||
+            (class_gnt[class_index] && !(class_index == CLASS_FILL && starving[class_index]))) begin
           wait_count[class_index] <= {WAIT_W{1'b0}};
         end else if (!block && wait_count[class_index] != STARVE_LIMIT) begin
           wait_count[class_index] <= wait_count[class_index] + 1'b1;
