@@ -24,9 +24,9 @@ cover: depth 16
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -I . -DGRF_SNPQ_ENTRIES_CFG=4 grf_coh_credit.v grf_coh_snpq.v grf_coh_rsp.v grf_coh_vic.v grf_coh.v grf_coh_formal.sv --top grf_coh_formal
-prove2: read_slang -I . -DGRF_SNPQ_ENTRIES_CFG=2 grf_coh_credit.v grf_coh_snpq.v grf_coh_rsp.v grf_coh_vic.v grf_coh.v grf_coh_formal.sv --top grf_coh_formal
-cover: read_slang -I . -DGRF_SNPQ_ENTRIES_CFG=4 grf_coh_credit.v grf_coh_snpq.v grf_coh_rsp.v grf_coh_vic.v grf_coh.v grf_coh_formal.sv --top grf_coh_formal
+prove: read_slang -I . -DGRF_SNPQ_ENTRIES_CFG=4 grf_formal_env.sv grf_coh_credit.v grf_coh_snpq.v grf_coh_rsp.v grf_coh_vic.v grf_coh.v grf_coh_formal.sv --top grf_coh_formal
+prove2: read_slang -I . -DGRF_SNPQ_ENTRIES_CFG=2 grf_formal_env.sv grf_coh_credit.v grf_coh_snpq.v grf_coh_rsp.v grf_coh_vic.v grf_coh.v grf_coh_formal.sv --top grf_coh_formal
+cover: read_slang -I . -DGRF_SNPQ_ENTRIES_CFG=4 grf_formal_env.sv grf_coh_credit.v grf_coh_snpq.v grf_coh_rsp.v grf_coh_vic.v grf_coh.v grf_coh_formal.sv --top grf_coh_formal
 prep -flatten -top grf_coh_formal
 memory_map
 opt -fast
@@ -37,6 +37,8 @@ setundef -anyseq
 [files]
 rtl/include/grf_params.vh
 rtl/include/grf_defs.vh
+dv/formal/common/grf_formal_ssn.vh
+dv/formal/common/grf_formal_env.sv
 rtl/coh/grf_coh_credit.v
 rtl/coh/grf_coh_snpq.v
 rtl/coh/grf_coh_rsp.v

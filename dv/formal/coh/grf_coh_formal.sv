@@ -281,7 +281,6 @@ module grf_coh_formal (
   // Credits the unit holds and flits it has not returned
   // --------------------------------------------------------------------------
 
-  reg started = 1'b0;
   reg [CREDIT_W-1:0] req_held;
   reg [CREDIT_W-1:0] rsp_held;
   reg [CREDIT_W-1:0] dat_held;
@@ -290,7 +289,6 @@ module grf_coh_formal (
   reg [CREDIT_W-1:0] datin_used;
 
   always @(posedge clk) begin
-    started <= 1'b1;
     if (!rst_n) begin
       req_held   <= REQ_CREDITS;
       rsp_held   <= RSP_CREDITS;
@@ -312,23 +310,44 @@ module grf_coh_formal (
   // Snoop ids the home has out, and snoops the maintenance pipe holds
   // --------------------------------------------------------------------------
 
-  reg  [IDS-1:0] id_out;
-  reg  [IDS-1:0] id_in_pipe;
+  wire [IDS-1:0] id_out;
+  wire [IDS-1:0] id_closing;
+
+  // Reset once, with every snoop id followed and no RRB
+  grf_formal_env #(
+      .RESET_ONCE(1),
+      .ID_BITS   (ID_W),
+      .ENTRIES   (1)
+  ) env (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .started          (),
+      .home_snp_valid   (home_snp_valid),
+      .home_snp_id      (home_snp_id),
+      .rsp_close_valid  (rsp_snoop && !rsp_data),
+      .rsp_close_id     (lsu_rsp_id),
+      .dat_close_valid  (dat_snoop && lsu_dat_beat),
+      .dat_close_id     (lsu_dat_id),
+      .id_out           (id_out),
+      .id_closing       (id_closing),
+      .entry_ptr        ({GRF_SSN_W{1'b0}}),
+      .sb_ssn_oldest    ({GRF_SSN_W{1'b0}}),
+      .sb_ssn_any       (1'b0),
+      .sb_boundary_valid(1'b0),
+      .rrb_group_full   (1'b0),
+      .satisfied        ()
+  );
+
+  reg [IDS-1:0] id_in_pipe;
 
   wire [IDS-1:0] one = {{(IDS - 1) {1'b0}}, 1'b1};
-  wire [IDS-1:0] id_sent = home_snp_valid ? one << home_snp_id : {IDS{1'b0}};
-  wire [IDS-1:0] id_done_rsp = (rsp_snoop && !rsp_data) ? one << lsu_rsp_id : {IDS{1'b0}};
-  wire [IDS-1:0] id_done_dat = (dat_snoop && lsu_dat_beat) ? one << lsu_dat_id : {IDS{1'b0}};
-  wire [IDS-1:0] id_closing = id_done_rsp | id_done_dat;
   wire [IDS-1:0] id_handed = handed ? one << coh_snp_id : {IDS{1'b0}};
   wire [IDS-1:0] id_answered = answer_taken ? one << dp_snp_res_id_m3 : {IDS{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      id_out     <= {IDS{1'b0}};
       id_in_pipe <= {IDS{1'b0}};
     end else begin
-      id_out     <= (id_out & ~id_done_rsp & ~id_done_dat) | id_sent;
       id_in_pipe <= (id_in_pipe & ~id_answered) | id_handed;
     end
   end
@@ -357,9 +376,6 @@ module grf_coh_formal (
   // --------------------------------------------------------------------------
 
   always @(*) begin
-    if (!started) assume (!rst_n);
-    if (started) assume (rst_n);
-
     // The home sends a flit only with a credit, and returns credits only for
     // flits it has received
     if (home_snp_valid) assume (snp_used < SNP_CREDITS + lsu_snp_credit);

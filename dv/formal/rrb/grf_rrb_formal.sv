@@ -165,21 +165,10 @@ module grf_rrb_formal (
       .rrb_clk_gated         (rrb_clk_gated)
   );
 
-  function ssn_before;
-    input [SSN_W-1:0] earlier;
-    input [SSN_W-1:0] later;
-    reg [SSN_W-1:0] distance;
-    begin
-      distance   = later - earlier;
-      ssn_before = (distance != {SSN_W{1'b0}}) && !distance[SSN_W-1];
-    end
-  endfunction
-
   // --------------------------------------------------------------------------
   // Harness state
   // --------------------------------------------------------------------------
 
-  reg started = 1'b0;
   reg ready_last = 1'b1;
   reg repl_park_last = 1'b0;
   reg answer_stalled = 1'b0;
@@ -200,26 +189,42 @@ module grf_rrb_formal (
   wire handed = rrb_rel_valid && dp_rel_ready;
   wire answer_offered = dp_snp_res_valid_m3 && dp_snp_res_rel_m3;
   wire answer_taken = answer_offered && coh_snp_res_ready;
-  wire [ENTRIES-1:0] satisfied;
-
-  genvar entry;
-  generate
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_sat
-      assign satisfied[entry] = !sb_ssn_any || ssn_before(
-          entry_ptr[entry*SSN_W+:SSN_W], sb_ssn_oldest[SSN_W-1:0]
-      );
-    end
-  endgenerate
 
   // --------------------------------------------------------------------------
   // Environment
   // --------------------------------------------------------------------------
 
+  // Reset may return at any time, and no snoop id is followed
+  wire started;
+  wire [ENTRIES-1:0] satisfied;
+
+  grf_formal_env #(
+      .RESET_ONCE(0),
+      .ID_BITS   (1),
+      .ENTRIES   (ENTRIES)
+  ) env (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .started          (started),
+      .home_snp_valid   (1'b0),
+      .home_snp_id      (1'b0),
+      .rsp_close_valid  (1'b0),
+      .rsp_close_id     (1'b0),
+      .dat_close_valid  (1'b0),
+      .dat_close_id     (1'b0),
+      .id_out           (),
+      .id_closing       (),
+      .entry_ptr        (entry_ptr),
+      .sb_ssn_oldest    (sb_ssn_oldest[SSN_W-1:0]),
+      .sb_ssn_any       (sb_ssn_any),
+      .sb_boundary_valid(sb_boundary_valid),
+      .rrb_group_full   (rrb_group_full),
+      .satisfied        (satisfied)
+  );
+
   integer index;
 
   always @(*) begin
-    if (!started) assume (!rst_n);
-
     // The maintenance pipe parks what the RRB matched and takes a released
     // snoop at least every other cycle
     if (dp_park_valid_m1) assume (rrb_snp_park_m1 && dp_park_idx_m1[IDX_W-1:0] == rrb_snp_idx_m1);
@@ -237,9 +242,6 @@ module grf_rrb_formal (
     // A released answer that grf_coh stalls stays in m3 until it is taken
     if (answer_stalled) assume (answer_offered);
 
-    // The SB marks a boundary only with the group full
-    if (sb_boundary_valid) assume (rrb_group_full);
-
     // Victim parkings come at most every other cycle
     if (repl_park_last) assume (!coh_repl_park_valid);
   end
@@ -252,7 +254,6 @@ module grf_rrb_formal (
                           dut.repl_accept_vec)) || sq_flush_valid || dp_park_valid_m1;
 
   always @(posedge clk) begin
-    started        <= 1'b1;
     ready_last     <= !rst_n || dp_rel_ready;
     repl_park_last <= rst_n && coh_repl_park_valid;
     answer_stalled <= rst_n && answer_offered && !coh_snp_res_ready;

@@ -26,7 +26,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -I . -DGRF_RRB_ENTRIES_CFG=2 -DGRF_SETS_CFG=2 -DGRF_SET_W_CFG=1 -DGRF_WAYS_CFG=2 -DGRF_WAY_W_CFG=1 -DGRF_MSHR_ENTRIES_CFG=4 grf_clkgate.v grf_rrb_req.v grf_rrb_state.v grf_rrb_rel.v grf_rrb_pin.v grf_rrb.v grf_rrb_formal.sv --top grf_rrb_formal
+read_slang -I . -DGRF_RRB_ENTRIES_CFG=2 -DGRF_SETS_CFG=2 -DGRF_SET_W_CFG=1 -DGRF_WAYS_CFG=2 -DGRF_WAY_W_CFG=1 -DGRF_MSHR_ENTRIES_CFG=4 grf_clkgate.v grf_formal_env.sv grf_rrb_req.v grf_rrb_state.v grf_rrb_rel.v grf_rrb_pin.v grf_rrb.v grf_rrb_formal.sv --top grf_rrb_formal
 prep -flatten -top grf_rrb_formal
 memory_map
 opt -fast
@@ -35,6 +35,8 @@ opt -fast
 rtl/include/grf_params.vh
 rtl/include/grf_defs.vh
 dv/formal/common/grf_clkgate.v
+dv/formal/common/grf_formal_ssn.vh
+dv/formal/common/grf_formal_env.sv
 rtl/rrb/grf_rrb_req.v
 rtl/rrb/grf_rrb_state.v
 rtl/rrb/grf_rrb_rel.v

@@ -55,6 +55,7 @@ module grf_sb_formal (
 
   `include "grf_params.vh"
   `include "grf_defs.vh"
+  `include "grf_formal_ssn.vh"
 
   localparam integer ENTRIES = GRF_SB_ENTRIES;
   localparam integer IDX_W = GRF_SB_IDX_W;
@@ -238,16 +239,6 @@ module grf_sb_formal (
       .sb_ev_drain         (sb_ev_drain),
       .sb_clk_gated        (sb_clk_gated)
   );
-
-  function automatic ssn_before;
-    input [SSN_W-1:0] earlier;
-    input [SSN_W-1:0] later;
-    reg [SSN_W-1:0] distance;
-    begin
-      distance   = later - earlier;
-      ssn_before = (distance != {SSN_W{1'b0}}) && !distance[SSN_W-1];
-    end
-  endfunction
 
   function automatic [IDX_W-1:0] sb_idx;
     input [ENTRIES-1:0] onehot;

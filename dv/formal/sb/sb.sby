@@ -33,6 +33,7 @@ setundef -anyseq
 rtl/include/grf_params.vh
 rtl/include/grf_defs.vh
 dv/formal/common/grf_clkgate.v
+dv/formal/common/grf_formal_ssn.vh
 rtl/sb/grf_sb_alloc.v
 rtl/sb/grf_sb_store.v
 rtl/sb/grf_sb_own.v

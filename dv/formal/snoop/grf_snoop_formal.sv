@@ -41,6 +41,7 @@ module grf_snoop_formal (
 
   `include "grf_params.vh"
   `include "grf_defs.vh"
+  `include "grf_formal_ssn.vh"
 
   localparam integer LINE_W = GRF_LINE_ADDR_W;
   localparam integer ID_W = GRF_SNP_ID_W;
@@ -620,23 +621,11 @@ module grf_snoop_formal (
       .rrb_clk_gated         (rrb_clk_gated)
   );
 
-  function ssn_before;
-    input [SSN_W-1:0] earlier;
-    input [SSN_W-1:0] later;
-    reg [SSN_W-1:0] distance;
-    begin
-      distance   = later - earlier;
-      ssn_before = (distance != {SSN_W{1'b0}}) && !distance[SSN_W-1];
-    end
-  endfunction
-
   // ==========================================================================
   // Snoops the home has out
   // ==========================================================================
 
-  reg started = 1'b0;
   reg [2:0] snp_credits;
-  reg [IDS-1:0] id_out;
   reg [IDS-1:0] id_line;
   reg [IDS-1:0] id_parked;
   reg [IDX_W-1:0] id_entry[0:IDS-1];
@@ -661,20 +650,38 @@ module grf_snoop_formal (
   wire [1:0] res_id = dp_snp_res_id_m3[1:0];
   wire result_taken = dp_snp_res_valid_m3 && coh_snp_res_ready;
 
-  wire [RRB-1:0] entry_satisfied;
-
-  genvar entry;
-  generate
-    for (entry = 0; entry < RRB; entry = entry + 1) begin : g_sat
-      assign entry_satisfied[entry] = !sb_ssn_any || ssn_before(
-          u_rrb.entry_ptr[entry*SSN_W+:SSN_W], sb_ssn_oldest[SSN_W-1:0]
-      );
-    end
-  endgenerate
-
   // ==========================================================================
   // Environment
   // ==========================================================================
+
+  wire started;
+  wire [IDS-1:0] id_out;
+  wire [RRB-1:0] entry_satisfied;
+
+  // Reset once, four snoop ids and both RRB entries
+  grf_formal_env #(
+      .RESET_ONCE(1),
+      .ID_BITS   (2),
+      .ENTRIES   (RRB)
+  ) env (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .started          (started),
+      .home_snp_valid   (snp_sent),
+      .home_snp_id      (sent_id),
+      .rsp_close_valid  (rsp_snoop && !rsp_data),
+      .rsp_close_id     (rsp_id),
+      .dat_close_valid  (dat_snoop && lsu_dat_beat),
+      .dat_close_id     (dat_id),
+      .id_out           (id_out),
+      .id_closing       (),
+      .entry_ptr        (u_rrb.entry_ptr),
+      .sb_ssn_oldest    (sb_ssn_oldest[SSN_W-1:0]),
+      .sb_ssn_any       (sb_ssn_any),
+      .sb_boundary_valid(sb_boundary_valid),
+      .rrb_group_full   (rrb_group_full),
+      .satisfied        (entry_satisfied)
+  );
 
   integer id;
 
@@ -687,9 +694,6 @@ module grf_snoop_formal (
   reg [SSN_W-1:0] report_last;
 
   always @(*) begin
-    if (!started) assume (!rst_n);
-    if (started) assume (rst_n);
-
     // Four snoop ids and two lines, one in each set
     assume (home_snp_id[ID_W-1:2] == 0);
     assume (home_snp_addr[LINE_W-1:1] == 0);
@@ -735,16 +739,12 @@ module grf_snoop_formal (
       assume (d2_written);
 `endif
 
-    // The SB marks a boundary only with the group full
-    if (sb_boundary_valid) assume (rrb_group_full);
-
     // CompAck is held until taken
     if (started && ck_last && !ck_taken_last)
       assume (mshr_compack_valid && mshr_compack_txn == ck_txn_last);
   end
 
   always @(posedge clk) begin
-    started       <= 1'b1;
     ck_last       <= rst_n && mshr_compack_valid;
     ck_taken_last <= coh_compack_ready;
     ck_txn_last   <= mshr_compack_txn;
@@ -766,7 +766,6 @@ module grf_snoop_formal (
   always @(posedge clk) begin
     if (!rst_n) begin
       snp_credits <= GRF_SNP_CREDITS[2:0];
-      id_out      <= {IDS{1'b0}};
       id_parked   <= {IDS{1'b0}};
       id_data_due <= {IDS{1'b0}};
       id_sat_seen <= {IDS{1'b0}};
@@ -854,21 +853,11 @@ module grf_snoop_formal (
       end
       if (handed) id_parked[rrb_rel_snp_id[1:0]] <= 1'b0;
       if (rsp_snoop) begin
-        if (rsp_data) begin
-          id_data_due[rsp_id] <= 1'b1;
-        end else begin
-          id_out[rsp_id] <= 1'b0;
-        end
+        if (rsp_data) id_data_due[rsp_id] <= 1'b1;
         id_sat_seen[rsp_id] <= 1'b0;
       end
-      if (dat_snoop && lsu_dat_beat) begin
-        id_out[dat_id]      <= 1'b0;
-        id_data_due[dat_id] <= 1'b0;
-      end
-      if (snp_sent) begin
-        id_out[sent_id]  <= 1'b1;
-        id_line[sent_id] <= home_snp_addr[0];
-      end
+      if (dat_snoop && lsu_dat_beat) id_data_due[dat_id] <= 1'b0;
+      if (snp_sent) id_line[sent_id] <= home_snp_addr[0];
 
       // Reachable cases, so that the proof is not empty
       cover (rsp_snoop && dp_park_valid_m1);
