@@ -333,9 +333,18 @@ module grf_coh_formal (
       .entry_ptr        ({GRF_SSN_W{1'b0}}),
       .sb_ssn_oldest    ({GRF_SSN_W{1'b0}}),
       .sb_ssn_any       (1'b0),
-      .sb_boundary_valid(1'b0),
       .rrb_group_full   (1'b0),
-      .satisfied        ()
+      .rrb_max_ptr      ({GRF_SSN_W{1'b0}}),
+      .rrb_max_ptr_valid(1'b0),
+      .sq_flush_valid   (1'b0),
+      .sq_flush_ssn     ({GRF_SSN_W{1'b0}}),
+      .sb_boundary_valid(1'b0),
+      .boundary_ssn     ({GRF_SSN_W{1'b0}}),
+      .boundary_written (1'b0),
+      .satisfied        (),
+      .bound_valid      (),
+      .bound_ssn        (),
+      .bound_oldest_ssn ()
   );
 
   reg [IDS-1:0] id_in_pipe;

@@ -1,5 +1,5 @@
 // ============================================================================
-// grf_formal_env.sv : reset, home snoop ids and RRB pointers
+// grf_formal_env.sv : reset, snoop ids, RRB pointers and SB boundaries
 // ============================================================================
 
 module grf_formal_env (
@@ -17,9 +17,18 @@ module grf_formal_env (
     entry_ptr,
     sb_ssn_oldest,
     sb_ssn_any,
-    sb_boundary_valid,
     rrb_group_full,
-    satisfied
+    rrb_max_ptr,
+    rrb_max_ptr_valid,
+    sq_flush_valid,
+    sq_flush_ssn,
+    sb_boundary_valid,
+    boundary_ssn,
+    boundary_written,
+    satisfied,
+    bound_valid,
+    bound_ssn,
+    bound_oldest_ssn
 );
 
   `include "grf_params.vh"
@@ -49,9 +58,18 @@ module grf_formal_env (
   input [ENTRIES*SSN_W-1:0] entry_ptr;
   input [SSN_W-1:0] sb_ssn_oldest;
   input sb_ssn_any;
-  input sb_boundary_valid;
   input rrb_group_full;
+  input [SSN_W-1:0] rrb_max_ptr;
+  input rrb_max_ptr_valid;
+  input sq_flush_valid;
+  input [SSN_W-1:0] sq_flush_ssn;
+  input sb_boundary_valid;
+  input [SSN_W-1:0] boundary_ssn;
+  input boundary_written;
   output [ENTRIES-1:0] satisfied;
+  output bound_valid;
+  output [SSN_W-1:0] bound_ssn;
+  output [SSN_W-1:0] bound_oldest_ssn;
 
   // --------------------------------------------------------------------------
   // Reset
@@ -101,9 +119,63 @@ module grf_formal_env (
     end
   endgenerate
 
-  // The SB marks a boundary only with the open group full
+  // --------------------------------------------------------------------------
+  // Open boundaries in the SB
+  // --------------------------------------------------------------------------
+
+  // The model keeps at most two open boundaries, oldest first, and the SB
+  // marks no third while both are open. Boundaries are written in SSN order,
+  // so the oldest leaves first. The youngest is reported as sb_bound_valid
+  // and sb_bound_ssn from the cycle after its mark to the cycle after its
+  // write.
+  localparam [1:0] BOUNDS = 2'd2;
+
+  reg [1:0] bound_count;
+  reg [SSN_W-1:0] bound_first;
+  reg [SSN_W-1:0] bound_last;
+
+  wire popping = boundary_written && (bound_count != 2'd0);
+  wire [1:0] count_left = bound_count - popping;
+  wire limit_valid = count_left != 2'd0;
+  wire [SSN_W-1:0] limit_ssn = popping ? bound_last : bound_first;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bound_count <= 2'd0;
+      bound_first <= {SSN_W{1'b0}};
+      bound_last  <= {SSN_W{1'b0}};
+    end else begin
+      bound_count <= count_left + sb_boundary_valid;
+      if (popping) bound_first <= bound_last;
+      if (sb_boundary_valid) begin
+        bound_last <= boundary_ssn;
+        if (count_left == 2'd0) bound_first <= boundary_ssn;
+      end
+    end
+  end
+
+  assign bound_valid      = bound_count != 2'd0;
+  assign bound_ssn        = bound_last;
+  assign bound_oldest_ssn = bound_first;
+
   always @(*) begin
-    if (sb_boundary_valid) assume (rrb_group_full);
+    // A boundary closes a full group and follows every live pointer and
+    // every open boundary
+    if (sb_boundary_valid) begin
+      assume (rrb_group_full);
+      assume (count_left < BOUNDS);
+      if (rrb_max_ptr_valid) assume (ssn_before(rrb_max_ptr, boundary_ssn));
+      if (bound_valid) assume (ssn_before(bound_last, boundary_ssn));
+    end
+
+    // Only an open boundary is written, and no flush removes one, since it
+    // is a committed store
+    if (boundary_written) assume (bound_valid);
+    if (sq_flush_valid && bound_valid) assume (!ssn_before(sq_flush_ssn, bound_last));
+
+    // The oldest incomplete store is never younger than an open boundary. The
+    // SB reports a write in the cycle after it, which is when one leaves.
+    if (limit_valid) assume (sb_ssn_any && !ssn_before(limit_ssn, sb_ssn_oldest));
   end
 
 endmodule

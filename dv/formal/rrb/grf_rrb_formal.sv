@@ -14,6 +14,7 @@ module grf_rrb_formal (
     input [7:0] sb_rrb_way_d0,
     input [7:0] sb_rrb_ptr_d0,
     input sb_boundary_valid,
+    input sb_boundary_written,
     input lq_rrb_valid,
     input [37:0] lq_rrb_line,
     input [7:0] lq_rrb_way,
@@ -47,6 +48,7 @@ module grf_rrb_formal (
 
   `include "grf_params.vh"
   `include "grf_defs.vh"
+  `include "grf_formal_ssn.vh"
 
   localparam integer ENTRIES = GRF_RRB_ENTRIES;
   localparam integer IDX_W = GRF_RRB_IDX_W;
@@ -94,6 +96,8 @@ module grf_rrb_formal (
   wire rrb_ev_park;
   wire rrb_ev_full;
   wire rrb_clk_gated;
+  wire sb_bound_valid;
+  wire [SSN_W-1:0] sb_bound_ssn;
 
   grf_rrb dut (
       .clk                   (clk),
@@ -108,6 +112,8 @@ module grf_rrb_formal (
       .sb_rrb_ptr_d0         (sb_rrb_ptr_d0[SSN_W-1:0]),
       .rrb_sb_grant_d0       (rrb_sb_grant_d0),
       .sb_boundary_valid     (sb_boundary_valid),
+      .sb_bound_valid        (sb_bound_valid),
+      .sb_bound_ssn          (sb_bound_ssn),
       .lq_rrb_valid          (lq_rrb_valid),
       .lq_rrb_held           (1'b0),
       .lq_rrb_line           (lq_rrb_line),
@@ -184,6 +190,7 @@ module grf_rrb_formal (
   wire [ENTRIES-1:0] entry_rel = dut.entry_rel;
   wire [ENTRIES-1:0] entry_home = dut.entry_home;
   wire [ENTRIES-1:0] entry_repl = dut.entry_repl;
+  wire [ENTRIES-1:0] entry_open = dut.entry_open;
   wire [ENTRIES*SSN_W-1:0] entry_ptr = dut.entry_ptr;
   wire [ENTRIES-1:0] moved = dut.fwd_a_vec | dut.fwd_b_vec;
   wire handed = rrb_rel_valid && dp_rel_ready;
@@ -194,7 +201,8 @@ module grf_rrb_formal (
   // Environment
   // --------------------------------------------------------------------------
 
-  // Reset may return at any time, and no snoop id is followed
+  // Reset may return at any time, and no snoop id is followed. The SB's
+  // boundary report is modelled from the marks and free write events.
   wire started;
   wire [ENTRIES-1:0] satisfied;
 
@@ -217,9 +225,18 @@ module grf_rrb_formal (
       .entry_ptr        (entry_ptr),
       .sb_ssn_oldest    (sb_ssn_oldest[SSN_W-1:0]),
       .sb_ssn_any       (sb_ssn_any),
-      .sb_boundary_valid(sb_boundary_valid),
       .rrb_group_full   (rrb_group_full),
-      .satisfied        (satisfied)
+      .rrb_max_ptr      (rrb_max_ptr),
+      .rrb_max_ptr_valid(rrb_max_ptr_valid),
+      .sq_flush_valid   (sq_flush_valid),
+      .sq_flush_ssn     (sq_flush_ssn[SSN_W-1:0]),
+      .sb_boundary_valid(sb_boundary_valid),
+      .boundary_ssn     (sb_rrb_ptr_d0[SSN_W-1:0] + 1'b1),
+      .boundary_written (sb_boundary_written),
+      .satisfied        (satisfied),
+      .bound_valid      (sb_bound_valid),
+      .bound_ssn        (sb_bound_ssn),
+      .bound_oldest_ssn ()
   );
 
   integer index;
@@ -305,6 +322,17 @@ module grf_rrb_formal (
         if (started && satisfied_last[index]) assert (entry_rel[index]);
       end
 
+      // Nothing older than the youngest open boundary makes or joins an
+      // entry, so every pointer of the open group is at or after it
+      if (sb_bound_valid && sb_rrb_valid_d0 && rrb_sb_grant_d0)
+        assert (!ssn_before(sb_rrb_ptr_d0[SSN_W-1:0], sb_bound_ssn));
+      if (sb_bound_valid && lq_rrb_valid && rrb_lq_grant)
+        assert (!ssn_before(lq_rrb_ptr[SSN_W-1:0], sb_bound_ssn));
+      for (index = 0; index < ENTRIES; index = index + 1) begin
+        if (sb_bound_valid && entry_valid[index] && entry_open[index])
+          assert (!ssn_before(entry_ptr[index*SSN_W+:SSN_W], sb_bound_ssn));
+      end
+
       // A released snoop is always offered
       if (|(entry_valid & entry_rel & entry_home)) assert (rrb_rel_valid);
 
@@ -321,6 +349,8 @@ module grf_rrb_formal (
       cover (sb_boundary_valid && !rrb_empty);
       cover (&(entry_valid & entry_home) && sb_ssn_any);
       cover (answer_stalled && rrb_rel_pending);
+      cover (sb_bound_valid && |(entry_valid & entry_open & entry_home) &&
+             |(entry_valid & ~entry_open & entry_home));
     end
   end
 

@@ -140,6 +140,8 @@ module grf_sb_formal (
   wire [WAY_W-1:0] sb_rrb_way_d0;
   wire [SSN_W-1:0] sb_rrb_ptr_d0;
   wire sb_boundary_valid;
+  wire sb_bound_valid;
+  wire [SSN_W-1:0] sb_bound_ssn;
   wire dp_drn_done_valid_d2;
   wire [IDX_W-1:0] dp_drn_done_idx_d2;
   wire sb_prb_valid;
@@ -194,6 +196,8 @@ module grf_sb_formal (
       .sb_rrb_ptr_d0       (sb_rrb_ptr_d0),
       .rrb_sb_grant_d0     (rrb_sb_grant_d0),
       .sb_boundary_valid   (sb_boundary_valid),
+      .sb_bound_valid      (sb_bound_valid),
+      .sb_bound_ssn        (sb_bound_ssn),
       .rrb_group_full      (rrb_group_full),
       .rrb_rel_pending     (rrb_rel_pending),
       .rrb_max_ptr         (rrb_max_ptr),
@@ -264,6 +268,7 @@ module grf_sb_formal (
   wire [ENTRIES-1:0] drain_done_ok = dut.drain_done_ok;
   wire [ENTRIES*LINE_W-1:0] entry_line = dut.entry_line;
   wire [ENTRIES*SSN_W-1:0] entry_ssn_old = dut.entry_ssn_old;
+  wire [ENTRIES*SSN_W-1:0] entry_ptr = dut.entry_ptr;
   wire [ENTRIES-1:0] live_after = entry_live & ~drain_done_ok;
 
   wire [ENTRIES-1:0] one = {{(ENTRIES - 1) {1'b0}}, 1'b1};
@@ -606,6 +611,7 @@ module grf_sb_formal (
         if (entry_live[row]) begin
           assert (ssn_last_valid);
           assert (!entry_age[row][SSN_W-1]);
+          assert (entry_ptr[row*SSN_W+:SSN_W] == entry_ssn_old[row*SSN_W+:SSN_W] - 1'b1);
           assert (!entry_older[row*ENTRIES+row]);
           assert (!entry_greater[row*ENTRIES+row]);
           assert (!entry_same[row*ENTRIES+row]);
@@ -708,6 +714,9 @@ module grf_sb_formal (
   // --------------------------------------------------------------------------
 
   wire offered = sb_drn_valid_d0 || sb_rrb_valid_d0;
+  wire [ENTRIES-1:0] entry_boundary = dut.u_drain.boundary_q;
+  wire [ENTRIES-1:0] bound_onehot = one << dut.u_drain.bound_idx_q;
+  wire bound_leaving = |(bound_onehot & (drain_done_ok | entry_drop));
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -753,6 +762,36 @@ module grf_sb_formal (
       end
       if (sq_oldest_any) assert (!ssn_before(sq_oldest_ssn, sb_ssn_oldest));
 
+      // Release-group boundaries. A boundary is marked with the group full, in
+      // place of a drain, and follows every RRB pointer. It drains only as the
+      // oldest store and with every release answered, and nothing older than
+      // the youngest open boundary drains out of order.
+      if (sb_boundary_valid) begin
+        assert (rrb_group_full && tso_rrb);
+        assert (!sb_drn_valid_d0 && !sb_rrb_valid_d0);
+        if (rrb_max_ptr_valid) assert (ssn_before(rrb_max_ptr, sb_rrb_ptr_d0 + 1'b1));
+      end
+      if (offered && |(entry_boundary & drain_onehot)) begin
+        assert (!sb_drn_ooo_d0 && !rrb_rel_pending);
+        assert (older_than_drain == {ENTRIES{1'b0}});
+      end
+      if (offered && sb_drn_ooo_d0 && sb_bound_valid) assert (ssn_before(sb_bound_ssn, drain_ssn));
+
+      // The youngest open boundary is a live boundary entry, and the oldest
+      // incomplete store is never younger than it until it is written or
+      // dropped
+      assert (tso_rrb || (entry_boundary & entry_live) == {ENTRIES{1'b0}});
+      if (sb_bound_valid) begin
+        assert (tso_rrb);
+        assert (entry_live[dut.u_drain.bound_idx_q]);
+        assert (|(entry_boundary & bound_onehot));
+        assert (sb_bound_ssn == entry_ssn_old[dut.u_drain.bound_idx_q*SSN_W+:SSN_W]);
+      end
+      if (sb_bound_valid && !bound_leaving) begin
+        assert (sb_ssn_any);
+        assert (!ssn_before(sb_bound_ssn, sb_ssn_oldest));
+      end
+
       // The gated storage is written only with its clock running
       if (|placed) assert (dut.gate_open);
 
@@ -765,6 +804,8 @@ module grf_sb_formal (
       cover (&entry_live && tso_rrb && sb_drn_ooo_d0 && fire);
       cover (d2_valid && dp_drn_done_ok_d2 && tso && d2_chain);
       cover (pending && track_done_ok && relaxed && (older_than_done != {ENTRIES{1'b0}}));
+      cover (d2_valid && dp_drn_done_ok_d2 && |(entry_boundary & d2_onehot) && sb_bound_valid);
+      cover (sb_boundary_valid && sb_bound_valid);
     end
   end
 

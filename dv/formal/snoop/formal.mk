@@ -3,20 +3,19 @@
 # ============================================================================
 
 SBY          ?= sby
-SNOOP_LIMIT  ?= 900
+SNOOP_LIMIT  ?= 1100
 
 FORMAL += snoop
 
-.PHONY: formal-snoop test-formal-snoop-park
+.PHONY: formal-snoop formal-snoop-park
 
-# Tasks once and cover; sby exits non-zero unless both pass, and a task
-# still running after SNOOP_LIMIT seconds fails
+# Tasks once, park and cover side by side; sby exits non-zero unless all of
+# them pass, and a task still running after SNOOP_LIMIT seconds fails
 formal-snoop:
 	@mkdir -p $(BUILD)/snoop/formal
-	timeout $(SNOOP_LIMIT) $(SBY) -f --prefix $(BUILD)/snoop/formal/snoop dv/formal/snoop/snoop.sby once cover
+	timeout $(SNOOP_LIMIT) $(SBY) -f --prefix $(BUILD)/snoop/formal/snoop dv/formal/snoop/snoop.sby once park cover
 
-# The parked-answer bound, registered as a test of its own
-TESTS += formal-snoop-park
-test-formal-snoop-park:
+# The parked-answer bound alone
+formal-snoop-park:
 	@mkdir -p $(BUILD)/snoop/formal
 	timeout $(SNOOP_LIMIT) $(SBY) -f --prefix $(BUILD)/snoop/formal/snoop dv/formal/snoop/snoop.sby park

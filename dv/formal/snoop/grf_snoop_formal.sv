@@ -36,7 +36,9 @@ module grf_snoop_formal (
     input sb_ssn_any,
     input sq_flush_valid,
     input [7:0] sq_flush_ssn,
-    input sb_boundary_valid
+    // release-group boundaries
+    input sb_boundary_valid,
+    input drain_bound
 );
 
   `include "grf_params.vh"
@@ -240,13 +242,20 @@ module grf_snoop_formal (
   wire rrb_ev_full;
   wire rrb_clk_gated;
 
+  // SB boundary report, from the environment
+  wire sb_bound_valid;
+  wire [SSN_W-1:0] sb_bound_ssn;
+  wire [SSN_W-1:0] bound_oldest_ssn;
+
   // Store pipe stand-in: a drain offered in d0 is taken unless a snoop holds
   // its line or a released snoop of its line is offered to m0, as in
   // grf_dpipe_st. It is written at the end of d1 if it passes the state check,
   // and is reported in d2.
   reg d1_valid;
+  reg d1_bound;
   reg [LINE_W-1:0] d1_line;
   reg d2_written;
+  reg d2_bound;
 
   wire snoop_holds_line = (hold_valid && hold_line == drain_line) ||
       (dp_snp_line_valid_m1 && dp_snp_line_m1 == drain_line) ||
@@ -259,12 +268,16 @@ module grf_snoop_formal (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       d1_valid   <= 1'b0;
+      d1_bound   <= 1'b0;
       d1_line    <= {LINE_W{1'b0}};
       d2_written <= 1'b0;
+      d2_bound   <= 1'b0;
     end else begin
       d1_valid   <= drain_take;
+      d1_bound   <= drain_take && drain_bound;
       d1_line    <= drain_line;
       d2_written <= d1_valid && drain_pass;
+      d2_bound   <= d1_bound;
     end
   end
 
@@ -564,6 +577,8 @@ module grf_snoop_formal (
       .sb_rrb_ptr_d0         (drain_ptr[SSN_W-1:0]),
       .rrb_sb_grant_d0       (rrb_sb_grant_d0),
       .sb_boundary_valid     (sb_boundary_valid),
+      .sb_bound_valid        (sb_bound_valid),
+      .sb_bound_ssn          (sb_bound_ssn),
       .lq_rrb_valid          (lq_rrb_valid),
       .lq_rrb_held           (1'b0),
       .lq_rrb_line           (lq_rrb_line),
@@ -658,6 +673,15 @@ module grf_snoop_formal (
   wire [IDS-1:0] id_out;
   wire [RRB-1:0] entry_satisfied;
 
+  // Two release groups alive, each with a parked snoop
+  wire [RRB-1:0] entry_valid = u_rrb.entry_valid;
+  wire [RRB-1:0] entry_open = u_rrb.entry_open;
+  wire [RRB-1:0] entry_home = u_rrb.entry_home;
+  wire [RRB*SSN_W-1:0] entry_ptr = u_rrb.entry_ptr;
+  wire two_groups_parked = sb_bound_valid && |(entry_valid & entry_open & entry_home) &&
+      |(entry_valid & ~entry_open & entry_home);
+  reg two_groups_seen;
+
   // Reset once, four snoop ids and both RRB entries
   grf_formal_env #(
       .RESET_ONCE(1),
@@ -675,12 +699,21 @@ module grf_snoop_formal (
       .dat_close_id     (dat_id),
       .id_out           (id_out),
       .id_closing       (),
-      .entry_ptr        (u_rrb.entry_ptr),
+      .entry_ptr        (entry_ptr),
       .sb_ssn_oldest    (sb_ssn_oldest[SSN_W-1:0]),
       .sb_ssn_any       (sb_ssn_any),
-      .sb_boundary_valid(sb_boundary_valid),
       .rrb_group_full   (rrb_group_full),
-      .satisfied        (entry_satisfied)
+      .rrb_max_ptr      (rrb_max_ptr),
+      .rrb_max_ptr_valid(rrb_max_ptr_valid),
+      .sq_flush_valid   (sq_flush_valid),
+      .sq_flush_ssn     (sq_flush_ssn[SSN_W-1:0]),
+      .sb_boundary_valid(sb_boundary_valid),
+      .boundary_ssn     (drain_ptr[SSN_W-1:0] + 1'b1),
+      .boundary_written (d2_written && d2_bound),
+      .satisfied        (entry_satisfied),
+      .bound_valid      (sb_bound_valid),
+      .bound_ssn        (sb_bound_ssn),
+      .bound_oldest_ssn (bound_oldest_ssn)
   );
 
   integer id;
@@ -739,6 +772,19 @@ module grf_snoop_formal (
       assume (d2_written);
 `endif
 
+    // A boundary is marked in the d0 slot of a drain that would pass an older
+    // incomplete store, and takes the drain's pointer. It drains later in
+    // order, one at a time, once every released request has been answered.
+    if (sb_boundary_valid) begin
+      assume (!drain_valid);
+      assume (sb_ssn_any && ssn_before(sb_ssn_oldest[SSN_W-1:0], drain_ptr[SSN_W-1:0] + 1'b1));
+    end
+    if (drain_bound) begin
+      assume (drain_valid && !drain_ooo && !d1_bound && !d2_bound);
+      assume (sb_bound_valid && sb_ssn_oldest[SSN_W-1:0] == bound_oldest_ssn);
+      assume (!rrb_rel_pending);
+    end
+
     // CompAck is held until taken
     if (started && ck_last && !ck_taken_last)
       assume (mshr_compack_valid && mshr_compack_txn == ck_txn_last);
@@ -771,6 +817,7 @@ module grf_snoop_formal (
       id_sat_seen <= {IDS{1'b0}};
       id_in_pipe  <= {IDS{1'b0}};
       id_result   <= {IDS{1'b0}};
+      two_groups_seen <= 1'b0;
       for (id = 0; id < IDS; id = id + 1) begin
         id_wait[id]     <= {WAIT_W{1'b0}};
         id_rsp_wait[id] <= {WAIT_W{1'b0}};
@@ -859,11 +906,26 @@ module grf_snoop_formal (
       if (dat_snoop && lsu_dat_beat) id_data_due[dat_id] <= 1'b0;
       if (snp_sent) id_line[sent_id] <= home_snp_addr[0];
 
+      // Nothing older than the youngest open boundary makes or joins an
+      // entry, so every pointer of the open group is at or after it
+      if (sb_bound_valid && sb_rrb_valid_d0 && rrb_sb_grant_d0)
+        assert (!ssn_before(drain_ptr[SSN_W-1:0], sb_bound_ssn));
+      if (sb_bound_valid && lq_rrb_valid && rrb_lq_grant)
+        assert (!ssn_before(lq_rrb_ptr[SSN_W-1:0], sb_bound_ssn));
+      for (id = 0; id < RRB; id = id + 1) begin
+        if (sb_bound_valid && entry_valid[id] && entry_open[id])
+          assert (!ssn_before(entry_ptr[id*SSN_W+:SSN_W], sb_bound_ssn));
+      end
+
+      if (two_groups_parked) two_groups_seen <= 1'b1;
+
       // Reachable cases, so that the proof is not empty
       cover (rsp_snoop && dp_park_valid_m1);
       cover (rsp_snoop && id_sat_seen[rsp_id]);
       cover (rsp_snoop && lsu_rsp_resp == GRF_SNPRESP_I_D);
       cover (id_parked[0] && id_parked[1]);
+      cover (two_groups_parked);
+      cover (rsp_snoop && id_sat_seen[rsp_id] && two_groups_seen);
     end
   end
 
