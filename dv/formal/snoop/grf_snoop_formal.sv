@@ -812,11 +812,11 @@ module grf_snoop_formal (
   always @(posedge clk) begin
     if (!rst_n) begin
       snp_credits <= GRF_SNP_CREDITS[2:0];
-      id_parked   <= {IDS{1'b0}};
+      id_parked <= {IDS{1'b0}};
       id_data_due <= {IDS{1'b0}};
       id_sat_seen <= {IDS{1'b0}};
-      id_in_pipe  <= {IDS{1'b0}};
-      id_result   <= {IDS{1'b0}};
+      id_in_pipe <= {IDS{1'b0}};
+      id_result <= {IDS{1'b0}};
       two_groups_seen <= 1'b0;
       for (id = 0; id < IDS; id = id + 1) begin
         id_wait[id]     <= {WAIT_W{1'b0}};
