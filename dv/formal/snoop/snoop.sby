@@ -5,7 +5,8 @@
 #       behind an unsatisfied pointer, for 16 cycles from reset
 # park: a parked snoop is answered within 8 cycles of the write that
 #       satisfies its pointer, for 20 cycles from reset
-# cover: the cases the properties are about are reached within 16 cycles
+# cover: the cases the properties are about are reached within 16 cycles, in
+#        the park task's environment, which allows fewer runs than once's
 # Every task runs with a four-entry snoop queue, two RRB entries in release
 # groups of one, so that two groups can be alive, and two sets of two ways.
 # Paths are from the repository root, where make runs sby.
@@ -29,7 +30,7 @@ smtbmc bitwuzla
 [script]
 once: read_slang -I . -DGRF_SNPQ_ENTRIES_CFG=4 -DGRF_RRB_ENTRIES_CFG=2 -DGRF_RRB_GROUP_CFG=1 -DGRF_SETS_CFG=2 -DGRF_SET_W_CFG=1 -DGRF_WAYS_CFG=2 -DGRF_WAY_W_CFG=1 -DGRF_MSHR_ENTRIES_CFG=4 grf_clkgate.v grf_formal_env.sv grf_coh_credit.v grf_coh_snpq.v grf_coh_rsp.v grf_coh_vic.v grf_coh.v grf_dpipe_fill.v grf_dpipe_snprsp.v grf_dpipe_mp_sel.v grf_dpipe_mp_m2.v grf_dpipe_mp_out.v grf_dpipe_mp.v grf_rrb_req.v grf_rrb_state.v grf_rrb_rel.v grf_rrb_pin.v grf_rrb.v grf_snoop_formal.sv --top grf_snoop_formal
 park: read_slang -I . -DGRF_SNOOP_PARK_BOUND -DGRF_SNPQ_ENTRIES_CFG=4 -DGRF_RRB_ENTRIES_CFG=2 -DGRF_RRB_GROUP_CFG=1 -DGRF_SETS_CFG=2 -DGRF_SET_W_CFG=1 -DGRF_WAYS_CFG=2 -DGRF_WAY_W_CFG=1 -DGRF_MSHR_ENTRIES_CFG=4 grf_clkgate.v grf_formal_env.sv grf_coh_credit.v grf_coh_snpq.v grf_coh_rsp.v grf_coh_vic.v grf_coh.v grf_dpipe_fill.v grf_dpipe_snprsp.v grf_dpipe_mp_sel.v grf_dpipe_mp_m2.v grf_dpipe_mp_out.v grf_dpipe_mp.v grf_rrb_req.v grf_rrb_state.v grf_rrb_rel.v grf_rrb_pin.v grf_rrb.v grf_snoop_formal.sv --top grf_snoop_formal
-cover: read_slang -I . -DGRF_SNPQ_ENTRIES_CFG=4 -DGRF_RRB_ENTRIES_CFG=2 -DGRF_RRB_GROUP_CFG=1 -DGRF_SETS_CFG=2 -DGRF_SET_W_CFG=1 -DGRF_WAYS_CFG=2 -DGRF_WAY_W_CFG=1 -DGRF_MSHR_ENTRIES_CFG=4 grf_clkgate.v grf_formal_env.sv grf_coh_credit.v grf_coh_snpq.v grf_coh_rsp.v grf_coh_vic.v grf_coh.v grf_dpipe_fill.v grf_dpipe_snprsp.v grf_dpipe_mp_sel.v grf_dpipe_mp_m2.v grf_dpipe_mp_out.v grf_dpipe_mp.v grf_rrb_req.v grf_rrb_state.v grf_rrb_rel.v grf_rrb_pin.v grf_rrb.v grf_snoop_formal.sv --top grf_snoop_formal
+cover: read_slang -I . -DGRF_SNOOP_PARK_BOUND -DGRF_SNPQ_ENTRIES_CFG=4 -DGRF_RRB_ENTRIES_CFG=2 -DGRF_RRB_GROUP_CFG=1 -DGRF_SETS_CFG=2 -DGRF_SET_W_CFG=1 -DGRF_WAYS_CFG=2 -DGRF_WAY_W_CFG=1 -DGRF_MSHR_ENTRIES_CFG=4 grf_clkgate.v grf_formal_env.sv grf_coh_credit.v grf_coh_snpq.v grf_coh_rsp.v grf_coh_vic.v grf_coh.v grf_dpipe_fill.v grf_dpipe_snprsp.v grf_dpipe_mp_sel.v grf_dpipe_mp_m2.v grf_dpipe_mp_out.v grf_dpipe_mp.v grf_rrb_req.v grf_rrb_state.v grf_rrb_rel.v grf_rrb_pin.v grf_rrb.v grf_snoop_formal.sv --top grf_snoop_formal
 prep -flatten -top grf_snoop_formal
 memory_map
 opt -fast
