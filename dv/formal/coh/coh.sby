@@ -19,6 +19,9 @@ prove2: mode prove
 prove2: depth 4
 cover: mode cover
 cover: depth 16
+# Cover traces are kept as witness files only, because writing a VCD of each
+# took most of the task's time
+cover: vcd off
 
 [engines]
 smtbmc bitwuzla

@@ -20,6 +20,9 @@ prove: mode prove
 prove: depth 24
 cover: mode cover
 cover: depth 24
+# Cover traces are kept as witness files only, because writing a VCD of each
+# took most of the task's time
+cover: vcd off
 
 [engines]
 bmc: smtbmc yices

@@ -15,6 +15,9 @@ prove: mode prove
 prove: depth 4
 cover: mode cover
 cover: depth 16
+# Cover traces are kept as witness files only, because writing a VCD of each
+# took most of the task's time
+cover: vcd off
 
 [engines]
 prove: smtbmc bitwuzla

@@ -23,6 +23,9 @@ park: mode bmc
 park: depth 20
 cover: mode cover
 cover: depth 16
+# Cover traces are kept as witness files only, because writing a VCD of each
+# took most of the task's time
+cover: vcd off
 
 [engines]
 smtbmc bitwuzla
