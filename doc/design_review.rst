@@ -225,8 +225,8 @@ timing work on the landed design.
      - A drain in d0 waits while a released snoop of its line is offered to
        m0 (the pipe model's rule P-6), and a released snoop never goes round
        the pipe again.
-     - Cross-unit proof of the parked-answer bound (make
-       test-formal-snoop-park, depth 20); drain and release assertions in
+     - Cross-unit proof of the parked-answer bound (make formal-snoop, park
+       task, depth 20); drain and release assertions in
        make test-dpipe; parked-answer assertion in every top-level test
    * - DR-22
      - The SB's oldest-SSN report, ranked a cycle ahead for timing, could

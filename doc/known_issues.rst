@@ -148,6 +148,19 @@ The weaknesses below are known and not fixed.
      - rtl/dpipe declares ports as ``input wire`` and ``output wire``, and
        grf_coh_credit has an ANSI port list, while the other units use
        plain ``input`` and ``output``.
+   * - Release groups in the proofs
+     - The proofs run with two RRB entries in groups of one. At that size
+       the parked-answer proof cannot show a breach of rule 4 of the memory
+       model specification, section 3.5, because the failing case of DR-25
+       needs three parked snoops. Rules 3 and 4 are proved by their own
+       assertions (test plan, section 7.2.2). The proof environment keeps
+       at most two open boundaries.
+   * - Release-group checkers not compiled
+     - a_bound_open_group, a_boundary_after_ptrs and a_bound_report, in
+       dv/sva/grf_formal_props_sva.sv, are not in dv/tb/tb.f or the unit
+       file lists, so no simulation runs them. A copy of the tree with the
+       file added to dv/tb/tb.f passed make test-top-rrb-group-full and
+       make test-top-random4 in the simulator.
    * - Rule P-6 in the proof
      - The cross-unit snoop proof replaces the store pipe with a stand-in
        that has its own copy of rule P-6, so the proof shows the rule's

@@ -667,31 +667,72 @@ copy of ``grf_dpipe_mp``.
 ----------
 
 The proofs run in ``make formal`` with SymbiYosys, at small sizes set with
-the ``_CFG`` defines. The four properties of the requirements and the proofs
-that cover them are listed below. The run times are wall-clock times of one
-run on a shared machine, and they vary with its load. ``make formal-snoop``
-runs the once and cover tasks side by side in 3 min 0 s, and 5 min 10 s on a
-busier machine, and the cover task reaches all four cover points. A whole
-``make formal`` took 5 min 10 s. Each snoop task stops after 900 s
-(``SNOOP_LIMIT``) and then fails.
+the ``_CFG`` defines: a four-entry SB and snoop queue, two RRB entries, two
+sets of two ways and release groups of one entry (``GRF_RRB_GROUP_CFG=1``).
+With groups of one, the two RRB entries can be alive in two release groups
+behind an open boundary. The agent proof also runs with a two-entry snoop
+queue. The four properties of the requirements and the proofs that cover
+them are listed below. Each time is the wall-clock time of one task in one
+``make formal`` on the shared machine, with its CPU time in parentheses. The
+machine had a load average of about 25 on eight cores, so the times vary
+with its load. That ``make formal`` took 12 min 16 s, and its tasks used
+20 min 7 s of CPU time in all. The tasks of one proof run side by side, and
+smtbmc runs the base case and the induction step of a prove task side by
+side, so a task can use more CPU time than wall-clock time.
 
-========================================  ======================================  ==============  ===================  ==========
+========================================  ======================================  ==============  ===================  ==============
 Property                                  Proof (file, task)                      Engine          Depth                Time
-========================================  ======================================  ==============  ===================  ==========
-Out-of-order drains keep the address      ``dv/formal/sb/sb.sby``, prove          smtbmc          unbounded,           58 s
+========================================  ======================================  ==============  ===================  ==============
+Out-of-order drains keep the address      ``dv/formal/sb/sb.sby``, prove          smtbmc          unbounded,           142 s (163 s)
 rule                                                                              bitwuzla        k-induction 4
-Every snoop answered exactly once,        ``dv/formal/snoop/snoop.sby``, once     smtbmc          bounded, 16 cycles   2 min 59 s
+Every snoop answered exactly once,        ``dv/formal/snoop/snoop.sby``, once     smtbmc          bounded, 16 cycles   92 s (93 s)
 across grf_coh, grf_dpipe_mp, grf_rrb                                             bitwuzla
-Every snoop answered exactly once, the    ``dv/formal/coh/coh.sby``, prove and    smtbmc          unbounded,           40 s, 30 s
-agent alone                               prove2                                  bitwuzla        k-induction 4
-Parked request leaves the RRB within the  ``dv/formal/rrb/rrb.sby``, prove        abc pdr         unbounded            2 s
+Every snoop answered exactly once, the    ``dv/formal/coh/coh.sby``, prove and    smtbmc          unbounded,           167 s, 156 s
+agent alone                               prove2                                  bitwuzla        k-induction 4        (189 s, 102 s)
+Parked request leaves the RRB within the  ``dv/formal/rrb/rrb.sby``, prove        abc pdr         unbounded            74 s (48 s)
 bound once its pointer is satisfied
-Parked snoop answered within 8 cycles,    ``dv/formal/snoop/snoop.sby``, park     smtbmc          bounded, 20 cycles   fails at
-across the three units                                                            bitwuzla                             step 14,
-                                                                                                                       4 min 15 s
-Each store drains exactly once            ``dv/formal/sb/sb.sby``, prove          smtbmc          unbounded,           58 s
+Parked snoop answered within 8 cycles of  ``dv/formal/snoop/snoop.sby``, park     smtbmc          bounded, 20 cycles   332 s (409 s)
+the releasing write, two release groups                                           bitwuzla
+alive
+Each store drains exactly once            ``dv/formal/sb/sb.sby``, prove          smtbmc          unbounded,           142 s (163 s)
                                                                                   bitwuzla        k-induction 4
-========================================  ======================================  ==============  ===================  ==========
+========================================  ======================================  ==============  ===================  ==============
+
+The other tasks check the same properties more shallowly or show that their
+cases are reached. They are listed below.
+
+=============================  ==============  ==================  ==============
+Task                           Engine          Depth               Time
+=============================  ==============  ==================  ==============
+``coh.sby`` cover              smtbmc          16 cycles           32 s (23 s)
+                               bitwuzla
+``rrb.sby`` bmc                smtbmc yices    bounded, 20 cycles  92 s (107 s)
+``rrb.sby`` cover              smtbmc yices    24 cycles           7 s (6 s)
+``sb.sby`` cover               smtbmc          16 cycles           45 s (50 s)
+                               bitwuzla
+``snoop.sby`` cover            smtbmc          16 cycles           12 s (17 s)
+                               bitwuzla
+=============================  ==============  ==================  ==============
+
+Every cover point of the four cover tasks was reached: 7 of the agent, 8 of
+the RRB, 10 of the SB and 6 of the snoop path. A cover task keeps each trace
+as a witness file and a Verilog testbench (``trace*.yw`` and ``trace*_tb.v``
+under ``engine_0``) and writes no VCD.
+
+Each proof has a make target of its own, and ``make formal`` runs them one
+after another, each under ``FORMAL_LIMIT`` (1200 s). The targets are listed
+below.
+
+=========================  ===========================================================
+Target                     Tasks
+=========================  ===========================================================
+make formal-coh            ``coh.sby`` prove, prove2 and cover
+make formal-rrb            ``rrb.sby`` bmc, prove and cover
+make formal-sb             ``sb.sby`` prove and cover
+make formal-snoop          ``snoop.sby`` once, park and cover, stopped after
+                           ``SNOOP_LIMIT`` (1100 s)
+make formal-snoop-park     ``snoop.sby`` park alone
+=========================  ===========================================================
 
 The address rule is proved for drains only. For a load that completes past
 older stores it is checked in simulation by ``a_load_address_rule`` against
@@ -705,7 +746,8 @@ at least every other cycle.
 
 The harness ``grf_snoop_formal`` instantiates ``grf_coh``, the maintenance
 pipe ``grf_dpipe_mp`` and ``grf_rrb`` with a four-entry snoop queue, two RRB
-entries and two sets of two ways, and connects them as ``grf_top`` does. The
+entries in release groups of one and two sets of two ways, and connects them
+as ``grf_top`` does. The
 tag macro and the MESI and PLRU flops are replaced by free inputs, so every
 lookup may return any tag row and any state. The store pipe is replaced by a
 model that takes a drain in d0 unless a snoop holds its line or has it in m1
@@ -724,25 +766,36 @@ snoop path depends on. They are listed below.
   CompAck is held until it is sent.
 * The oldest incomplete SSN only moves forward, by at most three a cycle. A
   flush keeps every complete store.
-* A load makes no RRB entry for a line under a snoop in m1 or m2, and the SB
-  marks a boundary only with the open group full.
+* A load makes no RRB entry for a line under a snoop in m1 or m2.
+* The SB marks a boundary only with the open group full, in the d0 slot of a
+  drain that would pass an older incomplete store, after every RRB pointer
+  and after every open boundary. The boundary takes the drain's pointer plus
+  one as its SSN.
+* A boundary drains only in order, as the oldest incomplete store, one at a
+  time and while ``rrb_rel_pending`` is low. The oldest incomplete SSN never
+  passes an open boundary before its write, and no flush removes one.
 
 The properties of each task are listed below.
 
-=======  ===========================================================================
-Task     Properties
-=======  ===========================================================================
-once     The queue hands each snoop to the pipe once. The pipe parks a snoop or
-         gives its m3 result only while it holds it, and the RRB hands back only a
-         parked snoop. Each RSP-out response and each DAT-out beat answers a
-         snoop that is out, after its m3 result, once. A snoop taken by the pipe
-         parks or reaches m3 within 8 cycles, and its response leaves within 8
-         cycles of m3.
-park     The response of a parked snoop leaves at most 8 cycles after the drain
-         write that satisfies its entry's pointer.
-cover    A snoop parks, a parked snoop is answered after its pointer is satisfied,
-         an I_D response leaves, and both RRB entries hold a parked snoop.
-=======  ===========================================================================
+==========  ========================================================================
+Task        Properties
+==========  ========================================================================
+once        The queue hands each snoop to the pipe once. The pipe parks a snoop or
+            gives its m3 result only while it holds it, and the RRB hands back only
+            a parked snoop. Each RSP-out response and each DAT-out beat answers a
+            snoop that is out, after its m3 result, once. A snoop taken by the pipe
+            parks or reaches m3 within 8 cycles, and its response leaves within 8
+            cycles of m3.
+park        The response of a parked snoop leaves at most 8 cycles after the drain
+            write that satisfies its entry's pointer.
+once, park  No request older than the youngest open boundary is granted, and every
+            pointer of the open group is at or after it (section 7.2.2).
+cover       A snoop parks, a parked snoop is answered after its pointer is
+            satisfied, an I_D response leaves, both RRB entries hold a parked
+            snoop, the two entries are in two release groups with a parked snoop
+            in each, and a parked snoop is answered after that. The task runs in
+            the environment of park, which allows fewer runs than that of once.
+==========  ========================================================================
 
 Together with the agent proof, which shows that a queued snoop reaches the
 pipe within its bound, and the RRB proof, which shows that a parked snoop is
@@ -760,10 +813,68 @@ fails at step 13. A released snoop is offered to m0 while a retried snoop
 holds the pipe, and an in-order drain to its line enters d0 in that cycle and
 in the next, when the snoop is granted. The snoop meets the second drain in m1
 and goes round the pipe again, so its response leaves past the bound. The task
-passes to depth 20 (``make test-formal-snoop-park``). The proof covers the
+passes to depth 20 (``make formal-snoop-park``). The proof covers the
 rule as the stand-in states it, and the store pipe's own form is checked in
 simulation by ``a_drain_not_under_release`` and ``a_release_no_retry``.
 ``a_parked_answer`` did not fire in test-top-random4 or test-top-litmus-rrb.
+
+7.2.2 Release groups
+^^^^^^^^^^^^^^^^^^^^
+
+The RRB and snoop path proofs share the environment
+``dv/formal/common/grf_formal_env.sv``, which models the SB's open
+boundaries. It keeps at most two open boundaries, the oldest first, takes a
+new one from each mark and drops the oldest at its write. It drives
+``sb_bound_valid`` and ``sb_bound_ssn`` as the SB does, from the cycle after
+the mark of the youngest boundary to the cycle after its write. In the RRB
+proof the writes are a free input, and in the snoop path proof they are the
+boundary drains of the store pipe stand-in. The SB proof asserts the mark,
+the in-order drain of a boundary and the oldest-SSN report that the
+environment assumes. The limit of two open boundaries, one boundary drain in
+flight at a time and the rule that no flush removes a boundary are assumed
+only. The properties of the release-group rules of the memory model
+specification (section 3.5) are listed below.
+
+============================================================  ======================================
+Property                                                      Proof
+============================================================  ======================================
+No SB or LQ request whose pointer is before the youngest      ``rrb.sby`` prove, ``snoop.sby`` once
+open boundary is granted (rule 4, DR-25)                      and park
+Every pointer of the open group is at or after the youngest   ``rrb.sby`` prove, ``snoop.sby`` once
+open boundary                                                 and park
+A boundary is marked with the open group full, in place of    ``sb.sby`` prove
+a drain and after every RRB pointer (rule 2)
+A boundary drains only as the oldest store and while          ``sb.sby`` prove
+``rrb_rel_pending`` is low (rule 3)
+Nothing older than the youngest open boundary drains out of   ``sb.sby`` prove
+order (rule 4)
+The oldest incomplete SSN stays at or before the youngest     ``sb.sby`` prove
+open boundary until it is written or dropped
+Two release groups alive, with a parked snoop in each         ``rrb.sby`` cover, ``snoop.sby`` cover
+(cover)
+============================================================  ======================================
+
+At two entries the parked-answer proof cannot show a breach of rule 4. A
+group of two may release two requests with one write, so two releases at
+once are within the bound, and the failing case of DR-25 needs three parked
+snoops. Rules 3 and 4 are therefore proved by their own assertions,
+and their effect on the bound with sixteen entries is checked in simulation
+by ``a_one_group_released`` and the PARK_WORST target. Two planted bugs were
+applied to copies of the RTL. With the RRB granting every SB request
+regardless of the open boundary, the bmc task of ``rrb.sby`` fails at step 4
+on the grant assertion. With the SB draining a boundary while
+``rrb_rel_pending`` is high, the induction of the prove task of ``sb.sby``
+fails on the in-order assertion. Its base case, 4 cycles deep, is too short
+to reach a boundary, so the task ends undecided, which ``make formal``
+counts as a failure.
+
+The same properties are written as concurrent assertions for simulation.
+``a_bound_sb``, ``a_bound_lq`` and ``a_one_group_released`` are in the RRB's
+checker, ``a_boundary_mark``, ``a_boundary_drain``, ``a_bound_entry`` and
+``a_bound_in_order`` in the SB's checker, and ``a_bound_open_group``,
+``a_boundary_after_ptrs`` and ``a_bound_report`` in the checkers of
+``dv/sva/grf_formal_props_sva.sv``, bound to ``grf_rrb`` and ``grf_sb``. That
+file is not yet in the testbench's file list (known issues).
 
 8 Status
 ========
