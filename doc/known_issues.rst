@@ -169,6 +169,13 @@ The weaknesses below are known and not fixed.
    * - Coverage figures
      - Verilator places line points only in procedural blocks, and toggle
        coverage is not counted, so the line and branch figures are coarse.
+   * - Release groups in the proofs
+     - The proofs run with two RRB entries in groups of one. At that size
+       the parked-answer proof cannot show a breach of rule 4 of the memory
+       model specification, section 3.5, because the failing case of DR-25
+       needs three parked snoops. Rules 3 and 4 are proved by their own
+       assertions (test plan, section 7.2.2). The proof environment keeps
+       at most two open boundaries.
    * - Rule P-6 in the proof
      - The cross-unit snoop proof replaces the store pipe with a stand-in
        that has its own copy of rule P-6, so the proof shows the rule's

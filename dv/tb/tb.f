@@ -16,6 +16,7 @@ dv/sva/grf_pf_sva.sv
 dv/sva/grf_regs_sva.sv
 dv/sva/grf_top_sva.sv
 dv/sva/grf_owner_sva.sv
+dv/sva/grf_formal_props_sva.sv
 dv/tb/tb_grf_if.sv
 dv/tb/tb_rrb_probe.sv
 dv/tb/tb_fig_probe.sv

@@ -14,6 +14,7 @@ module grf_rrb_formal (
     input [7:0] sb_rrb_way_d0,
     input [7:0] sb_rrb_ptr_d0,
     input sb_boundary_valid,
+    input sb_boundary_written,
     input lq_rrb_valid,
     input [37:0] lq_rrb_line,
     input [7:0] lq_rrb_way,
@@ -47,6 +48,7 @@ module grf_rrb_formal (
 
   `include "grf_params.vh"
   `include "grf_defs.vh"
+  `include "grf_formal_ssn.vh"
 
   localparam integer ENTRIES = GRF_RRB_ENTRIES;
   localparam integer IDX_W = GRF_RRB_IDX_W;
@@ -94,6 +96,8 @@ module grf_rrb_formal (
   wire rrb_ev_park;
   wire rrb_ev_full;
   wire rrb_clk_gated;
+  wire sb_bound_valid;
+  wire [SSN_W-1:0] sb_bound_ssn;
 
   grf_rrb dut (
       .clk                   (clk),
@@ -108,6 +112,8 @@ module grf_rrb_formal (
       .sb_rrb_ptr_d0         (sb_rrb_ptr_d0[SSN_W-1:0]),
       .rrb_sb_grant_d0       (rrb_sb_grant_d0),
       .sb_boundary_valid     (sb_boundary_valid),
+      .sb_bound_valid        (sb_bound_valid),
+      .sb_bound_ssn          (sb_bound_ssn),
       .lq_rrb_valid          (lq_rrb_valid),
       .lq_rrb_held           (1'b0),
       .lq_rrb_line           (lq_rrb_line),
@@ -165,21 +171,10 @@ module grf_rrb_formal (
       .rrb_clk_gated         (rrb_clk_gated)
   );
 
-  function ssn_before;
-    input [SSN_W-1:0] earlier;
-    input [SSN_W-1:0] later;
-    reg [SSN_W-1:0] distance;
-    begin
-      distance   = later - earlier;
-      ssn_before = (distance != {SSN_W{1'b0}}) && !distance[SSN_W-1];
-    end
-  endfunction
-
   // --------------------------------------------------------------------------
   // Harness state
   // --------------------------------------------------------------------------
 
-  reg started = 1'b0;
   reg ready_last = 1'b1;
   reg repl_park_last = 1'b0;
   reg answer_stalled = 1'b0;
@@ -195,31 +190,58 @@ module grf_rrb_formal (
   wire [ENTRIES-1:0] entry_rel = dut.entry_rel;
   wire [ENTRIES-1:0] entry_home = dut.entry_home;
   wire [ENTRIES-1:0] entry_repl = dut.entry_repl;
+  wire [ENTRIES-1:0] entry_open = dut.entry_open;
   wire [ENTRIES*SSN_W-1:0] entry_ptr = dut.entry_ptr;
   wire [ENTRIES-1:0] moved = dut.fwd_a_vec | dut.fwd_b_vec;
   wire handed = rrb_rel_valid && dp_rel_ready;
   wire answer_offered = dp_snp_res_valid_m3 && dp_snp_res_rel_m3;
   wire answer_taken = answer_offered && coh_snp_res_ready;
-  wire [ENTRIES-1:0] satisfied;
-
-  genvar entry;
-  generate
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_sat
-      assign satisfied[entry] = !sb_ssn_any || ssn_before(
-          entry_ptr[entry*SSN_W+:SSN_W], sb_ssn_oldest[SSN_W-1:0]
-      );
-    end
-  endgenerate
 
   // --------------------------------------------------------------------------
   // Environment
   // --------------------------------------------------------------------------
 
+  // Reset may return at any time, and no snoop id is followed. The SB's
+  // boundary report is modelled from the marks and free write events.
+  wire started;
+  wire [ENTRIES-1:0] satisfied;
+
+  grf_formal_env #(
+      .RESET_ONCE(0),
+      .ID_BITS   (1),
+      .ENTRIES   (ENTRIES)
+  ) env (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .started          (started),
+      .home_snp_valid   (1'b0),
+      .home_snp_id      (1'b0),
+      .rsp_close_valid  (1'b0),
+      .rsp_close_id     (1'b0),
+      .dat_close_valid  (1'b0),
+      .dat_close_id     (1'b0),
+      .id_out           (),
+      .id_closing       (),
+      .entry_ptr        (entry_ptr),
+      .sb_ssn_oldest    (sb_ssn_oldest[SSN_W-1:0]),
+      .sb_ssn_any       (sb_ssn_any),
+      .rrb_group_full   (rrb_group_full),
+      .rrb_max_ptr      (rrb_max_ptr),
+      .rrb_max_ptr_valid(rrb_max_ptr_valid),
+      .sq_flush_valid   (sq_flush_valid),
+      .sq_flush_ssn     (sq_flush_ssn[SSN_W-1:0]),
+      .sb_boundary_valid(sb_boundary_valid),
+      .boundary_ssn     (sb_rrb_ptr_d0[SSN_W-1:0] + 1'b1),
+      .boundary_written (sb_boundary_written),
+      .satisfied        (satisfied),
+      .bound_valid      (sb_bound_valid),
+      .bound_ssn        (sb_bound_ssn),
+      .bound_oldest_ssn ()
+  );
+
   integer index;
 
   always @(*) begin
-    if (!started) assume (!rst_n);
-
     // The maintenance pipe parks what the RRB matched and takes a released
     // snoop at least every other cycle
     if (dp_park_valid_m1) assume (rrb_snp_park_m1 && dp_park_idx_m1[IDX_W-1:0] == rrb_snp_idx_m1);
@@ -237,9 +259,6 @@ module grf_rrb_formal (
     // A released answer that grf_coh stalls stays in m3 until it is taken
     if (answer_stalled) assume (answer_offered);
 
-    // The SB marks a boundary only with the group full
-    if (sb_boundary_valid) assume (rrb_group_full);
-
     // Victim parkings come at most every other cycle
     if (repl_park_last) assume (!coh_repl_park_valid);
   end
@@ -252,7 +271,6 @@ module grf_rrb_formal (
                           dut.repl_accept_vec)) || sq_flush_valid || dp_park_valid_m1;
 
   always @(posedge clk) begin
-    started        <= 1'b1;
     ready_last     <= !rst_n || dp_rel_ready;
     repl_park_last <= rst_n && coh_repl_park_valid;
     answer_stalled <= rst_n && answer_offered && !coh_snp_res_ready;
@@ -304,6 +322,17 @@ module grf_rrb_formal (
         if (started && satisfied_last[index]) assert (entry_rel[index]);
       end
 
+      // Nothing older than the youngest open boundary makes or joins an
+      // entry, so every pointer of the open group is at or after it
+      if (sb_bound_valid && sb_rrb_valid_d0 && rrb_sb_grant_d0)
+        assert (!ssn_before(sb_rrb_ptr_d0[SSN_W-1:0], sb_bound_ssn));
+      if (sb_bound_valid && lq_rrb_valid && rrb_lq_grant)
+        assert (!ssn_before(lq_rrb_ptr[SSN_W-1:0], sb_bound_ssn));
+      for (index = 0; index < ENTRIES; index = index + 1) begin
+        if (sb_bound_valid && entry_valid[index] && entry_open[index])
+          assert (!ssn_before(entry_ptr[index*SSN_W+:SSN_W], sb_bound_ssn));
+      end
+
       // A released snoop is always offered
       if (|(entry_valid & entry_rel & entry_home)) assert (rrb_rel_valid);
 
@@ -320,6 +349,8 @@ module grf_rrb_formal (
       cover (sb_boundary_valid && !rrb_empty);
       cover (&(entry_valid & entry_home) && sb_ssn_any);
       cover (answer_stalled && rrb_rel_pending);
+      cover (sb_bound_valid && |(entry_valid & entry_open & entry_home) &&
+             |(entry_valid & ~entry_open & entry_home));
     end
   end
 

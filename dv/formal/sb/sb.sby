@@ -15,6 +15,9 @@ prove: mode prove
 prove: depth 4
 cover: mode cover
 cover: depth 16
+# Cover traces are kept as witness files only, because writing a VCD of each
+# took most of the task's time
+cover: vcd off
 
 [engines]
 prove: smtbmc bitwuzla
@@ -33,6 +36,7 @@ setundef -anyseq
 rtl/include/grf_params.vh
 rtl/include/grf_defs.vh
 dv/formal/common/grf_clkgate.v
+dv/formal/common/grf_formal_ssn.vh
 rtl/sb/grf_sb_alloc.v
 rtl/sb/grf_sb_store.v
 rtl/sb/grf_sb_own.v

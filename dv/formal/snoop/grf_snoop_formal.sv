@@ -36,11 +36,14 @@ module grf_snoop_formal (
     input sb_ssn_any,
     input sq_flush_valid,
     input [7:0] sq_flush_ssn,
-    input sb_boundary_valid
+    // release-group boundaries
+    input sb_boundary_valid,
+    input drain_bound
 );
 
   `include "grf_params.vh"
   `include "grf_defs.vh"
+  `include "grf_formal_ssn.vh"
 
   localparam integer LINE_W = GRF_LINE_ADDR_W;
   localparam integer ID_W = GRF_SNP_ID_W;
@@ -239,13 +242,20 @@ module grf_snoop_formal (
   wire rrb_ev_full;
   wire rrb_clk_gated;
 
+  // SB boundary report, from the environment
+  wire sb_bound_valid;
+  wire [SSN_W-1:0] sb_bound_ssn;
+  wire [SSN_W-1:0] bound_oldest_ssn;
+
   // Store pipe stand-in: a drain offered in d0 is taken unless a snoop holds
   // its line or a released snoop of its line is offered to m0, as in
   // grf_dpipe_st. It is written at the end of d1 if it passes the state check,
   // and is reported in d2.
   reg d1_valid;
+  reg d1_bound;
   reg [LINE_W-1:0] d1_line;
   reg d2_written;
+  reg d2_bound;
 
   wire snoop_holds_line = (hold_valid && hold_line == drain_line) ||
       (dp_snp_line_valid_m1 && dp_snp_line_m1 == drain_line) ||
@@ -258,12 +268,16 @@ module grf_snoop_formal (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       d1_valid   <= 1'b0;
+      d1_bound   <= 1'b0;
       d1_line    <= {LINE_W{1'b0}};
       d2_written <= 1'b0;
+      d2_bound   <= 1'b0;
     end else begin
       d1_valid   <= drain_take;
+      d1_bound   <= drain_take && drain_bound;
       d1_line    <= drain_line;
       d2_written <= d1_valid && drain_pass;
+      d2_bound   <= d1_bound;
     end
   end
 
@@ -563,6 +577,8 @@ module grf_snoop_formal (
       .sb_rrb_ptr_d0         (drain_ptr[SSN_W-1:0]),
       .rrb_sb_grant_d0       (rrb_sb_grant_d0),
       .sb_boundary_valid     (sb_boundary_valid),
+      .sb_bound_valid        (sb_bound_valid),
+      .sb_bound_ssn          (sb_bound_ssn),
       .lq_rrb_valid          (lq_rrb_valid),
       .lq_rrb_held           (1'b0),
       .lq_rrb_line           (lq_rrb_line),
@@ -620,23 +636,11 @@ module grf_snoop_formal (
       .rrb_clk_gated         (rrb_clk_gated)
   );
 
-  function ssn_before;
-    input [SSN_W-1:0] earlier;
-    input [SSN_W-1:0] later;
-    reg [SSN_W-1:0] distance;
-    begin
-      distance   = later - earlier;
-      ssn_before = (distance != {SSN_W{1'b0}}) && !distance[SSN_W-1];
-    end
-  endfunction
-
   // ==========================================================================
   // Snoops the home has out
   // ==========================================================================
 
-  reg started = 1'b0;
   reg [2:0] snp_credits;
-  reg [IDS-1:0] id_out;
   reg [IDS-1:0] id_line;
   reg [IDS-1:0] id_parked;
   reg [IDX_W-1:0] id_entry[0:IDS-1];
@@ -661,20 +665,56 @@ module grf_snoop_formal (
   wire [1:0] res_id = dp_snp_res_id_m3[1:0];
   wire result_taken = dp_snp_res_valid_m3 && coh_snp_res_ready;
 
-  wire [RRB-1:0] entry_satisfied;
-
-  genvar entry;
-  generate
-    for (entry = 0; entry < RRB; entry = entry + 1) begin : g_sat
-      assign entry_satisfied[entry] = !sb_ssn_any || ssn_before(
-          u_rrb.entry_ptr[entry*SSN_W+:SSN_W], sb_ssn_oldest[SSN_W-1:0]
-      );
-    end
-  endgenerate
-
   // ==========================================================================
   // Environment
   // ==========================================================================
+
+  wire started;
+  wire [IDS-1:0] id_out;
+  wire [RRB-1:0] entry_satisfied;
+
+  // Two release groups alive, each with a parked snoop
+  wire [RRB-1:0] entry_valid = u_rrb.entry_valid;
+  wire [RRB-1:0] entry_open = u_rrb.entry_open;
+  wire [RRB-1:0] entry_home = u_rrb.entry_home;
+  wire [RRB*SSN_W-1:0] entry_ptr = u_rrb.entry_ptr;
+  wire two_groups_parked = sb_bound_valid && |(entry_valid & entry_open & entry_home) &&
+      |(entry_valid & ~entry_open & entry_home);
+  reg two_groups_seen;
+
+  // Reset once, four snoop ids and both RRB entries
+  grf_formal_env #(
+      .RESET_ONCE(1),
+      .ID_BITS   (2),
+      .ENTRIES   (RRB)
+  ) env (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .started          (started),
+      .home_snp_valid   (snp_sent),
+      .home_snp_id      (sent_id),
+      .rsp_close_valid  (rsp_snoop && !rsp_data),
+      .rsp_close_id     (rsp_id),
+      .dat_close_valid  (dat_snoop && lsu_dat_beat),
+      .dat_close_id     (dat_id),
+      .id_out           (id_out),
+      .id_closing       (),
+      .entry_ptr        (entry_ptr),
+      .sb_ssn_oldest    (sb_ssn_oldest[SSN_W-1:0]),
+      .sb_ssn_any       (sb_ssn_any),
+      .rrb_group_full   (rrb_group_full),
+      .rrb_max_ptr      (rrb_max_ptr),
+      .rrb_max_ptr_valid(rrb_max_ptr_valid),
+      .sq_flush_valid   (sq_flush_valid),
+      .sq_flush_ssn     (sq_flush_ssn[SSN_W-1:0]),
+      .sb_boundary_valid(sb_boundary_valid),
+      .boundary_ssn     (drain_ptr[SSN_W-1:0] + 1'b1),
+      .boundary_written (d2_written && d2_bound),
+      .satisfied        (entry_satisfied),
+      .bound_valid      (sb_bound_valid),
+      .bound_ssn        (sb_bound_ssn),
+      .bound_oldest_ssn (bound_oldest_ssn)
+  );
 
   integer id;
 
@@ -687,9 +727,6 @@ module grf_snoop_formal (
   reg [SSN_W-1:0] report_last;
 
   always @(*) begin
-    if (!started) assume (!rst_n);
-    if (started) assume (rst_n);
-
     // Four snoop ids and two lines, one in each set
     assume (home_snp_id[ID_W-1:2] == 0);
     assume (home_snp_addr[LINE_W-1:1] == 0);
@@ -735,8 +772,18 @@ module grf_snoop_formal (
       assume (d2_written);
 `endif
 
-    // The SB marks a boundary only with the group full
-    if (sb_boundary_valid) assume (rrb_group_full);
+    // A boundary is marked in the d0 slot of a drain that would pass an older
+    // incomplete store, and takes the drain's pointer. It drains later in
+    // order, one at a time, once every released request has been answered.
+    if (sb_boundary_valid) begin
+      assume (!drain_valid);
+      assume (sb_ssn_any && ssn_before(sb_ssn_oldest[SSN_W-1:0], drain_ptr[SSN_W-1:0] + 1'b1));
+    end
+    if (drain_bound) begin
+      assume (drain_valid && !drain_ooo && !d1_bound && !d2_bound);
+      assume (sb_bound_valid && sb_ssn_oldest[SSN_W-1:0] == bound_oldest_ssn);
+      assume (!rrb_rel_pending);
+    end
 
     // CompAck is held until taken
     if (started && ck_last && !ck_taken_last)
@@ -744,7 +791,6 @@ module grf_snoop_formal (
   end
 
   always @(posedge clk) begin
-    started       <= 1'b1;
     ck_last       <= rst_n && mshr_compack_valid;
     ck_taken_last <= coh_compack_ready;
     ck_txn_last   <= mshr_compack_txn;
@@ -766,12 +812,12 @@ module grf_snoop_formal (
   always @(posedge clk) begin
     if (!rst_n) begin
       snp_credits <= GRF_SNP_CREDITS[2:0];
-      id_out      <= {IDS{1'b0}};
-      id_parked   <= {IDS{1'b0}};
+      id_parked <= {IDS{1'b0}};
       id_data_due <= {IDS{1'b0}};
       id_sat_seen <= {IDS{1'b0}};
-      id_in_pipe  <= {IDS{1'b0}};
-      id_result   <= {IDS{1'b0}};
+      id_in_pipe <= {IDS{1'b0}};
+      id_result <= {IDS{1'b0}};
+      two_groups_seen <= 1'b0;
       for (id = 0; id < IDS; id = id + 1) begin
         id_wait[id]     <= {WAIT_W{1'b0}};
         id_rsp_wait[id] <= {WAIT_W{1'b0}};
@@ -854,27 +900,32 @@ module grf_snoop_formal (
       end
       if (handed) id_parked[rrb_rel_snp_id[1:0]] <= 1'b0;
       if (rsp_snoop) begin
-        if (rsp_data) begin
-          id_data_due[rsp_id] <= 1'b1;
-        end else begin
-          id_out[rsp_id] <= 1'b0;
-        end
+        if (rsp_data) id_data_due[rsp_id] <= 1'b1;
         id_sat_seen[rsp_id] <= 1'b0;
       end
-      if (dat_snoop && lsu_dat_beat) begin
-        id_out[dat_id]      <= 1'b0;
-        id_data_due[dat_id] <= 1'b0;
+      if (dat_snoop && lsu_dat_beat) id_data_due[dat_id] <= 1'b0;
+      if (snp_sent) id_line[sent_id] <= home_snp_addr[0];
+
+      // Nothing older than the youngest open boundary makes or joins an
+      // entry, so every pointer of the open group is at or after it
+      if (sb_bound_valid && sb_rrb_valid_d0 && rrb_sb_grant_d0)
+        assert (!ssn_before(drain_ptr[SSN_W-1:0], sb_bound_ssn));
+      if (sb_bound_valid && lq_rrb_valid && rrb_lq_grant)
+        assert (!ssn_before(lq_rrb_ptr[SSN_W-1:0], sb_bound_ssn));
+      for (id = 0; id < RRB; id = id + 1) begin
+        if (sb_bound_valid && entry_valid[id] && entry_open[id])
+          assert (!ssn_before(entry_ptr[id*SSN_W+:SSN_W], sb_bound_ssn));
       end
-      if (snp_sent) begin
-        id_out[sent_id]  <= 1'b1;
-        id_line[sent_id] <= home_snp_addr[0];
-      end
+
+      if (two_groups_parked) two_groups_seen <= 1'b1;
 
       // Reachable cases, so that the proof is not empty
       cover (rsp_snoop && dp_park_valid_m1);
       cover (rsp_snoop && id_sat_seen[rsp_id]);
       cover (rsp_snoop && lsu_rsp_resp == GRF_SNPRESP_I_D);
       cover (id_parked[0] && id_parked[1]);
+      cover (two_groups_parked);
+      cover (rsp_snoop && id_sat_seen[rsp_id] && two_groups_seen);
     end
   end
 
