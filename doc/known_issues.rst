@@ -212,6 +212,3 @@ The items below are not built or not run.
      - Not written yet.
    * - Gate-level run of the synthesized netlist from X
      - Not run yet.
-   * - Clock gating in grf_coh
-     - grf_coh does not gate its clock. grf_mshr gates its entry lines
-       (POWER_STAT bit 13).

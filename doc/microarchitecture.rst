@@ -1057,3 +1057,8 @@ dp_bank_gated           8
 mshr_clk_gated          1
 unit event pulses       -                 one per event of GRF_EV_*, see grf_regs
 ======================  ================  ==================================================
+
+The snoop queue of grf_coh has no clock gate. It is a FIFO read at its head,
+and no load, store or snoop searches it (its only compare is against the one
+reserved line while an LR holds a snoop), so it is not one of the queue CAMs
+that lose their enable when idle.
