@@ -271,7 +271,7 @@ timing work on the landed design.
    * - DR-26 to DR-29
      - RRB entries for loads that complete past an older unperformed load
        (load-load reordering) were considered.
-     - not rated
+     - high
      - Not adopted. Such an entry would park a snoop with no older incomplete
        store behind it, against the invariant that every entry waits for an
        older store and against the parked-answer bound, and it opens new
