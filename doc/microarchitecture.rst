@@ -452,7 +452,14 @@ sb_rrb_valid_d0         1                 out-of-order drain makes or updates an
 sb_rrb_line_d0          LINE_ADDR_W       its line
 sb_rrb_way_d0           WAY_W             its way
 sb_rrb_ptr_d0           SSN_W             SSN of the youngest store older than the entry
-rrb_sb_grant_d0         1                 entry made or updated (combinational)
+rrb_sb_grant_d0         1                 entry made or updated (combinational, from the
+                                          registered line matches)
+sb_rrb_same_d0          SB_ENTRIES        SB entries holding the line of the offered drain,
+                                          itself included
+sb_alloc_vec            SB_ENTRIES        SB entries allocated this cycle
+sb_alloc_line           LINE_ADDR_W       their line (the commit line)
+rrb_rel_drn_hit         1                 a released snoop of the line of SB entry
+                                          ``sb_drn_idx_d0`` is not yet handed out (rule P-6)
 sb_boundary_valid       1                 the SB made a release-group boundary (pulse)
 sb_bound_valid          1                 a boundary is open (from a flop)
 sb_bound_ssn            SSN_W             SSN of the youngest open boundary (from a flop)
@@ -462,7 +469,7 @@ dp_drn_done_ok_d2       1                 written; otherwise cancelled
 dp_drn_done_lost_d2     1                 cancelled because the line is no longer owned
 ======================  ================  ====================================================
 
-``dp_drn_ready_d0`` depends on the offered line and mask but never on either
+``dp_drn_ready_d0`` depends on the offered entry and mask but never on either
 valid. ``sb_rrb_ptr_d0`` comes from a register loaded when the entry is
 picked, from a pointer that each entry keeps from its commit. ``sb_rrb_valid_d0`` already includes ``dp_drn_ready_d0``, and
 ``sb_drn_valid_d0`` already includes ``rrb_sb_grant_d0`` for an out-of-order
@@ -471,6 +478,30 @@ cancelled, a chained drain behind it in d1 is cancelled as well, so that no
 younger in-order drain is written before an older cancelled one.
 The SB never offers a drain whose line is in ``dp_snp_line_m1`` or
 ``dp_snp_line_m2``.
+
+The RRB keeps a registered line-match matrix with one row per SB entry and
+one bit per RRB entry. Rows and columns of free entries are stale and are
+masked by the entries' valid bits. Both kinds of write land in the cycle
+after the event, from registered copies, so that neither the SB's coalescing
+compare nor a grant drives the matrix:
+
+* A row is written in the cycle after its SB entry is allocated, from a copy
+  of ``sb_alloc_line`` compared against every RRB entry line. An SB entry
+  drains two cycles after its allocation at the earliest, so its row is
+  ready when it is read.
+* A column is written in the cycle after its RRB entry is made, from a copy
+  of ``sb_rrb_same_d0`` for an SB request or of ``sb_lq_same`` for a load.
+  Until then the row read for a drain takes that column from the copy.
+
+A row write compares against the entries made in the cycle before as well,
+so it takes precedence over a column write in the same cycle.
+The row of ``sb_drn_idx_d0`` gives the RRB entry of the drain's line, so
+``rrb_sb_grant_d0`` needs no line compare. The same row, ANDed with the
+entries that are released and still hold a parked snoop, gives
+``rrb_rel_drn_hit``, and the store pipe holds the drain on it (rule P-6)
+instead of comparing ``rrb_rel_line``. A drain therefore waits while any
+released snoop of its line is still to be handed out, which includes the
+one offered to m0, and its hold comes from flops.
 
 While ``rrb_group_full`` is high the SB offers no out-of-order drain. The next
 drain that may pass an older incomplete store under the address rule, and
@@ -501,6 +532,7 @@ lq_rrb_line              LINE_ADDR_W        its line
 lq_rrb_way               WAY_W              its way
 lq_rrb_ptr               SSN_W              its pointer
 rrb_lq_grant             1                  entry made or updated (combinational)
+sb_lq_same               SB_ENTRIES         SB entries holding ``lq_rrb_line``
 lq_rrb_held              1                  load held back by a full group or an open boundary
 lq_rrbq_valid            1                  address-rule query for a load (from a flop)
 lq_rrbq_line             LINE_ADDR_W        the load's line
@@ -549,7 +581,9 @@ rrb_rel_pending          1                  a released request is not yet answer
 =======================  =================  =======================================================
 
 A load may not make or join an entry while a snoop or victim of its line is in
-m1 or m2, and no entry is made for a set under a victim query.
+m1 or m2, and no entry is made for a set under a victim query. The LQ and the
+SB hold back a request whose line is in ``dp_snp_line_m1`` or
+``dp_snp_line_m2``, so the RRB compares only the set of the victim query.
 Entry creation needs a free entry, or a same-line entry with nothing parked,
 fewer than GRF_MAX_PINNED pinned ways in the set, room in the open release
 group, and a pointer that is not before ``sb_bound_ssn`` while

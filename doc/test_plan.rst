@@ -767,14 +767,17 @@ The park task lets the oldest-SSN report move only in the cycle after a
 drain's write, as the SB reports it, so its count starts one cycle after the
 releasing write and a response may leave at most 7 cycles after the first
 satisfied cycle. The store pipe stand-in keeps rule P-6 of the protocol models
-as the store pipe does: a drain in d0 waits while a released snoop of its line
-is offered to m0. With that line taken out of a copy of the harness the task
-fails at step 13. A released snoop is offered to m0 while a retried snoop
-holds the pipe, and an in-order drain to its line enters d0 in that cycle and
-in the next, when the snoop is granted. The snoop meets the second drain in m1
-and goes round the pipe again, so its response leaves past the bound. The task
-passes to depth 20 (``make test-formal-snoop-park``). The proof covers the
-rule as the stand-in states it, and the store pipe's own form is checked in
+as the store pipe does, by holding a drain in d0 on the RRB's
+``rrb_rel_drn_hit``, which is set while a released snoop of the drain's line
+is still to be handed out. The RRB reads it from its line-match matrix, whose
+rows the harness writes for two SB entries that hold the two lines. With the
+rule taken out of a copy of the harness the task fails at step 13. A released
+snoop is offered to m0 while a retried snoop holds the pipe, and an in-order
+drain to its line enters d0 in that cycle and in the next, when the snoop is
+granted. The snoop meets the second drain in m1 and goes round the pipe again,
+so its response leaves past the bound. The task passes to depth 20
+(``make test-formal-snoop-park``). The proof covers the
+RRB's form of the rule, and the store pipe's use of it is checked in
 simulation by ``a_drain_not_under_release`` and ``a_release_no_retry``.
 ``a_parked_answer`` did not fire in test-top-random4 or test-top-litmus-rrb.
 

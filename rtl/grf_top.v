@@ -421,6 +421,10 @@ module grf_top (
   wire [37:0] sb_rrb_line_d0;
   wire [2:0] sb_rrb_way_d0;
   wire [7:0] sb_rrb_ptr_d0;
+  wire [15:0] sb_rrb_same_d0;
+  wire [15:0] sb_lq_same;
+  wire [15:0] sb_alloc_vec;
+  wire [37:0] sb_alloc_line;
   wire sb_boundary_valid;
   wire sb_bound_valid;
   wire [7:0] sb_bound_ssn;
@@ -452,6 +456,7 @@ module grf_top (
   wire [5:0] rrb_rel_snp_id;
   wire rrb_rel_unique;
   wire [3:0] rrb_rel_age;
+  wire rrb_rel_drn_hit;
   wire [7:0] rrb_pin_mask;
   wire [63:0] rrb_pin_ptr;
   wire [31:0] rrb_pin_idx;
@@ -992,6 +997,11 @@ module grf_top (
       .sb_rrb_way_d0(sb_rrb_way_d0),
       .sb_rrb_ptr_d0(sb_rrb_ptr_d0),
       .rrb_sb_grant_d0(rrb_sb_grant_d0),
+      .sb_rrb_same_d0(sb_rrb_same_d0),
+      .lq_rrb_line(lq_rrb_line),
+      .sb_lq_same(sb_lq_same),
+      .sb_alloc_vec(sb_alloc_vec),
+      .sb_alloc_line(sb_alloc_line),
       .sb_boundary_valid(sb_boundary_valid),
       .sb_bound_valid(sb_bound_valid),
       .sb_bound_ssn(sb_bound_ssn),
@@ -1057,6 +1067,11 @@ module grf_top (
       .sb_rrb_way_d0(sb_rrb_way_d0),
       .sb_rrb_ptr_d0(sb_rrb_ptr_d0),
       .rrb_sb_grant_d0(rrb_sb_grant_d0),
+      .sb_drn_idx_d0(sb_drn_idx_d0),
+      .sb_rrb_same_d0(sb_rrb_same_d0),
+      .sb_lq_same(sb_lq_same),
+      .sb_alloc_vec(sb_alloc_vec),
+      .sb_alloc_line(sb_alloc_line),
       .sb_boundary_valid(sb_boundary_valid),
       .sb_bound_valid(sb_bound_valid),
       .sb_bound_ssn(sb_bound_ssn),
@@ -1073,8 +1088,6 @@ module grf_top (
       .dp_snp_line_valid_m1(dp_snp_line_valid_m1),
       .dp_snp_line_m1(dp_snp_line_m1),
       .dp_snp_unique_m1(dp_snp_unique_m1),
-      .dp_snp_line_valid_m2(dp_snp_line_valid_m2),
-      .dp_snp_line_m2(dp_snp_line_m2),
       .rrb_snp_park_m1(rrb_snp_park_m1),
       .rrb_snp_idx_m1(rrb_snp_idx_m1),
       .dp_park_valid_m1(dp_park_valid_m1),
@@ -1088,6 +1101,7 @@ module grf_top (
       .rrb_rel_snp_id(rrb_rel_snp_id),
       .rrb_rel_unique(rrb_rel_unique),
       .rrb_rel_age(rrb_rel_age),
+      .rrb_rel_drn_hit(rrb_rel_drn_hit),
       .dp_rel_ready(dp_rel_ready),
       .dp_snp_res_valid_m3(dp_snp_res_valid_m3),
       .dp_snp_res_rel_m3(dp_snp_res_rel_m3),
@@ -1208,6 +1222,7 @@ module grf_top (
       .rrb_rel_snp_id(rrb_rel_snp_id),
       .rrb_rel_unique(rrb_rel_unique),
       .rrb_rel_age(rrb_rel_age),
+      .rrb_rel_drn_hit(rrb_rel_drn_hit),
       .dp_rel_ready(dp_rel_ready),
       .dp_fill_valid(dp_fill_valid),
       .dp_fill_line(dp_fill_line),

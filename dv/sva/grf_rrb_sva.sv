@@ -13,75 +13,91 @@ module grf_rrb_sva #(
     parameter int MSHR_W     = 3,
     parameter int MSHRS      = 8,
     parameter int GROUP      = 2,
-    parameter int MAX_PINNED = 7
+    parameter int MAX_PINNED = 7,
+    parameter int SB_ENTRIES = 16,
+    parameter int SB_IDX_W   = 4
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic [               1:0] regs_mode_active,
-    input logic                      regs_mode_pending,
-    input logic                      regs_en_rrb,
-    input logic                      sb_rrb_valid_d0,
-    input logic                      rrb_sb_grant_d0,
-    input logic                      sb_boundary_valid,
-    input logic                      sb_bound_valid,
-    input logic [         SSN_W-1:0] sb_bound_ssn,
-    input logic                      lq_rrb_valid,
-    input logic                      lq_rrb_held,
-    input logic                      rrb_lq_grant,
-    input logic [         SSN_W-1:0] lq_rrb_ptr,
-    input logic [         SSN_W-1:0] sb_ssn_oldest,
-    input logic                      sb_ssn_any,
-    input logic                      sq_flush_valid,
-    input logic [         SSN_W-1:0] sq_flush_ssn,
-    input logic [         SSN_W-1:0] sb_rrb_ptr_d0,
-    input logic [         SSN_W-1:0] rrb_max_ptr,
-    input logic                      rrb_snp_park_m1,
-    input logic [         IDX_W-1:0] rrb_snp_idx_m1,
-    input logic                      dp_park_valid_m1,
-    input logic [         IDX_W-1:0] dp_park_idx_m1,
-    input logic [         SNP_W-1:0] dp_park_snp_id_m1,
-    input logic                      rrb_rel_valid,
-    input logic [         IDX_W-1:0] rrb_rel_idx,
-    input logic [         SNP_W-1:0] rrb_rel_snp_id,
-    input logic [               3:0] rrb_rel_age,
-    input logic                      dp_rel_ready,
-    input logic                      dp_snp_res_valid_m3,
-    input logic                      dp_snp_res_rel_m3,
-    input logic                      coh_snp_res_ready,
-    input logic                      coh_repl_park_valid,
-    input logic [         IDX_W-1:0] coh_repl_park_idx,
-    input logic [        MSHR_W-1:0] coh_repl_park_mshr,
-    input logic                      mshr_repl_withdraw,
-    input logic [        MSHR_W-1:0] mshr_repl_withdraw_idx,
-    input logic                      rrb_repl_rel_valid,
-    input logic [        MSHR_W-1:0] rrb_repl_rel_mshr,
-    input logic                      rrb_empty,
-    input logic                      rrb_full,
-    input logic                      rrb_max_ptr_valid,
-    input logic                      rrb_group_full,
-    input logic                      rrb_rel_pending,
-    input logic                      rrb_ev_park,
-    input logic                      rrb_ev_full,
-    input logic [       ENTRIES-1:0] entry_valid,
-    input logic [       ENTRIES-1:0] entry_rel,
-    input logic [       ENTRIES-1:0] entry_open,
-    input logic [       ENTRIES-1:0] entry_home,
-    input logic [       ENTRIES-1:0] entry_repl,
-    input logic [ENTRIES*LINE_W-1:0] entry_line,
-    input logic [ ENTRIES*WAY_W-1:0] entry_way,
-    input logic [ ENTRIES*SSN_W-1:0] entry_ptr,
-    input logic [ENTRIES*MSHR_W-1:0] entry_mshr,
-    input logic [       ENTRIES-1:0] alloc_a_vec,
-    input logic [       ENTRIES-1:0] alloc_b_vec,
-    input logic [       ENTRIES-1:0] fwd_a_vec,
-    input logic [       ENTRIES-1:0] fwd_b_vec,
-    input logic [       ENTRIES-1:0] store_vec,
-    input logic [       ENTRIES-1:0] join_vec,
-    input logic                      group_reopen,
-    input logic [       ENTRIES-1:0] repl_accept_vec,
-    input logic [           IDX_W:0] group_count,
-    input logic [         IDX_W+1:0] answers_due,
-    input logic                      gate_open
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic [                   1:0] regs_mode_active,
+    input logic                          regs_mode_pending,
+    input logic                          regs_en_rrb,
+    input logic                          sb_rrb_valid_d0,
+    input logic                          rrb_sb_grant_d0,
+    input logic                          sb_boundary_valid,
+    input logic                          sb_bound_valid,
+    input logic [             SSN_W-1:0] sb_bound_ssn,
+    input logic                          lq_rrb_valid,
+    input logic                          lq_rrb_held,
+    input logic                          rrb_lq_grant,
+    input logic [             SSN_W-1:0] lq_rrb_ptr,
+    input logic [             SSN_W-1:0] sb_ssn_oldest,
+    input logic                          sb_ssn_any,
+    input logic                          sq_flush_valid,
+    input logic [             SSN_W-1:0] sq_flush_ssn,
+    input logic [             SSN_W-1:0] sb_rrb_ptr_d0,
+    input logic [             SSN_W-1:0] rrb_max_ptr,
+    input logic                          rrb_snp_park_m1,
+    input logic [             IDX_W-1:0] rrb_snp_idx_m1,
+    input logic                          dp_park_valid_m1,
+    input logic [             IDX_W-1:0] dp_park_idx_m1,
+    input logic [             SNP_W-1:0] dp_park_snp_id_m1,
+    input logic                          rrb_rel_valid,
+    input logic [             IDX_W-1:0] rrb_rel_idx,
+    input logic [             SNP_W-1:0] rrb_rel_snp_id,
+    input logic [                   3:0] rrb_rel_age,
+    input logic                          dp_rel_ready,
+    input logic                          dp_snp_res_valid_m3,
+    input logic                          dp_snp_res_rel_m3,
+    input logic                          coh_snp_res_ready,
+    input logic                          coh_repl_park_valid,
+    input logic [             IDX_W-1:0] coh_repl_park_idx,
+    input logic [            MSHR_W-1:0] coh_repl_park_mshr,
+    input logic                          mshr_repl_withdraw,
+    input logic [            MSHR_W-1:0] mshr_repl_withdraw_idx,
+    input logic                          rrb_repl_rel_valid,
+    input logic [            MSHR_W-1:0] rrb_repl_rel_mshr,
+    input logic                          rrb_empty,
+    input logic                          rrb_full,
+    input logic                          rrb_max_ptr_valid,
+    input logic                          rrb_group_full,
+    input logic                          rrb_rel_pending,
+    input logic                          rrb_ev_park,
+    input logic                          rrb_ev_full,
+    input logic [           ENTRIES-1:0] entry_valid,
+    input logic [           ENTRIES-1:0] entry_rel,
+    input logic [           ENTRIES-1:0] entry_open,
+    input logic [           ENTRIES-1:0] entry_home,
+    input logic [           ENTRIES-1:0] entry_repl,
+    input logic [    ENTRIES*LINE_W-1:0] entry_line,
+    input logic [     ENTRIES*WAY_W-1:0] entry_way,
+    input logic [     ENTRIES*SSN_W-1:0] entry_ptr,
+    input logic [    ENTRIES*MSHR_W-1:0] entry_mshr,
+    input logic [           ENTRIES-1:0] alloc_a_vec,
+    input logic [           ENTRIES-1:0] alloc_b_vec,
+    input logic [           ENTRIES-1:0] fwd_a_vec,
+    input logic [           ENTRIES-1:0] fwd_b_vec,
+    input logic [           ENTRIES-1:0] store_vec,
+    input logic [           ENTRIES-1:0] join_vec,
+    input logic                          group_reopen,
+    input logic [           ENTRIES-1:0] repl_accept_vec,
+    input logic [               IDX_W:0] group_count,
+    input logic [             IDX_W+1:0] answers_due,
+    input logic                          gate_open,
+    input logic [            LINE_W-1:0] sb_rrb_line_d0,
+    input logic [          SB_IDX_W-1:0] sb_drn_idx_d0,
+    input logic [        SB_ENTRIES-1:0] sb_alloc_vec,
+    input logic [            LINE_W-1:0] sb_alloc_line,
+    input logic [        SB_ENTRIES-1:0] sb_rrb_same_d0,
+    input logic [SB_ENTRIES*ENTRIES-1:0] match_q,
+    input logic [        SB_ENTRIES-1:0] row_write_q,
+    input logic [           ENTRIES-1:0] made_a_q,
+    input logic [           ENTRIES-1:0] made_b_q,
+    input logic [        SB_ENTRIES-1:0] same_a_q,
+    input logic [        SB_ENTRIES-1:0] same_b_q,
+    input logic [           ENTRIES-1:0] sb_row,
+    input logic                          rrb_rel_drn_hit,
+    input logic [            LINE_W-1:0] rrb_rel_line
 );
 
   // Ready cycles an entry may wait once its pointer is satisfied: one for
@@ -178,6 +194,100 @@ module grf_rrb_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ((alloc_a_vec | alloc_b_vec) & entry_valid) == '0 && (alloc_a_vec & alloc_b_vec) == '0)
   else $error("grf_rrb: entry allocated twice");
+
+  // --------------------------------------------------------------------------
+  // Registered line matches against a fresh compare
+  // --------------------------------------------------------------------------
+
+  // The checker keeps its own copy of every SB entry's line from the
+  // allocations it sees, and compares each row of the match matrix with it
+  // on every live RRB entry, every cycle but the one in which the row is
+  // being written. A column still to be written is taken from its copy, as
+  // the RRB reads it.
+  logic [LINE_W-1:0] sb_line_copy[SB_ENTRIES];
+  logic [SB_ENTRIES-1:0] sb_line_known = '0;
+  logic [SB_ENTRIES-1:0] row_wrong;
+  logic [SB_ENTRIES-1:0] row_settled;
+
+  assign row_settled = sb_line_known & ~row_write_q;
+
+  always_ff @(posedge clk) begin
+    for (int sb_entry = 0; sb_entry < SB_ENTRIES; sb_entry++) begin
+      if (sb_alloc_vec[sb_entry]) begin
+        sb_line_copy[sb_entry]  <= sb_alloc_line;
+        sb_line_known[sb_entry] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int sb_entry = 0; sb_entry < SB_ENTRIES; sb_entry++) begin
+      row_wrong[sb_entry] = 1'b0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        automatic
+        logic
+        held = made_a_q[entry] ? same_a_q[sb_entry] :
+                               made_b_q[entry] ? same_b_q[sb_entry] : match_q[sb_entry*ENTRIES+entry];
+        if (row_settled[sb_entry] && entry_valid[entry] &&
+            held !== (sb_line_copy[sb_entry] == entry_line[entry*LINE_W+:LINE_W])) begin
+          row_wrong[sb_entry] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_match_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) row_wrong == '0)
+  else $error("grf_rrb: line-match rows %b differ from a fresh compare", row_wrong);
+
+  // The row of an offered drain is that of its line, and so is rule P-6
+  logic [ENTRIES-1:0] drain_fresh;
+  logic [ENTRIES-1:0] rel_fresh;
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      drain_fresh[entry] = entry_valid[entry] && entry_line[entry*LINE_W+:LINE_W] == sb_rrb_line_d0;
+    end
+  end
+
+  a_match_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb_rrb_valid_d0 |-> (sb_row & entry_valid) == drain_fresh)
+  else $error("grf_rrb: match row of SB entry %0d differs from its line", sb_drn_idx_d0);
+
+  a_match_drain_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb_rrb_valid_d0 |-> row_settled[sb_drn_idx_d0])
+  else $error("grf_rrb: drain of SB entry %0d before its match row is written", sb_drn_idx_d0);
+
+  a_match_drain_self :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb_rrb_valid_d0 |-> sb_rrb_same_d0[sb_drn_idx_d0])
+  else $error("grf_rrb: same-line vector of the drain leaves out its own entry");
+
+  logic released_fresh;
+
+  always_comb begin
+    released_fresh = 1'b0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (entry_valid[entry] && entry_rel[entry] && entry_home[entry] &&
+          entry_line[entry*LINE_W+:LINE_W] == sb_line_copy[sb_drn_idx_d0]) begin
+        released_fresh = 1'b1;
+      end
+    end
+  end
+
+  a_rule_p6 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_settled[sb_drn_idx_d0] |-> rrb_rel_drn_hit == released_fresh)
+  else $error("grf_rrb: rule P-6 match differs from a compare of the released lines");
+
+  // The hold covers the snoop offered to m0 now
+  a_rule_p6_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_settled[sb_drn_idx_d0] && rrb_rel_valid && rrb_rel_line == sb_line_copy[sb_drn_idx_d0]
+      |-> rrb_rel_drn_hit)
+  else $error("grf_rrb: drain of the line of the offered released snoop not held");
 
   // --------------------------------------------------------------------------
   // Entry invariants
@@ -585,7 +695,9 @@ bind grf_rrb grf_rrb_sva #(
     .MSHR_W    (GRF_MSHR_IDX_W),
     .MSHRS     (GRF_MSHR_ENTRIES),
     .GROUP     (GRF_RRB_GROUP),
-    .MAX_PINNED(GRF_MAX_PINNED)
+    .MAX_PINNED(GRF_MAX_PINNED),
+    .SB_ENTRIES(GRF_SB_ENTRIES),
+    .SB_IDX_W  (GRF_SB_IDX_W)
 ) u_grf_rrb_sva (
     .group_count(group_count_q),
     .answers_due(u_rel.due_q),

@@ -59,7 +59,11 @@ module grf_sb_sva (
     sb_rrbq_ok,
     sb_ssn_oldest,
     sq_oldest_ssn,
-    sq_oldest_any
+    sq_oldest_any,
+    sb_rrb_same_d0,
+    sb_alloc_vec,
+    sb_alloc_line,
+    cmt_line
 );
 
   `include "grf_params.vh"
@@ -127,6 +131,10 @@ module grf_sb_sva (
   input logic [SSN_W-1:0] sb_ssn_oldest;
   input logic [SSN_W-1:0] sq_oldest_ssn;
   input logic sq_oldest_any;
+  input logic [ENTRIES-1:0] sb_rrb_same_d0;
+  input logic [ENTRIES-1:0] sb_alloc_vec;
+  input logic [LINE_W-1:0] sb_alloc_line;
+  input logic [LINE_W-1:0] cmt_line;
 
   // --------------------------------------------------------------------------
   // Helpers recomputed from stored lines, not from the matrices
@@ -505,6 +513,30 @@ module grf_sb_sva (
       regs_mode_active == GRF_MODE_TSO_RRB && sb_bound_valid &&
       |(before_bound & entry_live & entry_owned & ~entry_inflight & ~entry_boundary & behind_older));
 
+  // --------------------------------------------------------------------------
+  // Line matches sent to the RRB
+  // --------------------------------------------------------------------------
+
+  // The same-line vector of an offered drain comes from the registered
+  // same-line matrix. On live entries it must equal a fresh compare.
+  logic [ENTRIES-1:0] drain_same_fresh;
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      drain_same_fresh[entry] = entry_line[entry*LINE_W+:LINE_W] == sb_drn_line_d0;
+    end
+  end
+
+  a_rrb_same_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb_drn_valid_d0 || sb_rrb_valid_d0 |-> ((sb_rrb_same_d0 ^ drain_same_fresh) & entry_live) == '0)
+  else $error("grf_sb: same-line vector of drain entry %0d differs from its line", sb_drn_idx_d0);
+
+  a_rrb_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb_alloc_vec == alloc_vec && (alloc_vec == '0 || sb_alloc_line == cmt_line))
+  else $error("grf_sb: allocation sent to the RRB differs from the SB's own");
+
 endmodule
 
 bind grf_sb grf_sb_sva u_grf_sb_sva (
@@ -564,5 +596,9 @@ bind grf_sb grf_sb_sva u_grf_sb_sva (
     .sb_rrbq_ok          (sb_rrbq_ok),
     .sb_ssn_oldest       (sb_ssn_oldest),
     .sq_oldest_ssn       (sq_oldest_ssn),
-    .sq_oldest_any       (sq_oldest_any)
+    .sq_oldest_any       (sq_oldest_any),
+    .sb_rrb_same_d0      (sb_rrb_same_d0),
+    .sb_alloc_vec        (sb_alloc_vec),
+    .sb_alloc_line       (sb_alloc_line),
+    .cmt_line            (cmt_line)
 );

@@ -89,6 +89,7 @@ module grf_dpipe (
     rrb_rel_snp_id,
     rrb_rel_unique,
     rrb_rel_age,
+    rrb_rel_drn_hit,
     dp_rel_ready,
     dp_fill_valid,
     dp_fill_line,
@@ -306,6 +307,7 @@ module grf_dpipe (
   input [GRF_SNP_ID_W-1:0] rrb_rel_snp_id;
   input rrb_rel_unique;
   input [3:0] rrb_rel_age;
+  input rrb_rel_drn_hit;
   output dp_rel_ready;
 
   // Broadcasts
@@ -771,8 +773,7 @@ module grf_dpipe (
       .mp_upd_state_m2(mp_wr_state_m2),
       .hold_valid     (hold_valid),
       .hold_line      (hold_line),
-      .rrb_rel_valid  (rrb_rel_valid),
-      .rrb_rel_line   (rrb_rel_line),
+      .rrb_rel_drn_hit(rrb_rel_drn_hit),
       .drn_valid_d1   (drn_valid_d1),
       .drn_line_d1    (drn_line_d1),
       .dr_bank        (dr_bank),

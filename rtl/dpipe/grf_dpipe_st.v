@@ -50,8 +50,7 @@ module grf_dpipe_st (
     mp_upd_state_m2,
     hold_valid,
     hold_line,
-    rrb_rel_valid,
-    rrb_rel_line,
+    rrb_rel_drn_hit,
     drn_valid_d1,
     drn_line_d1,
     dr_bank,
@@ -140,9 +139,8 @@ module grf_dpipe_st (
   input hold_valid;
   input [GRF_LINE_ADDR_W-1:0] hold_line;
 
-  // Released snoop offered to m0
-  input rrb_rel_valid;
-  input [GRF_LINE_ADDR_W-1:0] rrb_rel_line;
+  // Released snoop of the drain's line not yet handed out
+  input rrb_rel_drn_hit;
 
   // d1 for the snoop interlock
   output reg drn_valid_d1;
@@ -339,11 +337,11 @@ module grf_dpipe_st (
   wire drn_bank_free_d0 = !(|(drn_banks_d0 & mp_bank_next));
   wire drn_meets_hold_d0 = hold_valid && hold_line == sb_drn_line_d0;
 
-  // A drain to the line of a released snoop waits while the snoop is offered
-  // to m0, whether or not it is granted. Taken into d1, it would meet the
-  // snoop in m1 and send it round again past its answer bound. The request
-  // is used instead of the late grant to keep the compare off the arbiter.
-  wire drn_meets_rel_d0 = rrb_rel_valid && rrb_rel_line == sb_drn_line_d0;
+  // A drain to the line of a released snoop waits until the snoop is handed
+  // to m0. Taken into d1, it would meet the snoop in m1 and send it round
+  // again past its answer bound. The RRB finds the match in its registered
+  // SB-entry line matches, so no line compare sits on this path.
+  wire drn_meets_rel_d0 = rrb_rel_drn_hit;
 
   assign dp_drn_ready_d0 = drn_bank_free_d0 && !drn_meets_hold_d0 && !drn_meets_rel_d0;
 

@@ -104,7 +104,8 @@ localparam integer GRF_SQ_IDX_W      = (GRF_SQ_ENTRIES > 16) ? 5 : (GRF_SQ_ENTRI
                                        (GRF_SQ_ENTRIES > 4) ? 3 : 2;
 localparam integer GRF_SQ_CNT_W      = GRF_SQ_IDX_W + 1;
 localparam integer GRF_SB_ENTRIES    = `GRF_SB_ENTRIES_CFG;
-localparam integer GRF_SB_IDX_W      = (GRF_SB_ENTRIES > 8) ? 4 : (GRF_SB_ENTRIES > 4) ? 3 : 2;
+localparam integer GRF_SB_IDX_W      = (GRF_SB_ENTRIES > 16) ? 5 : (GRF_SB_ENTRIES > 8) ? 4 :
+                                       (GRF_SB_ENTRIES > 4) ? 3 : 2;
 localparam integer GRF_RRB_ENTRIES   = `GRF_RRB_ENTRIES_CFG;
 localparam integer GRF_RRB_IDX_W     = (GRF_RRB_ENTRIES > 8) ? 4 : (GRF_RRB_ENTRIES > 4) ? 3 :
                                        (GRF_RRB_ENTRIES > 2) ? 2 : 1;

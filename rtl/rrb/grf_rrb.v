@@ -14,6 +14,11 @@ module grf_rrb (
     sb_rrb_way_d0,
     sb_rrb_ptr_d0,
     rrb_sb_grant_d0,
+    sb_drn_idx_d0,
+    sb_rrb_same_d0,
+    sb_lq_same,
+    sb_alloc_vec,
+    sb_alloc_line,
     sb_boundary_valid,
     sb_bound_valid,
     sb_bound_ssn,
@@ -30,8 +35,6 @@ module grf_rrb (
     dp_snp_line_valid_m1,
     dp_snp_line_m1,
     dp_snp_unique_m1,
-    dp_snp_line_valid_m2,
-    dp_snp_line_m2,
     rrb_snp_park_m1,
     rrb_snp_idx_m1,
     dp_park_valid_m1,
@@ -45,6 +48,7 @@ module grf_rrb (
     rrb_rel_snp_id,
     rrb_rel_unique,
     rrb_rel_age,
+    rrb_rel_drn_hit,
     dp_rel_ready,
     dp_snp_res_valid_m3,
     dp_snp_res_rel_m3,
@@ -90,6 +94,8 @@ module grf_rrb (
   localparam integer MSHR_W = GRF_MSHR_IDX_W;
   localparam integer GROUP_W = IDX_W + 1;
   localparam integer IDLE_W = 5;
+  localparam integer SB_ENTRIES = GRF_SB_ENTRIES;
+  localparam integer SB_IDX_W = GRF_SB_IDX_W;
   localparam [GROUP_W-1:0] GROUP_SIZE = GRF_RRB_GROUP[GROUP_W-1:0];
   localparam [IDLE_W-1:0] IDLE_LIMIT = GRF_IDLE_GATE_CYCLES[IDLE_W-1:0];
 
@@ -104,6 +110,11 @@ module grf_rrb (
   input [WAY_W-1:0] sb_rrb_way_d0;
   input [SSN_W-1:0] sb_rrb_ptr_d0;
   output rrb_sb_grant_d0;
+  input [SB_IDX_W-1:0] sb_drn_idx_d0;
+  input [SB_ENTRIES-1:0] sb_rrb_same_d0;
+  input [SB_ENTRIES-1:0] sb_lq_same;
+  input [SB_ENTRIES-1:0] sb_alloc_vec;
+  input [LINE_W-1:0] sb_alloc_line;
   input sb_boundary_valid;
   input sb_bound_valid;
   input [SSN_W-1:0] sb_bound_ssn;
@@ -120,8 +131,6 @@ module grf_rrb (
   input dp_snp_line_valid_m1;
   input [LINE_W-1:0] dp_snp_line_m1;
   input dp_snp_unique_m1;
-  input dp_snp_line_valid_m2;
-  input [LINE_W-1:0] dp_snp_line_m2;
   output rrb_snp_park_m1;
   output [IDX_W-1:0] rrb_snp_idx_m1;
   input dp_park_valid_m1;
@@ -135,6 +144,7 @@ module grf_rrb (
   output [SNP_W-1:0] rrb_rel_snp_id;
   output rrb_rel_unique;
   output [AGE_W-1:0] rrb_rel_age;
+  output rrb_rel_drn_hit;
   input dp_rel_ready;
   input dp_snp_res_valid_m3;
   input dp_snp_res_rel_m3;
@@ -231,6 +241,85 @@ module grf_rrb (
   assign rrb_clk_gated = !gate_open;
 
   // --------------------------------------------------------------------------
+  // SB-entry by RRB-entry line matches
+  // --------------------------------------------------------------------------
+
+  // Row s holds the RRB entries whose line is that of SB entry s. A row or
+  // column of a free entry is stale and is masked by its valid bit.
+  //
+  // Both kinds of write land a cycle late, from registered copies, so that
+  // neither the SB's coalescing compare nor the grant drives the matrix. A
+  // row is written in the cycle after its SB entry is allocated, which is in
+  // time because an SB entry drains two cycles after its allocation at the
+  // earliest. A column is written in the cycle after its RRB entry is made,
+  // from the SB's same-line vector of the requester, and is read from that
+  // copy until then. A row write compares against every entry line, those
+  // of the entries made a cycle before included, so it takes precedence.
+  reg [SB_ENTRIES-1:0] row_write_q;
+  reg [LINE_W-1:0] row_line_q;
+  reg [ENTRIES-1:0] made_a_q;
+  reg [ENTRIES-1:0] made_b_q;
+  reg [SB_ENTRIES-1:0] same_a_q;
+  reg [SB_ENTRIES-1:0] same_b_q;
+  reg [SB_ENTRIES*ENTRIES-1:0] match_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_write_q <= {SB_ENTRIES{1'b0}};
+      made_a_q    <= {ENTRIES{1'b0}};
+      made_b_q    <= {ENTRIES{1'b0}};
+    end else begin
+      row_write_q <= sb_alloc_vec;
+      made_a_q    <= alloc_a_vec;
+      made_b_q    <= alloc_b_vec;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|sb_alloc_vec) begin
+      row_line_q <= sb_alloc_line;
+    end
+    same_a_q <= sb_rrb_same_d0;
+    same_b_q <= sb_lq_same;
+  end
+
+  wire [ENTRIES-1:0] row_match;
+  wire [ENTRIES-1:0] made_q = made_a_q | made_b_q;
+
+  genvar entry;
+  genvar sb_entry;
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_row_match
+      assign row_match[entry] = entry_line[entry*LINE_W+:LINE_W] == row_line_q;
+    end
+
+    for (sb_entry = 0; sb_entry < SB_ENTRIES; sb_entry = sb_entry + 1) begin : g_match_row
+      wire [ENTRIES-1:0] made_same = ({ENTRIES{same_a_q[sb_entry]}} & made_a_q) |
+                                     ({ENTRIES{same_b_q[sb_entry]}} & made_b_q);
+
+      always @(posedge clk) begin
+        if (row_write_q[sb_entry]) begin
+          match_q[sb_entry*ENTRIES+:ENTRIES] <= row_match;
+        end else if (|made_q) begin
+          match_q[sb_entry*ENTRIES+:ENTRIES] <= (match_q[sb_entry*ENTRIES+:ENTRIES] & ~made_q) |
+                                                made_same;
+        end
+      end
+    end
+  endgenerate
+
+  // Row of the offered drain, with the columns still to be written
+  wire [ENTRIES-1:0] row_stored = match_q[sb_drn_idx_d0*ENTRIES+:ENTRIES];
+  wire [ENTRIES-1:0] sb_row = (row_stored & ~made_q) |
+                              ({ENTRIES{same_a_q[sb_drn_idx_d0]}} & made_a_q) |
+                              ({ENTRIES{same_b_q[sb_drn_idx_d0]}} & made_b_q);
+
+  // Rule P-6. The drain waits while any released snoop of its line is still
+  // to be handed out, not only the one offered now, so that the hold comes
+  // from flops and not from the age scan of the hand-out.
+  assign rrb_rel_drn_hit = |(entry_valid & entry_rel & entry_home & sb_row);
+
+  // --------------------------------------------------------------------------
   // Release groups
   // --------------------------------------------------------------------------
 
@@ -267,7 +356,6 @@ module grf_rrb (
   wire [ENTRIES-1:0] snoop_hit;
   wire [ENTRIES*SET_W-1:0] entry_set;
 
-  genvar entry;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_snoop
       assign entry_set[entry*SET_W+:SET_W] = entry_line[entry*LINE_W+:SET_W];
@@ -319,56 +407,53 @@ module grf_rrb (
   // --------------------------------------------------------------------------
 
   grf_rrb_req u_req (
-      .regs_mode_active    (regs_mode_active),
-      .regs_mode_pending   (regs_mode_pending),
-      .regs_en_rrb         (regs_en_rrb),
-      .sb_rrb_valid_d0     (sb_rrb_valid_d0),
-      .sb_rrb_line_d0      (sb_rrb_line_d0),
-      .sb_rrb_way_d0       (sb_rrb_way_d0),
-      .sb_rrb_ptr_d0       (sb_rrb_ptr_d0),
-      .rrb_sb_grant_d0     (rrb_sb_grant_d0),
-      .lq_rrb_valid        (lq_rrb_valid),
-      .lq_rrb_line         (lq_rrb_line),
-      .lq_rrb_way          (lq_rrb_way),
-      .lq_rrb_ptr          (lq_rrb_ptr),
-      .rrb_lq_grant        (rrb_lq_grant),
-      .dp_snp_line_valid_m1(dp_snp_line_valid_m1),
-      .dp_snp_line_m1      (dp_snp_line_m1),
-      .dp_snp_line_valid_m2(dp_snp_line_valid_m2),
-      .dp_snp_line_m2      (dp_snp_line_m2),
-      .dp_park_valid_m1    (dp_park_valid_m1),
-      .dp_park_idx_m1      (dp_park_idx_m1),
-      .coh_repl_park_valid (coh_repl_park_valid),
-      .coh_repl_park_idx   (coh_repl_park_idx),
-      .dp_vicq_valid_m1    (dp_vicq_valid_m1),
-      .coh_pin_q_set       (coh_pin_q_set),
-      .sq_flush_valid      (sq_flush_valid),
-      .entry_valid         (entry_valid),
-      .entry_rel           (entry_rel),
-      .entry_open          (entry_open),
-      .entry_home          (entry_home),
-      .entry_repl          (entry_repl),
-      .entry_line          (entry_line),
-      .entry_ptr           (entry_ptr),
-      .group_full          (group_full),
-      .group_count         (group_count_q),
-      .sb_bound_valid      (sb_bound_valid),
-      .sb_bound_ssn        (sb_bound_ssn),
-      .req_a_line          (req_a_line),
-      .req_a_way           (req_a_way),
-      .req_a_ptr           (req_a_ptr),
-      .req_b_line          (req_b_line),
-      .req_b_way           (req_b_way),
-      .req_b_ptr           (req_b_ptr),
-      .alloc_a_vec         (alloc_a_vec),
-      .alloc_b_vec         (alloc_b_vec),
-      .fwd_a_vec           (fwd_a_vec),
-      .fwd_b_vec           (fwd_b_vec),
-      .store_vec           (store_vec),
-      .join_vec            (join_vec),
-      .join_flags          (join_flags),
-      .grant_ptr_valid     (grant_ptr_valid),
-      .grant_ptr           (grant_ptr)
+      .regs_mode_active   (regs_mode_active),
+      .regs_mode_pending  (regs_mode_pending),
+      .regs_en_rrb        (regs_en_rrb),
+      .sb_rrb_valid_d0    (sb_rrb_valid_d0),
+      .sb_rrb_line_d0     (sb_rrb_line_d0),
+      .sb_rrb_way_d0      (sb_rrb_way_d0),
+      .sb_rrb_ptr_d0      (sb_rrb_ptr_d0),
+      .rrb_sb_grant_d0    (rrb_sb_grant_d0),
+      .lq_rrb_valid       (lq_rrb_valid),
+      .lq_rrb_line        (lq_rrb_line),
+      .lq_rrb_way         (lq_rrb_way),
+      .lq_rrb_ptr         (lq_rrb_ptr),
+      .rrb_lq_grant       (rrb_lq_grant),
+      .sb_hit             (sb_row),
+      .dp_park_valid_m1   (dp_park_valid_m1),
+      .dp_park_idx_m1     (dp_park_idx_m1),
+      .coh_repl_park_valid(coh_repl_park_valid),
+      .coh_repl_park_idx  (coh_repl_park_idx),
+      .dp_vicq_valid_m1   (dp_vicq_valid_m1),
+      .coh_pin_q_set      (coh_pin_q_set),
+      .sq_flush_valid     (sq_flush_valid),
+      .entry_valid        (entry_valid),
+      .entry_rel          (entry_rel),
+      .entry_open         (entry_open),
+      .entry_home         (entry_home),
+      .entry_repl         (entry_repl),
+      .entry_line         (entry_line),
+      .entry_ptr          (entry_ptr),
+      .group_full         (group_full),
+      .group_count        (group_count_q),
+      .sb_bound_valid     (sb_bound_valid),
+      .sb_bound_ssn       (sb_bound_ssn),
+      .req_a_line         (req_a_line),
+      .req_a_way          (req_a_way),
+      .req_a_ptr          (req_a_ptr),
+      .req_b_line         (req_b_line),
+      .req_b_way          (req_b_way),
+      .req_b_ptr          (req_b_ptr),
+      .alloc_a_vec        (alloc_a_vec),
+      .alloc_b_vec        (alloc_b_vec),
+      .fwd_a_vec          (fwd_a_vec),
+      .fwd_b_vec          (fwd_b_vec),
+      .store_vec          (store_vec),
+      .join_vec           (join_vec),
+      .join_flags         (join_flags),
+      .grant_ptr_valid    (grant_ptr_valid),
+      .grant_ptr          (grant_ptr)
   );
 
   grf_rrb_state u_state (

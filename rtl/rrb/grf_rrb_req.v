@@ -16,10 +16,7 @@ module grf_rrb_req (
     lq_rrb_way,
     lq_rrb_ptr,
     rrb_lq_grant,
-    dp_snp_line_valid_m1,
-    dp_snp_line_m1,
-    dp_snp_line_valid_m2,
-    dp_snp_line_m2,
+    sb_hit,
     dp_park_valid_m1,
     dp_park_idx_m1,
     coh_repl_park_valid,
@@ -82,10 +79,7 @@ module grf_rrb_req (
   input [WAY_W-1:0] lq_rrb_way;
   input [SSN_W-1:0] lq_rrb_ptr;
   output rrb_lq_grant;
-  input dp_snp_line_valid_m1;
-  input [LINE_W-1:0] dp_snp_line_m1;
-  input dp_snp_line_valid_m2;
-  input [LINE_W-1:0] dp_snp_line_m2;
+  input [ENTRIES-1:0] sb_hit;
   input dp_park_valid_m1;
   input [IDX_W-1:0] dp_park_idx_m1;
   input coh_repl_park_valid;
@@ -202,7 +196,7 @@ module grf_rrb_req (
       wire [LINE_W-1:0] line = entry_line[entry*LINE_W+:LINE_W];
       wire [ SSN_W-1:0] ptr = entry_ptr[entry*SSN_W+:SSN_W];
 
-      assign hit_a[entry]  = entry_valid[entry] && (line == sb_rrb_line_d0);
+      assign hit_a[entry]  = entry_valid[entry] && sb_hit[entry];
       assign hit_b[entry]  = entry_valid[entry] && (line == lq_rrb_line);
       assign set_a[entry]  = entry_valid[entry] && (line[SET_W-1:0] == sb_rrb_line_d0[SET_W-1:0]);
       assign set_b[entry]  = entry_valid[entry] && (line[SET_W-1:0] == lq_rrb_line[SET_W-1:0]);
@@ -211,14 +205,11 @@ module grf_rrb_req (
     end
   endgenerate
 
-  // A snoop already past its RRB match in m1 or m2 would miss the entry,
-  // and a victim being chosen in the set could be the line of a new one
-  wire victim_a = dp_vicq_valid_m1 && (sb_rrb_line_d0[SET_W-1:0] == coh_pin_q_set);
-  wire victim_b = dp_vicq_valid_m1 && (lq_rrb_line[SET_W-1:0] == coh_pin_q_set);
-  wire busy_a = (dp_snp_line_valid_m1 && (dp_snp_line_m1 == sb_rrb_line_d0)) ||
-                (dp_snp_line_valid_m2 && (dp_snp_line_m2 == sb_rrb_line_d0)) || victim_a;
-  wire busy_b = (dp_snp_line_valid_m1 && (dp_snp_line_m1 == lq_rrb_line)) ||
-                (dp_snp_line_valid_m2 && (dp_snp_line_m2 == lq_rrb_line)) || victim_b;
+  // A victim being chosen in the set could be the line of a new entry. A
+  // snoop of the line in m1 or m2 is kept out by the SB and the LQ, which
+  // never offer such a request.
+  wire busy_a = dp_vicq_valid_m1 && (sb_rrb_line_d0[SET_W-1:0] == coh_pin_q_set);
+  wire busy_b = dp_vicq_valid_m1 && (lq_rrb_line[SET_W-1:0] == coh_pin_q_set);
 
   // Nothing older than the youngest open boundary is granted
   wire bound_sb = !sb_bound_valid || !ssn_before(sb_rrb_ptr_d0, sb_bound_ssn);

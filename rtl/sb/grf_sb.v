@@ -40,6 +40,11 @@ module grf_sb (
     sb_rrb_way_d0,
     sb_rrb_ptr_d0,
     rrb_sb_grant_d0,
+    sb_rrb_same_d0,
+    lq_rrb_line,
+    sb_lq_same,
+    sb_alloc_vec,
+    sb_alloc_line,
     sb_boundary_valid,
     sb_bound_valid,
     sb_bound_ssn,
@@ -150,6 +155,11 @@ module grf_sb (
   output [WAY_W-1:0] sb_rrb_way_d0;
   output [SSN_W-1:0] sb_rrb_ptr_d0;
   input rrb_sb_grant_d0;
+  output [ENTRIES-1:0] sb_rrb_same_d0;
+  input [LINE_W-1:0] lq_rrb_line;
+  output [ENTRIES-1:0] sb_lq_same;
+  output [ENTRIES-1:0] sb_alloc_vec;
+  output [LINE_W-1:0] sb_alloc_line;
   output sb_boundary_valid;
   output sb_bound_valid;
   output [SSN_W-1:0] sb_bound_ssn;
@@ -524,6 +534,25 @@ module grf_sb (
   assign sb_ssn_oldest = report_any ? report_ssn : sq_oldest_ssn;
   assign sb_empty      = ~|entry_live;
   assign sb_line_busy  = |line_hold;
+
+  // --------------------------------------------------------------------------
+  // Line matches for the RRB
+  // --------------------------------------------------------------------------
+
+  // The RRB keeps a line-match row per SB entry. It is written from the
+  // commit line at allocation, and the entries of the same line as a new RRB
+  // entry's requester are sent with its request.
+  wire [ENTRIES-1:0] drain_onehot = {{(ENTRIES - 1) {1'b0}}, 1'b1} << sb_drn_idx_d0;
+
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_lq_same
+      assign sb_lq_same[entry] = entry_line[entry*LINE_W+:LINE_W] == lq_rrb_line;
+    end
+  endgenerate
+
+  assign sb_rrb_same_d0 = entry_same[sb_drn_idx_d0*ENTRIES+:ENTRIES] | drain_onehot;
+  assign sb_alloc_vec   = alloc_vec;
+  assign sb_alloc_line  = cmt_line;
 
   // --------------------------------------------------------------------------
   // Address-rule query

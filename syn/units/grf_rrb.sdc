@@ -28,6 +28,11 @@ set port_budgets {
   {sb_rrb_way_d0           in   0.50  0.02  u_sb.logic}
   {sb_rrb_ptr_d0           in   0.15  0.02  u_sb.reg}
   {rrb_sb_grant_d0         out  0.50  0.02  logic}
+  {sb_drn_idx_d0           in   0.15  0.02  u_sb.reg}
+  {sb_rrb_same_d0          in   0.50  0.02  u_sb.logic}
+  {sb_lq_same              in   0.50  0.02  u_sb.logic}
+  {sb_alloc_vec            in   0.50  0.02  u_sb.logic}
+  {sb_alloc_line           in   0.50  0.02  u_sb.logic}
   {sb_boundary_valid       in   0.50  0.02  u_sb.logic}
   {sb_bound_valid          in   0.15  0.02  u_sb.reg}
   {sb_bound_ssn            in   0.15  0.02  u_sb.reg}
@@ -44,8 +49,6 @@ set port_budgets {
   {dp_snp_line_valid_m1    in   0.50  0.02  u_dpipe.logic}
   {dp_snp_line_m1          in   0.15  0.02  u_dpipe.reg}
   {dp_snp_unique_m1        in   0.15  0.02  u_dpipe.reg}
-  {dp_snp_line_valid_m2    in   0.50  0.02  u_dpipe.logic}
-  {dp_snp_line_m2          in   0.15  0.02  u_dpipe.reg}
   {rrb_snp_park_m1         out  0.50  0.02  logic}
   {rrb_snp_idx_m1          out  0.50  0.02  logic}
   {dp_park_valid_m1        in   0.50  0.02  u_dpipe.logic}
@@ -59,6 +62,7 @@ set port_budgets {
   {rrb_rel_snp_id          out  0.50  0.02  logic}
   {rrb_rel_unique          out  0.50  0.02  logic}
   {rrb_rel_age             out  0.50  0.02  logic}
+  {rrb_rel_drn_hit         out  0.50  0.02  logic}
   {dp_rel_ready            in   0.50  0.02  u_dpipe.logic}
   {dp_snp_res_valid_m3     in   0.50  0.02  u_dpipe.logic}
   {dp_snp_res_rel_m3       in   0.50  0.02  u_dpipe.logic}

@@ -54,6 +54,11 @@ set port_budgets {
   {sb_rrb_way_d0         out  0.50  0.02  logic}
   {sb_rrb_ptr_d0         out  0.85  0.02  reg}
   {rrb_sb_grant_d0       in   0.50  0.02  u_rrb.logic}
+  {sb_rrb_same_d0        out  0.50  0.02  logic}
+  {lq_rrb_line           in   0.15  0.02  u_lq.reg}
+  {sb_lq_same            out  0.50  0.02  logic}
+  {sb_alloc_vec          out  0.50  0.02  logic}
+  {sb_alloc_line         out  0.50  0.02  logic}
   {sb_boundary_valid     out  0.50  0.02  logic}
   {sb_bound_valid        out  0.85  0.02  reg}
   {sb_bound_ssn          out  0.85  0.02  reg}

@@ -14,6 +14,10 @@ module grf_rrb_formal (
     input [7:0] sb_rrb_way_d0,
     input [7:0] sb_rrb_ptr_d0,
     input sb_boundary_valid,
+    input [7:0] sb_drn_idx_d0,
+    input [7:0] sb_alloc_idx,
+    input sb_alloc_valid,
+    input [37:0] sb_alloc_line,
     input lq_rrb_valid,
     input [37:0] lq_rrb_line,
     input [7:0] lq_rrb_way,
@@ -25,8 +29,6 @@ module grf_rrb_formal (
     input dp_snp_line_valid_m1,
     input [37:0] dp_snp_line_m1,
     input dp_snp_unique_m1,
-    input dp_snp_line_valid_m2,
-    input [37:0] dp_snp_line_m2,
     input dp_park_valid_m1,
     input [7:0] dp_park_idx_m1,
     input [7:0] dp_park_snp_id_m1,
@@ -54,6 +56,8 @@ module grf_rrb_formal (
   localparam integer SSN_W = GRF_SSN_W;
   localparam integer SNP_W = GRF_SNP_ID_W;
   localparam integer COUNT_W = 4;
+  localparam integer SB_ENTRIES = GRF_SB_ENTRIES;
+  localparam integer SB_IDX_W = GRF_SB_IDX_W;
 
   // Cycles a parked request may stay once its pointer is satisfied, with
   // dp_rel_ready high at least every other cycle: one to release, then two
@@ -94,6 +98,33 @@ module grf_rrb_formal (
   wire rrb_ev_park;
   wire rrb_ev_full;
   wire rrb_clk_gated;
+  wire rrb_rel_drn_hit;
+
+  // SB stand-in: the lines of its entries, written by allocations
+  reg [LINE_W-1:0] sb_line[0:SB_ENTRIES-1];
+  reg [SB_ENTRIES-1:0] sb_known = {SB_ENTRIES{1'b0}};
+  reg [SB_ENTRIES-1:0] sb_recent = {SB_ENTRIES{1'b0}};
+  wire [SB_ENTRIES-1:0] sb_alloc_vec = sb_alloc_valid ?
+                                       ({{(SB_ENTRIES - 1) {1'b0}}, 1'b1} << sb_alloc_idx[SB_IDX_W-1:0]) :
+                                       {SB_ENTRIES{1'b0}};
+  wire [SB_ENTRIES-1:0] sb_rrb_same_d0;
+  wire [SB_ENTRIES-1:0] sb_lq_same;
+
+  genvar sb_entry;
+  generate
+    for (sb_entry = 0; sb_entry < SB_ENTRIES; sb_entry = sb_entry + 1) begin : g_sb
+      assign sb_rrb_same_d0[sb_entry] = sb_line[sb_entry] == sb_line[sb_drn_idx_d0[SB_IDX_W-1:0]];
+      assign sb_lq_same[sb_entry] = sb_line[sb_entry] == lq_rrb_line;
+
+      always @(posedge clk) begin
+        sb_recent[sb_entry] <= sb_alloc_vec[sb_entry];
+        if (sb_alloc_vec[sb_entry]) begin
+          sb_line[sb_entry]  <= sb_alloc_line;
+          sb_known[sb_entry] <= 1'b1;
+        end
+      end
+    end
+  endgenerate
 
   grf_rrb dut (
       .clk                   (clk),
@@ -107,6 +138,11 @@ module grf_rrb_formal (
       .sb_rrb_way_d0         (sb_rrb_way_d0[GRF_WAY_W-1:0]),
       .sb_rrb_ptr_d0         (sb_rrb_ptr_d0[SSN_W-1:0]),
       .rrb_sb_grant_d0       (rrb_sb_grant_d0),
+      .sb_drn_idx_d0         (sb_drn_idx_d0[SB_IDX_W-1:0]),
+      .sb_rrb_same_d0        (sb_rrb_same_d0),
+      .sb_lq_same            (sb_lq_same),
+      .sb_alloc_vec          (sb_alloc_vec),
+      .sb_alloc_line         (sb_alloc_line),
       .sb_boundary_valid     (sb_boundary_valid),
       .lq_rrb_valid          (lq_rrb_valid),
       .lq_rrb_held           (1'b0),
@@ -121,8 +157,6 @@ module grf_rrb_formal (
       .dp_snp_line_valid_m1  (dp_snp_line_valid_m1),
       .dp_snp_line_m1        (dp_snp_line_m1),
       .dp_snp_unique_m1      (dp_snp_unique_m1),
-      .dp_snp_line_valid_m2  (dp_snp_line_valid_m2),
-      .dp_snp_line_m2        (dp_snp_line_m2),
       .rrb_snp_park_m1       (rrb_snp_park_m1),
       .rrb_snp_idx_m1        (rrb_snp_idx_m1),
       .dp_park_valid_m1      (dp_park_valid_m1),
@@ -136,6 +170,7 @@ module grf_rrb_formal (
       .rrb_rel_snp_id        (rrb_rel_snp_id),
       .rrb_rel_unique        (rrb_rel_unique),
       .rrb_rel_age           (rrb_rel_age),
+      .rrb_rel_drn_hit       (rrb_rel_drn_hit),
       .dp_rel_ready          (dp_rel_ready),
       .dp_snp_res_valid_m3   (dp_snp_res_valid_m3),
       .dp_snp_res_rel_m3     (dp_snp_res_rel_m3),
@@ -236,6 +271,16 @@ module grf_rrb_formal (
 
     // A released answer that grf_coh stalls stays in m3 until it is taken
     if (answer_stalled) assume (answer_offered);
+
+    // The SB and the LQ hold back the line of a snoop in m1, and a drain is
+    // of an SB entry that holds its line
+    if (sb_rrb_valid_d0) assume (!(dp_snp_line_valid_m1 && dp_snp_line_m1 == sb_rrb_line_d0));
+    if (lq_rrb_valid) assume (!(dp_snp_line_valid_m1 && dp_snp_line_m1 == lq_rrb_line));
+    if (sb_rrb_valid_d0) begin
+      assume (sb_known[sb_drn_idx_d0[SB_IDX_W-1:0]]);
+      assume (!sb_recent[sb_drn_idx_d0[SB_IDX_W-1:0]]);
+      assume (sb_line[sb_drn_idx_d0[SB_IDX_W-1:0]] == sb_rrb_line_d0);
+    end
 
     // The SB marks a boundary only with the group full
     if (sb_boundary_valid) assume (rrb_group_full);

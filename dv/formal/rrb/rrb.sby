@@ -26,7 +26,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -I . -DGRF_RRB_ENTRIES_CFG=2 -DGRF_SETS_CFG=2 -DGRF_SET_W_CFG=1 -DGRF_WAYS_CFG=2 -DGRF_WAY_W_CFG=1 -DGRF_MSHR_ENTRIES_CFG=4 grf_clkgate.v grf_rrb_req.v grf_rrb_state.v grf_rrb_rel.v grf_rrb_pin.v grf_rrb.v grf_rrb_formal.sv --top grf_rrb_formal
+read_slang -I . -DGRF_RRB_ENTRIES_CFG=2 -DGRF_SB_ENTRIES_CFG=2 -DGRF_SETS_CFG=2 -DGRF_SET_W_CFG=1 -DGRF_WAYS_CFG=2 -DGRF_WAY_W_CFG=1 -DGRF_MSHR_ENTRIES_CFG=4 grf_clkgate.v grf_rrb_req.v grf_rrb_state.v grf_rrb_rel.v grf_rrb_pin.v grf_rrb.v grf_rrb_formal.sv --top grf_rrb_formal
 prep -flatten -top grf_rrb_formal
 memory_map
 opt -fast

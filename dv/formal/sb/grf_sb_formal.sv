@@ -139,6 +139,10 @@ module grf_sb_formal (
   wire [WAY_W-1:0] sb_rrb_way_d0;
   wire [SSN_W-1:0] sb_rrb_ptr_d0;
   wire sb_boundary_valid;
+  wire [ENTRIES-1:0] sb_rrb_same_d0;
+  wire [ENTRIES-1:0] sb_lq_same;
+  wire [ENTRIES-1:0] sb_alloc_vec;
+  wire [LINE_W-1:0] sb_alloc_line;
   wire dp_drn_done_valid_d2;
   wire [IDX_W-1:0] dp_drn_done_idx_d2;
   wire sb_prb_valid;
@@ -192,6 +196,11 @@ module grf_sb_formal (
       .sb_rrb_way_d0       (sb_rrb_way_d0),
       .sb_rrb_ptr_d0       (sb_rrb_ptr_d0),
       .rrb_sb_grant_d0     (rrb_sb_grant_d0),
+      .sb_rrb_same_d0      (sb_rrb_same_d0),
+      .lq_rrb_line         (lq_rrbq_line),
+      .sb_lq_same          (sb_lq_same),
+      .sb_alloc_vec        (sb_alloc_vec),
+      .sb_alloc_line       (sb_alloc_line),
       .sb_boundary_valid   (sb_boundary_valid),
       .rrb_group_full      (rrb_group_full),
       .rrb_rel_pending     (rrb_rel_pending),

@@ -223,6 +223,7 @@ module grf_snoop_formal (
   wire [ID_W-1:0] rrb_rel_snp_id;
   wire rrb_rel_unique;
   wire [3:0] rrb_rel_age;
+  wire rrb_rel_drn_hit;
   wire [GRF_WAYS-1:0] rrb_pin_mask;
   wire [GRF_WAYS*SSN_W-1:0] rrb_pin_ptr;
   wire [GRF_WAYS*IDX_W-1:0] rrb_pin_idx;
@@ -250,9 +251,28 @@ module grf_snoop_formal (
   wire snoop_holds_line = (hold_valid && hold_line == drain_line) ||
       (dp_snp_line_valid_m1 && dp_snp_line_m1 == drain_line) ||
       (dp_snp_line_valid_m2 && dp_snp_line_m2 == drain_line) ||
-      (rrb_rel_valid && rrb_rel_line == drain_line);
+      rrb_rel_drn_hit;
   wire drain_offer = drain_valid && !snoop_holds_line;
   wire sb_rrb_valid_d0 = drain_offer && drain_ooo;
+
+  // SB stand-in for the RRB's line-match rows: SB entry 0 holds line 0 and
+  // entry 1 line 1, and one of them is allocated again every cycle.
+  localparam integer SB_ENTRIES = GRF_SB_ENTRIES;
+  localparam integer SB_IDX_W = GRF_SB_IDX_W;
+
+  reg sb_turn = 1'b0;
+  reg [SB_ENTRIES-1:0] sb_alloc_last = {SB_ENTRIES{1'b0}};
+  reg [SB_ENTRIES-1:0] sb_written = {SB_ENTRIES{1'b0}};
+  wire [SB_ENTRIES-1:0] sb_alloc_vec = {{(SB_ENTRIES - 1) {1'b0}}, 1'b1} << sb_turn;
+  wire [LINE_W-1:0] sb_alloc_line = {{(LINE_W - 1) {1'b0}}, sb_turn};
+  wire [SB_ENTRIES-1:0] sb_rrb_same_d0 = {{(SB_ENTRIES - 1) {1'b0}}, 1'b1} << drain_line[0];
+  wire [SB_ENTRIES-1:0] sb_lq_same = {{(SB_ENTRIES - 1) {1'b0}}, 1'b1} << lq_rrb_line[0];
+
+  always @(posedge clk) begin
+    sb_turn       <= !sb_turn;
+    sb_alloc_last <= rst_n ? sb_alloc_vec : {SB_ENTRIES{1'b0}};
+    sb_written    <= sb_written | sb_alloc_last;
+  end
   wire drain_take = drain_offer && (!drain_ooo || rrb_sb_grant_d0);
 
   always @(posedge clk or negedge rst_n) begin
@@ -562,6 +582,11 @@ module grf_snoop_formal (
       .sb_rrb_way_d0         ({GRF_WAY_W{1'b0}}),
       .sb_rrb_ptr_d0         (drain_ptr[SSN_W-1:0]),
       .rrb_sb_grant_d0       (rrb_sb_grant_d0),
+      .sb_drn_idx_d0         ({{(SB_IDX_W - 1) {1'b0}}, drain_line[0]}),
+      .sb_rrb_same_d0        (sb_rrb_same_d0),
+      .sb_lq_same            (sb_lq_same),
+      .sb_alloc_vec          (sb_alloc_vec),
+      .sb_alloc_line         (sb_alloc_line),
       .sb_boundary_valid     (sb_boundary_valid),
       .lq_rrb_valid          (lq_rrb_valid),
       .lq_rrb_held           (1'b0),
@@ -576,8 +601,6 @@ module grf_snoop_formal (
       .dp_snp_line_valid_m1  (dp_snp_line_valid_m1),
       .dp_snp_line_m1        (dp_snp_line_m1),
       .dp_snp_unique_m1      (dp_snp_unique_m1),
-      .dp_snp_line_valid_m2  (dp_snp_line_valid_m2),
-      .dp_snp_line_m2        (dp_snp_line_m2),
       .rrb_snp_park_m1       (rrb_snp_park_m1),
       .rrb_snp_idx_m1        (rrb_snp_idx_m1),
       .dp_park_valid_m1      (dp_park_valid_m1),
@@ -591,6 +614,7 @@ module grf_snoop_formal (
       .rrb_rel_snp_id        (rrb_rel_snp_id),
       .rrb_rel_unique        (rrb_rel_unique),
       .rrb_rel_age           (rrb_rel_age),
+      .rrb_rel_drn_hit       (rrb_rel_drn_hit),
       .dp_rel_ready          (dp_rel_ready),
       .dp_snp_res_valid_m3   (dp_snp_res_valid_m3),
       .dp_snp_res_rel_m3     (dp_snp_res_rel_m3),
@@ -712,6 +736,9 @@ module grf_snoop_formal (
 
     // A write-back buffer hit is queued only if it hits
     if (mshr_wbq_queued) assume (mshr_wbq_hit);
+
+    // No drain before both match rows are written
+    if (drain_valid) assume (&sb_written);
 
     // A load makes no entry for a line under a snoop in m1 or m2
     if (lq_rrb_valid) begin

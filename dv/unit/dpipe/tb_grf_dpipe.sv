@@ -103,6 +103,7 @@ module tb_grf_dpipe;
   logic dp_park_unique_m1;
   logic rrb_rel_valid;
   logic [GRF_LINE_ADDR_W-1:0] rrb_rel_line;
+  logic rrb_rel_drn_hit;
   logic [GRF_SNP_ID_W-1:0] rrb_rel_snp_id;
   logic rrb_rel_unique;
   logic [3:0] rrb_rel_age;
@@ -301,6 +302,7 @@ module tb_grf_dpipe;
       .dp_park_unique_m1(dp_park_unique_m1),
       .rrb_rel_valid(rrb_rel_valid),
       .rrb_rel_line(rrb_rel_line),
+      .rrb_rel_drn_hit(rrb_rel_drn_hit),
       .rrb_rel_snp_id(rrb_rel_snp_id),
       .rrb_rel_unique(rrb_rel_unique),
       .rrb_rel_age(rrb_rel_age),
@@ -765,6 +767,9 @@ module tb_grf_dpipe;
   assign sb_drn_chain_d0 = sb_drn_valid_d0 && dr_offer_q.chain;
   assign sb_drn_idx_d0 = GRF_SB_IDX_W'(dr_offer_q.id);
   assign sb_drn_line_d0 = dr_offer_q.line;
+
+  // The RRB's rule P-6 match for the offered drain
+  assign rrb_rel_drn_hit = rrb_rel_valid && rrb_rel_line == sb_drn_line_d0;
   assign sb_drn_way_d0 = GRF_WAY_W'(dr_offer_q.way);
   assign sb_drn_data_d0 = dr_offer_q.data;
   assign sb_drn_mask_d0 = dr_offer_q.mask;

@@ -1,3 +1,4 @@
++define+GRF_SB_ENTRIES_CFG=32
 +incdir+rtl/include
 +incdir+dv/unit/rrb
 rtl/common/grf_clkgate.v

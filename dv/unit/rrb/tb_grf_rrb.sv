@@ -26,6 +26,9 @@ module tb_grf_rrb;
   localparam int SET_POOL = 3;
   localparam int SSN_SPAN = 48;
   localparam int WATCHDOG_CYCLES = 3000;
+  localparam int SB_SLOTS = GRF_SB_ENTRIES;
+  localparam int SB_IDX_W = GRF_SB_IDX_W;
+  localparam int POOL_LINES = SET_POOL * WAYS;
 
   `include "tb_grf_rrb_model.svh"
 
@@ -44,6 +47,11 @@ module tb_grf_rrb;
   logic [     WAY_W-1:0] sb_rrb_way_d0;
   logic [     SSN_W-1:0] sb_rrb_ptr_d0;
   logic                  rrb_sb_grant_d0;
+  logic [  SB_IDX_W-1:0] sb_drn_idx_d0;
+  logic [  SB_SLOTS-1:0] sb_rrb_same_d0;
+  logic [  SB_SLOTS-1:0] sb_lq_same;
+  logic [  SB_SLOTS-1:0] sb_alloc_vec;
+  logic [    LINE_W-1:0] sb_alloc_line;
   logic                  sb_boundary_valid;
   logic                  sb_bound_valid;
   logic [     SSN_W-1:0] sb_bound_ssn;
@@ -75,6 +83,7 @@ module tb_grf_rrb;
   logic [     SNP_W-1:0] rrb_rel_snp_id;
   logic                  rrb_rel_unique;
   logic [           3:0] rrb_rel_age;
+  logic                  rrb_rel_drn_hit;
   logic                  dp_rel_ready;
   logic                  dp_snp_res_valid_m3;
   logic                  dp_snp_res_rel_m3;
@@ -169,6 +178,16 @@ module tb_grf_rrb;
   bit [MSHR_W-1:0] released_last_mshr;
   bit released_last_valid;
 
+  // SB stand-in for the RRB's line-match rows. Every pool line has its own
+  // slot, loaded while the pool is new, and the spare slots take random
+  // pool lines again and again. A slot is not drained in the cycle after
+  // its allocation, as in the SB.
+  bit [LINE_W-1:0] sb_image[SB_SLOTS];
+  bit [SB_SLOTS-1:0] sb_image_valid;
+  int preload_next;
+  int sb_alloc_slot;
+  int sb_recent_slot;
+
   // Knobs of the random traffic, in percent
   int p_sb;
   int p_lq;
@@ -248,6 +267,9 @@ module tb_grf_rrb;
       check_bit("rrb_rel_unique", rrb_rel_unique, expect_out.rel_unique);
       check_vec("rrb_rel_age", rrb_rel_age, expect_out.rel_age);
     end
+    if (sb_image_valid[sb_drn_idx_d0]) begin
+      check_bit("rrb_rel_drn_hit", rrb_rel_drn_hit, released_on(sb_image[sb_drn_idx_d0]));
+    end
     check_vec("rrb_pin_mask", rrb_pin_mask, expect_out.pin_mask);
     check_vec("rrb_pin_slot_busy", rrb_pin_slot_busy, expect_out.pin_busy);
     for (int way = 0; way < WAYS; way++) begin
@@ -279,26 +301,37 @@ module tb_grf_rrb;
   // The caller fills 'in' with the requests of the cycle. The stubs add the
   // store sequence, the pipe stages, the coherence park and the withdrawal.
   task automatic drive();
-    in.oldest              = sb_ssn_any_value() ? ssn_oldest : SSN_W'($urandom);
-    in.any                 = sb_ssn_any_value();
-    in.m1_valid            = stage_m1.valid;
-    in.m1_line             = stage_m1.line;
-    in.m1_unique           = stage_m1.uniq;
-    in.m2_valid            = stage_m2.valid;
-    in.m2_line             = stage_m2.line;
-    in.res_valid           = stage_m3.valid;
-    in.res_rel             = stage_m3.valid && stage_m3.released;
-    in.rp_valid            = park_next_valid;
-    in.rp_idx              = park_next_idx;
-    in.rp_mshr             = park_next_mshr;
-    in.rp_ptr              = park_next_ptr;
-    in.wd_valid            = withdraw_next_valid;
-    in.wd_idx              = withdraw_next_idx;
+    in.oldest         = sb_ssn_any_value() ? ssn_oldest : SSN_W'($urandom);
+    in.any            = sb_ssn_any_value();
+    in.m1_valid       = stage_m1.valid;
+    in.m1_line        = stage_m1.line;
+    in.m1_unique      = stage_m1.uniq;
+    in.m2_valid       = stage_m2.valid;
+    in.m2_line        = stage_m2.line;
+    in.res_valid      = stage_m3.valid;
+    in.res_rel        = stage_m3.valid && stage_m3.released;
+    in.rp_valid       = park_next_valid;
+    in.rp_idx         = park_next_idx;
+    in.rp_mshr        = park_next_mshr;
+    in.rp_ptr         = park_next_ptr;
+    in.wd_valid       = withdraw_next_valid;
+    in.wd_idx         = withdraw_next_idx;
 
-    regs_mode_active       = in.mode_active;
-    regs_mode_pending      = in.mode_pending;
-    regs_en_rrb            = in.en_rrb;
-    regs_en_clkgate        = in.en_clkgate;
+    regs_mode_active  = in.mode_active;
+    regs_mode_pending = in.mode_pending;
+    regs_en_rrb       = in.en_rrb;
+    regs_en_clkgate   = in.en_clkgate;
+    // The SB and the LQ never offer the line of a snoop in m1 or m2
+    if (in.sb_valid && line_in_pipe(in.sb_line)) begin
+      in.sb_valid = 0;
+      model.note("SB held back: snoop on the line");
+    end
+    if (in.lq_valid && line_in_pipe(in.lq_line)) begin
+      in.lq_valid = 0;
+      model.note("LQ held back: snoop on the line");
+    end
+    drive_sb_rows();
+
     sb_rrb_valid_d0        = in.sb_valid;
     sb_rrb_line_d0         = in.sb_line;
     sb_rrb_way_d0          = in.sb_way;
@@ -336,6 +369,67 @@ module tb_grf_rrb;
     dp_park_idx_m1         = '0;
     dp_park_snp_id_m1      = '0;
     dp_park_unique_m1      = 1'b0;
+  endtask
+
+  // A released snoop of the line is still to be handed out (rule P-6)
+  function automatic bit released_on(bit [LINE_W-1:0] line);
+    foreach (model.entry[index]) begin
+      if (model.entry[index].valid && model.entry[index].rel && model.entry[index].home &&
+          model.entry[index].line == line) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic bit line_in_pipe(bit [LINE_W-1:0] line);
+    return (in.m1_valid && in.m1_line == line) || (in.m2_valid && in.m2_line == line);
+  endfunction
+
+  function automatic bit [SB_SLOTS-1:0] slots_of(bit [LINE_W-1:0] line);
+    bit [SB_SLOTS-1:0] found = '0;
+    for (int slot = 0; slot < SB_SLOTS; slot++) begin
+      found[slot] = sb_image_valid[slot] && sb_image[slot] == line;
+    end
+    return found;
+  endfunction
+
+  // Allocation of the cycle, the drained slot and the same-line vectors
+  task automatic drive_sb_rows();
+    bit [SB_SLOTS-1:0] holders;
+    int choices[$];
+
+    sb_alloc_slot = -1;
+    if (preload_next < POOL_LINES) begin
+      sb_alloc_slot = preload_next;
+      sb_alloc_line = pool_line(preload_next / WAYS, preload_next % WAYS);
+      preload_next++;
+    end else if (chance(20)) begin
+      sb_alloc_slot = $urandom_range(SB_SLOTS - 1, POOL_LINES);
+      sb_alloc_line = pool_line($urandom_range(SET_POOL - 1), $urandom_range(WAYS - 1));
+    end else begin
+      sb_alloc_line = {$urandom, $urandom};
+    end
+    sb_alloc_vec = (sb_alloc_slot < 0) ? '0 : SB_SLOTS'(1) << sb_alloc_slot;
+
+    // The RRB writes a row a cycle after the allocation, and the SB never
+    // drains an entry in the cycle after its allocation
+    holders = slots_of(in.sb_line);
+    if (sb_recent_slot >= 0) holders[sb_recent_slot] = 1'b0;
+    if (in.sb_valid && holders == '0) fail($sformatf("SB line %h has no slot", in.sb_line));
+    for (int slot = 0; slot < SB_SLOTS; slot++) if (holders[slot]) choices.push_back(slot);
+    sb_drn_idx_d0 = (choices.size() == 0) ? SB_IDX_W'($urandom) :
+        SB_IDX_W'(choices[$urandom_range(choices.size()-1)]);
+    sb_rrb_same_d0 = slots_of(in.sb_line);
+    sb_lq_same = slots_of(in.lq_line);
+  endtask
+
+  task automatic update_sb_image();
+    sb_recent_slot = sb_alloc_slot;
+    if (sb_alloc_slot >= 0) begin
+      sb_image[sb_alloc_slot]       = sb_alloc_line;
+      sb_image_valid[sb_alloc_slot] = 1'b1;
+    end
   endtask
 
   function automatic bit sb_ssn_any_value();
@@ -396,6 +490,7 @@ module tb_grf_rrb;
     end
 
     @(posedge clk);
+    update_sb_image();
     if (rst_n) model.step(in);
     else model.reset();
 
@@ -592,10 +687,17 @@ module tb_grf_rrb;
     repeat (2) @(cycle_done);
     model.reset();
     rst_n = 1'b1;
+
+    // The match rows are written again after reset
+    preload_next = 0;
+    while (preload_next < POOL_LINES) @(cycle_done);
+    @(cycle_done);
     last_progress = cycle;
   endtask
 
+  // Every pool line gets its own SB slot before it is requested
   task automatic new_pool();
+    preload_next = 0;
     for (int set_index = 0; set_index < SET_POOL; set_index++) begin
       pool_set[set_index] = SET_W'(set_index * 21 + $urandom_range(20));
       for (int way = 0; way < WAYS; way++) begin
@@ -633,7 +735,7 @@ module tb_grf_rrb;
       "same-line pair granted",
       "SB refused: mode",
       "LQ refused: group full",
-      "LQ refused: snoop on the line",
+      "LQ held back: snoop on the line",
       "LQ refused: flush",
       "SB refused: victim query",
       "LQ refused: victim query",
@@ -713,6 +815,7 @@ module tb_grf_rrb;
     ssn_next = 8'd10;
     ssn_oldest = 8'd10;
     write_cycle = 0;
+    sb_recent_slot = -1;
     test_name = "reset";
     knobs_off();
     new_pool();

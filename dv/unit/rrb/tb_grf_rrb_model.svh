@@ -234,8 +234,7 @@ class rrb_model;
     req.why = "";
     if (!req.valid) return;
     victim = in.vicq_valid && req.line[SET_W-1:0] == in.q_set;
-    busy = (in.m1_valid && in.m1_line == req.line) || (in.m2_valid && in.m2_line == req.line) ||
-        (!req.store && in.flush) || victim;
+    busy = (!req.store && in.flush) || victim;
     bound_ok = !bound_valid || ssn_before(bound_ptr, req.oldest_ptr);
     req.hit = find_line(req.line);
     req.why = "refused: mode";
@@ -244,8 +243,7 @@ class rrb_model;
     if (group_count >= GROUP) return;
     req.why = "refused: older than the boundary";
     if (!bound_ok) return;
-    req.why = victim ? "refused: victim query" :
-        (!req.store && in.flush) ? "refused: flush" : "refused: snoop on the line";
+    req.why = victim ? "refused: victim query" : "refused: flush";
     if (busy) return;
     if (req.hit >= 0) begin
       model_entry_t hit = entry[req.hit];

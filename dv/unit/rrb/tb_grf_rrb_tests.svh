@@ -706,7 +706,11 @@ task automatic run_random();
       p_quiet    = 0;
     end
     test_name = $sformatf("random phase %0d", phase);
-    if (phase % 4 == 0) new_pool();
+    if (phase % 4 == 0) begin
+      new_pool();
+      while (preload_next < POOL_LINES) @(cycle_done);
+      @(cycle_done);
+    end
     for (int count = 0; count < 1500; count++) begin
       if (count % 500 == 499 && chance(50)) begin
         do_reset();

@@ -106,6 +106,10 @@ module tb_grf_sb;
   logic [WAY_W-1:0] sb_rrb_way_d0;
   logic [SSN_W-1:0] sb_rrb_ptr_d0;
   logic rrb_sb_grant_d0;
+  logic [ENTRIES-1:0] sb_rrb_same_d0;
+  logic [ENTRIES-1:0] sb_lq_same;
+  logic [ENTRIES-1:0] sb_alloc_vec;
+  logic [LINE_W-1:0] sb_alloc_line;
   logic sb_boundary_valid;
   logic sb_bound_valid;
   logic [SSN_W-1:0] sb_bound_ssn;
@@ -194,6 +198,11 @@ module tb_grf_sb;
       .sb_rrb_way_d0       (sb_rrb_way_d0),
       .sb_rrb_ptr_d0       (sb_rrb_ptr_d0),
       .rrb_sb_grant_d0     (rrb_sb_grant_d0),
+      .sb_rrb_same_d0      (sb_rrb_same_d0),
+      .lq_rrb_line         (lq_rrbq_line),
+      .sb_lq_same          (sb_lq_same),
+      .sb_alloc_vec        (sb_alloc_vec),
+      .sb_alloc_line       (sb_alloc_line),
       .sb_boundary_valid   (sb_boundary_valid),
       .sb_bound_valid      (sb_bound_valid),
       .sb_bound_ssn        (sb_bound_ssn),
