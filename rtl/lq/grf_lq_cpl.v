@@ -331,15 +331,16 @@ module grf_lq_cpl (
   reg [SSN_W-1:0] cand_ptr_q;
   reg [ROB_W-1:0] cand_rob_q;
   reg query_wait_q;
-  reg [IDX_W-1:0] query_idx_q;
-  reg [IDX_W-1:0] query_wait_idx_q;
+  reg [ENTRIES-1:0] cand_onehot_q;
+  reg [ENTRIES-1:0] query_onehot_q;
+  reg [ENTRIES-1:0] wait_onehot_q;
   reg [ENTRIES-1:0] addr_ok_q;
 
   wire rrb_mode = (regs_mode_active == GRF_MODE_TSO_RRB) && regs_en_rrb && !regs_mode_pending;
-  wire [ENTRIES-1:0] cand_onehot = decode(cand_idx_q) & {ENTRIES{cand_valid_q}};
-  wire [ENTRIES-1:0] query_onehot = decode(query_idx_q) & {ENTRIES{lq_rrbq_valid}};
-  wire [ENTRIES-1:0] wait_onehot = decode(query_wait_idx_q) & {ENTRIES{query_wait_q}};
-  wire [ENTRIES-1:0] busy = cand_onehot | query_onehot | wait_onehot;
+
+  // The entries held by the candidate and the query stages are kept one-hot
+  // beside their indices, so that the next pick starts from flops.
+  wire [ENTRIES-1:0] busy = cand_onehot_q | query_onehot_q | wait_onehot_q;
   wire [ENTRIES-1:0] rrb_pool = entry_rrb_elig & ~sqb_mask & ~busy;
   wire [ENTRIES-1:0] rrb_older;
 
@@ -411,19 +412,20 @@ module grf_lq_cpl (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cand_valid_q     <= 1'b0;
-      cand_idx_q       <= {IDX_W{1'b0}};
-      cand_line_q      <= {LINE_W{1'b0}};
-      cand_way_q       <= {WAY_W{1'b0}};
-      cand_ptr_q       <= {SSN_W{1'b0}};
-      cand_rob_q       <= {ROB_W{1'b0}};
-      lq_rrbq_valid    <= 1'b0;
-      query_idx_q      <= {IDX_W{1'b0}};
-      lq_rrbq_line     <= {LINE_W{1'b0}};
-      lq_rrbq_ptr      <= {SSN_W{1'b0}};
-      query_wait_q     <= 1'b0;
-      query_wait_idx_q <= {IDX_W{1'b0}};
-      addr_ok_q        <= {ENTRIES{1'b0}};
+      cand_valid_q   <= 1'b0;
+      cand_idx_q     <= {IDX_W{1'b0}};
+      cand_line_q    <= {LINE_W{1'b0}};
+      cand_way_q     <= {WAY_W{1'b0}};
+      cand_ptr_q     <= {SSN_W{1'b0}};
+      cand_rob_q     <= {ROB_W{1'b0}};
+      lq_rrbq_valid  <= 1'b0;
+      lq_rrbq_line   <= {LINE_W{1'b0}};
+      lq_rrbq_ptr    <= {SSN_W{1'b0}};
+      query_wait_q   <= 1'b0;
+      cand_onehot_q  <= {ENTRIES{1'b0}};
+      query_onehot_q <= {ENTRIES{1'b0}};
+      wait_onehot_q  <= {ENTRIES{1'b0}};
+      addr_ok_q      <= {ENTRIES{1'b0}};
     end else begin
       cand_valid_q <= cand_next;
       if (cand_next) begin
@@ -436,14 +438,15 @@ module grf_lq_cpl (
 
       lq_rrbq_valid <= query_next;
       if (query_next) begin
-        query_idx_q  <= rrb_idx;
         lq_rrbq_line <= rrb_line;
         lq_rrbq_ptr  <= rrb_ptr;
       end
       query_wait_q <= lq_rrbq_valid && !core_flush_valid;
-      query_wait_idx_q <= query_idx_q;
+      cand_onehot_q <= cand_next ? rrb_first : {ENTRIES{1'b0}};
+      query_onehot_q <= query_next ? rrb_first : {ENTRIES{1'b0}};
+      wait_onehot_q <= (lq_rrbq_valid && !core_flush_valid) ? query_onehot_q : {ENTRIES{1'b0}};
 
-      addr_ok_q <= (addr_ok_q & ~entry_alloc) | (wait_onehot & {ENTRIES{query_answer}});
+      addr_ok_q <= (addr_ok_q & ~entry_alloc) | (wait_onehot_q & {ENTRIES{query_answer}});
     end
   end
 
@@ -457,7 +460,7 @@ module grf_lq_cpl (
   // Each mode's completion rule has its own pick, and the mode chooses
   // between them after the scans instead of fanning out ahead of them.
   wire mode_tso = (regs_mode_active != GRF_MODE_RVWMO);
-  wire [ENTRIES-1:0] cpl_open = ~addr_wait & ~sqb_mask & ~cand_onehot;
+  wire [ENTRIES-1:0] cpl_open = ~addr_wait & ~sqb_mask & ~cand_onehot_q;
   wire [ENTRIES-1:0] tso_first;
   wire [ENTRIES-1:0] tso_second;
   wire [ENTRIES-1:0] wmo_first;
@@ -486,7 +489,7 @@ module grf_lq_cpl (
   wire [ENTRIES-1:0] cpl_first = cpl_pick_first & {ENTRIES{first_open}};
   wire [ENTRIES-1:0] cpl_second = cpl_pick_second & ~squash_pool &
                                   {ENTRIES{first_open && !lq_rrb_valid}};
-  wire [ENTRIES-1:0] rrb_onehot = rrb_done ? decode(cand_idx_q) : {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] rrb_onehot = rrb_done ? cand_onehot_q : {ENTRIES{1'b0}};
 
   wire first_valid = |cpl_first;
   wire second_valid = |cpl_second;
