@@ -219,65 +219,97 @@ module grf_rrb_req (
   wire same_set = sb_rrb_line_d0[SET_W-1:0] == lq_rrb_line[SET_W-1:0];
 
   // --------------------------------------------------------------------------
-  // Request A, alone and joined by the load
+  // Outcomes with and without the load
   // --------------------------------------------------------------------------
 
-  wire a_hit = |hit_a;
-  wire a_hit_ok = !(|(hit_a & blocked));
-  wire a_hit_open = |(hit_a & entry_open);
-  wire a_fwd_alone = |(hit_a & fwd_sb);
-  wire a_fwd_joint = |(hit_a & (fwd_sb | fwd_lq));
-  wire a_join_alone = !a_hit || (a_fwd_alone && !a_hit_open);
-  wire a_join_joint = !a_hit || (a_fwd_joint && !a_hit_open);
-  wire a_fits = open_ok && !busy_a && (a_hit ? a_hit_ok : (free_one && (a_pins < PIN_LIMIT)));
-  wire a_ok_alone = a_fits && bound_sb;
-  wire a_ok_joint = a_fits && bound_sb && bound_lq;
-  wire joint = lq_live && lines_equal;
-  wire grant_a = sb_rrb_valid_d0 && (joint ? a_ok_joint : a_ok_alone);
-  wire a_fwd = joint ? a_fwd_joint : a_fwd_alone;
-  wire alloc_a = grant_a && !a_hit;
-  wire a_joins = grant_a && (joint ? a_join_joint : a_join_alone);
+  // The load's valid is the latest input, so the grants and entry updates
+  // are worked out for both of its values and chosen at the end. Case 1 is
+  // the outcome with the load live.
+  localparam integer CASES = 2;
 
-  // --------------------------------------------------------------------------
-  // Request B, after the effects of A
-  // --------------------------------------------------------------------------
+  wire [CASES-1:0] case_grant_a;
+  wire [CASES-1:0] case_lq_grant;
+  wire [CASES*ENTRIES-1:0] case_alloc_a_vec;
+  wire [CASES*ENTRIES-1:0] case_alloc_b_vec;
+  wire [CASES*ENTRIES-1:0] case_fwd_a_vec;
+  wire [CASES*ENTRIES-1:0] case_fwd_b_vec;
+  wire [CASES*ENTRIES-1:0] case_join_vec;
+  wire [CASES*2-1:0] case_join_flags;
+  wire [CASES*2-1:0] case_grant_ptr_valid;
 
-  // Both outcomes of A are worked out beforehand and chosen at the end
-  wire b_hit = |hit_b;
-  wire b_hit_ok = !(|(hit_b & blocked));
-  wire b_fwd = |(hit_b & fwd_lq);
-  wire b_join = !b_hit || (b_fwd && !(|(hit_b & entry_open)));
-  wire b_pin_alone = b_pins < PIN_LIMIT;
-  wire b_pin_after_a = b_pins < PIN_LIMIT - 1'b1;
-  wire b_room_alone = group_count < GROUP_SIZE;
-  wire b_room_after_a = group_count < GROUP_SIZE - 1'b1;
-  wire b_pin_ok = (alloc_a && same_set) ? b_pin_after_a : b_pin_alone;
-  wire b_room = !b_join || (a_joins ? b_room_after_a : b_room_alone);
-  wire b_free = alloc_a ? free_two : free_one;
-  wire b_fits = b_hit ? b_hit_ok : (b_free && b_pin_ok);
-  wire grant_b = lq_live && !same_line && open_ok && bound_lq && !busy_b && b_fits && b_room;
-  wire alloc_b = grant_b && !b_hit;
+  genvar load;
+  generate
+    for (load = 0; load < CASES; load = load + 1) begin : g_load
+      wire live = load == 1;
 
-  assign rrb_sb_grant_d0 = grant_a;
-  assign rrb_lq_grant = same_line ? grant_a : grant_b;
+      // Request A, alone and joined by the load
+      wire a_hit = |hit_a;
+      wire a_hit_ok = !(|(hit_a & blocked));
+      wire a_hit_open = |(hit_a & entry_open);
+      wire a_fwd_alone = |(hit_a & fwd_sb);
+      wire a_fwd_joint = |(hit_a & (fwd_sb | fwd_lq));
+      wire a_join_alone = !a_hit || (a_fwd_alone && !a_hit_open);
+      wire a_join_joint = !a_hit || (a_fwd_joint && !a_hit_open);
+      wire a_fits = open_ok && !busy_a && (a_hit ? a_hit_ok : (free_one && (a_pins < PIN_LIMIT)));
+      wire a_ok_alone = a_fits && bound_sb;
+      wire a_ok_joint = a_fits && bound_sb && bound_lq;
+      wire joint = live && lines_equal;
+      wire same = sb_rrb_valid_d0 && joint;
+      wire grant_a = sb_rrb_valid_d0 && (joint ? a_ok_joint : a_ok_alone);
+      wire a_fwd = joint ? a_fwd_joint : a_fwd_alone;
+      wire alloc_a = grant_a && !a_hit;
+      wire a_joins = grant_a && (joint ? a_join_joint : a_join_alone);
 
-  // --------------------------------------------------------------------------
-  // Entry updates
-  // --------------------------------------------------------------------------
+      // Request B, after the effects of A
+      wire b_hit = |hit_b;
+      wire b_hit_ok = !(|(hit_b & blocked));
+      wire b_fwd = |(hit_b & fwd_lq);
+      wire b_join = !b_hit || (b_fwd && !(|(hit_b & entry_open)));
+      wire b_pin_alone = b_pins < PIN_LIMIT;
+      wire b_pin_after_a = b_pins < PIN_LIMIT - 1'b1;
+      wire b_room_alone = group_count < GROUP_SIZE;
+      wire b_room_after_a = group_count < GROUP_SIZE - 1'b1;
+      wire b_pin_ok = (alloc_a && same_set) ? b_pin_after_a : b_pin_alone;
+      wire b_room = !b_join || (a_joins ? b_room_after_a : b_room_alone);
+      wire b_free = alloc_a ? free_two : free_one;
+      wire b_fits = b_hit ? b_hit_ok : (b_free && b_pin_ok);
+      wire grant_b = live && !same && open_ok && bound_lq && !busy_b && b_fits && b_room;
+      wire alloc_b = grant_b && !b_hit;
 
-  wire [ENTRIES-1:0] slot_b = alloc_a ? free_second : free_first;
+      // Entry updates
+      wire [ENTRIES-1:0] slot_b = alloc_a ? free_second : free_first;
 
-  assign alloc_a_vec = alloc_a ? free_first : {ENTRIES{1'b0}};
-  assign alloc_b_vec = alloc_b ? slot_b : {ENTRIES{1'b0}};
-  assign fwd_a_vec = grant_a ? (hit_a & (joint ? (fwd_sb | fwd_lq) : fwd_sb)) : {ENTRIES{1'b0}};
-  assign fwd_b_vec = grant_b ? (hit_b & fwd_lq) : {ENTRIES{1'b0}};
-  assign store_vec = grant_a ? hit_a : {ENTRIES{1'b0}};
-  assign join_vec = (a_joins ? (a_hit ? hit_a : free_first) : {ENTRIES{1'b0}}) |
-                    (grant_b && b_join ? (b_hit ? hit_b : slot_b) : {ENTRIES{1'b0}});
-  assign join_flags = {grant_b && b_join, a_joins};
+      assign case_grant_a[load] = grant_a;
+      assign case_lq_grant[load] = same ? grant_a : grant_b;
+      assign case_alloc_a_vec[load*ENTRIES+:ENTRIES] = alloc_a ? free_first : {ENTRIES{1'b0}};
+      assign case_alloc_b_vec[load*ENTRIES+:ENTRIES] = alloc_b ? slot_b : {ENTRIES{1'b0}};
+      assign case_fwd_a_vec[load*ENTRIES+:ENTRIES] =
+          grant_a ? (hit_a & (joint ? (fwd_sb | fwd_lq) : fwd_sb)) : {ENTRIES{1'b0}};
+      assign case_fwd_b_vec[load*ENTRIES+:ENTRIES] = grant_b ? (hit_b & fwd_lq) : {ENTRIES{1'b0}};
+      assign case_join_vec[load*ENTRIES+:ENTRIES] =
+          (a_joins ? (a_hit ? hit_a : free_first) : {ENTRIES{1'b0}}) |
+          (grant_b && b_join ? (b_hit ? hit_b : slot_b) : {ENTRIES{1'b0}});
+      assign case_join_flags[load*2+:2] = {grant_b && b_join, a_joins};
 
-  // Pointers that may have become the youngest
-  assign grant_ptr_valid = {grant_b && (alloc_b || b_fwd), grant_a && (alloc_a || a_fwd)};
+      // Pointers that may have become the youngest
+      assign case_grant_ptr_valid[load*2+:2] = {
+        grant_b && (alloc_b || b_fwd), grant_a && (alloc_a || a_fwd)
+      };
+    end
+  endgenerate
+
+  wire pick = lq_live;
+
+  assign rrb_sb_grant_d0 = case_grant_a[pick];
+  assign rrb_lq_grant = case_lq_grant[pick];
+  assign alloc_a_vec = case_alloc_a_vec[pick*ENTRIES+:ENTRIES];
+  assign alloc_b_vec = case_alloc_b_vec[pick*ENTRIES+:ENTRIES];
+  assign fwd_a_vec = case_fwd_a_vec[pick*ENTRIES+:ENTRIES];
+  assign fwd_b_vec = case_fwd_b_vec[pick*ENTRIES+:ENTRIES];
+  assign store_vec = case_grant_a[pick] ? hit_a : {ENTRIES{1'b0}};
+  assign join_vec = case_join_vec[pick*ENTRIES+:ENTRIES];
+  assign join_flags = case_join_flags[pick*2+:2];
+  assign grant_ptr_valid = case_grant_ptr_valid[pick*2+:2];
   assign grant_ptr = {req_b_ptr, req_a_ptr};
 
 endmodule
