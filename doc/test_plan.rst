@@ -771,7 +771,7 @@ as the store pipe does, by holding a drain in d0 on the RRB's
 ``rrb_rel_drn_hit``, which is set while a released snoop of the drain's line
 is still to be handed out. The RRB reads it from its line-match matrix, whose
 rows the harness writes for two SB entries that hold the two lines. With the
-rule taken out of a copy of the harness the task fails at step 13. A released
+rule taken out of a copy of the harness the task fails at step 14. A released
 snoop is offered to m0 while a retried snoop holds the pipe, and an in-order
 drain to its line enters d0 in that cycle and in the next, when the snoop is
 granted. The snoop meets the second drain in m1 and goes round the pipe again,

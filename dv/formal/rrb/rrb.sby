@@ -1,5 +1,5 @@
 # ============================================================================
-# rrb.sby : proofs of the RRB at two entries, two sets of two ways
+# rrb.sby : proofs of the RRB at two entries, two sets of two ways, four SB entries
 # ============================================================================
 # bmc: every property up to 20 cycles from reset
 # prove: the same properties unbounded, by property-directed reachability
@@ -26,7 +26,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -I . -DGRF_RRB_ENTRIES_CFG=2 -DGRF_SB_ENTRIES_CFG=2 -DGRF_SETS_CFG=2 -DGRF_SET_W_CFG=1 -DGRF_WAYS_CFG=2 -DGRF_WAY_W_CFG=1 -DGRF_MSHR_ENTRIES_CFG=4 grf_clkgate.v grf_rrb_req.v grf_rrb_state.v grf_rrb_rel.v grf_rrb_pin.v grf_rrb.v grf_rrb_formal.sv --top grf_rrb_formal
+read_slang -I . -DGRF_RRB_ENTRIES_CFG=2 -DGRF_SB_ENTRIES_CFG=4 -DGRF_SETS_CFG=2 -DGRF_SET_W_CFG=1 -DGRF_WAYS_CFG=2 -DGRF_WAY_W_CFG=1 -DGRF_MSHR_ENTRIES_CFG=4 grf_clkgate.v grf_rrb_req.v grf_rrb_state.v grf_rrb_rel.v grf_rrb_pin.v grf_rrb.v grf_rrb_formal.sv --top grf_rrb_formal
 prep -flatten -top grf_rrb_formal
 memory_map
 opt -fast
