@@ -70,25 +70,26 @@ below. A figure names the make target that measured it.
    * - Clock at the slow corner, 400 MHz, whole top
      - no negative slack register to register before buffering, and at
        least 250 ps in the layout estimate
-     - missed: -281.7 ps register to register, inside grf_rrb from an
-       entry's release bit to the line of another entry, and +113.3 ps in
-       the layout estimate. The worst paths from a port, all from core
-       inputs, are -211.8 ps (load issue address through the s0 choice of
-       grf_lq to the set select of a load pipe), -208.0 ps (store issue
-       index to the waiting completions of grf_sq), -196.6 ps (load
-       retirement to the R-R barrier and the free count of grf_lq) and
-       -124.1 ps (store issue index through the completion ready of grf_sq
-       into grf_atom). The flush no longer reaches the RRB from the port.
-       The same tree gave -223 ps to -282 ps register to register in three
-       runs, so the figure moves by tens of ps from run to run. Before rule
-       P-6 was added the best figures were -65.3 ps and +81.9 ps.
+     - missed: -134.0 ps register to register, inside grf_pf from the
+       training queue head to a stride table entry, then -127.9 ps inside
+       grf_mshr between entry phases, and +88.4 ps in the layout estimate.
+       The worst path from a port is -161.5 ps (load issue index to the
+       violation SSN of a grf_lq entry). No register-to-register path
+       through grf_rrb, grf_sb, grf_lq_cpl or the store pipe's drain ready
+       misses: the worst end in grf_rrb at +85.2 ps, in grf_lq_cpl at
+       +7.9 ps and in grf_sb at +207.1 ps, and the worst leaving grf_rrb
+       (the released snoop into the tag read of m0) has +14.3 ps. Before
+       the registered line matches, the worst path was -99.8 ps inside
+       grf_rrb through the grants. Synthesis draws its cells anew on any
+       change of the text, and the grf_pf and grf_mshr paths above, whose
+       RTL did not change, measured +221.6 ps and +99.5 ps in that run.
      - make synth-top
    * - The same criterion for every unit synthesized alone
      - as above
      - missed in most units on paths that cross a unit from port to port,
-       which the unit budgets leave no time for (section 1.4); register to
-       register: grf_lq -162.7 ps in its last run, the other units positive
-       in their last runs
+       which the unit budgets leave no time for (section 1.3); register to
+       register positive in grf_rrb (+487.1 ps), grf_sb (+290.8 ps) and
+       grf_lq (+15.5 ps) in their last runs
      - make synth
    * - CompAck after the second fill beat
      - within GRF_COMPACK_BOUND (128) credit cycles
@@ -117,17 +118,23 @@ The weaknesses below are known and not fixed.
        seven pinned ways of one set in the default build. make
        test-top-fig-store makes no entry at all, because its fills return in
        order and no store drains past an older incomplete one.
-   * - RRB grants
-     - rrb_lq_grant and rrb_sb_grant_d0 are formed combinationally through
-       about 650 and 580 ps of logic, mostly the 38-bit line compare.
-       Registering them changes the LQ and SB interfaces. Two attempts at
-       restructuring them made no gain.
+   * - LQ grant of the RRB
+     - The SB grant and rule P-6 read the registered line-match matrix
+       (microarchitecture section 4.6), but rrb_lq_grant still compares the
+       candidate's line with every entry line. Both are flops, and no path
+       through the compare is among the worst of make synth-top, so the
+       match is not registered. Registering it needs the candidate a cycle
+       earlier, which adds a cycle to a load that completes past older
+       stores, or the compare on the LQ's pick path, which has +15.5 ps in
+       make synth-lq.
    * - Paths through a unit
      - A core input that crosses a unit into another without a register gets
        no time in the first unit under the unit budgets. The load issue port
        through grf_lq to the load pipes is kept, because registering it would
        add a cycle to load-to-use. The store issue index reaches grf_atom
-       through the completion ready of grf_sq.
+       through the completion ready of grf_sq. The LQ's request to the RRB
+       checks the SB's oldest SSN and the lost line of the same cycle, so
+       lq_rrb_valid has -595.4 ps from sb_ssn_oldest in make synth-lq.
    * - Pipe-model rule P-3 at the top
      - No top-level test builds P-3 (a snoop counts a d1 drain only if the
        drain passes its state check). top-rrb-p3 tries and fails (section
@@ -142,15 +149,11 @@ The weaknesses below are known and not fixed.
      - Verilator places line points only in procedural blocks, and toggle
        coverage is not counted, so the line and branch figures are coarse.
    * - Rule P-6 in the proof
-     - The cross-unit snoop proof replaces the store pipe with a stand-in
-       that has its own copy of rule P-6, so the proof shows the rule's
-       effect, not grf_dpipe_st's implementation of it. The implementation
-       is checked by assertions in the simulator runs.
-   * - Drain ready after rule P-6
-     - The compare of a drain's line against the released snoop offered to
-       m0 adds a path from rrb_rel_line to dp_drn_ready_d0 that is -264 ps
-       against the unit budgets. A registered per-entry match in the RRB
-       would remove it.
+     - The cross-unit snoop proof holds drains in a store pipe stand-in on
+       the RRB's rrb_rel_drn_hit, so it covers the RRB's form of rule P-6
+       with an SB of two entries that hold the proof's two lines. The store
+       pipe's use of the signal is checked by assertions in the simulator
+       runs.
    * - Cases that passed without a fix aimed at them
      - top-random4-vlt showed PARK_WORST 10 (case tb_bug_13) and
        top-random-set-vlt a core without retirement for 20,000 cycles (case
