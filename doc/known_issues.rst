@@ -85,35 +85,27 @@ below. A figure names the make target that measured it.
    * - Clock at the slow corner, 400 MHz, whole top
      - no negative slack register to register before buffering, and at
        least 250 ps in the layout estimate
-     - missed: -173.8 ps register to register, inside grf_rrb from an
-       entry's valid bit to the pointer of another entry, then -65.1 ps in
-       grf_mshr (from the SB's forwarding stage to an entry's store SSN)
-       and -7.8 ps from grf_rrb into the completion port of grf_lq, and
-       +57.0 ps in the layout estimate. Every path from or to a port meets
-       its budget, the worst by +37.1 ps (core_ld_alloc_valid to the
-       same-line matrix of grf_lq). The store issue port and
-       core_retire_ld are registered at the port, the LQ entries take the
-       load issue a cycle late, and the load pipes' fields are chosen by
-       registered state, which removed the port paths of -124 ps to
-       -212 ps. The register-to-register figures move by up to 200 ps
-       from run to run on unchanged units (grf_pf from +192 ps to -88 ps
-       between two runs), so the reg-to-reg figure above is one sample.
-       Before rule P-6 was added the best figures were -65.3 ps and
-       +81.9 ps.
+     - missed: -134.0 ps register to register, inside grf_pf from the
+       training queue head to a stride table entry, then -127.9 ps inside
+       grf_mshr between entry phases, and +88.4 ps in the layout estimate.
+       The worst path from a port is -161.5 ps (load issue index to the
+       violation SSN of a grf_lq entry). No register-to-register path
+       through grf_rrb, grf_sb, grf_lq_cpl or the store pipe's drain ready
+       misses: the worst end in grf_rrb at +85.2 ps, in grf_lq_cpl at
+       +7.9 ps and in grf_sb at +207.1 ps, and the worst leaving grf_rrb
+       (the released snoop into the tag read of m0) has +14.3 ps. Before
+       the registered line matches, the worst path was -99.8 ps inside
+       grf_rrb through the grants. Synthesis draws its cells anew on any
+       change of the text, and the grf_pf and grf_mshr paths above, whose
+       RTL did not change, measured +221.6 ps and +99.5 ps in that run.
      - make synth-top
    * - The same criterion for every unit synthesized alone
      - as above
      - missed in most units on paths that cross a unit from port to port,
-       which the unit budgets leave no time for (section 1.3). Measured
-       alone: grf_sq -212.3 ps (core_rob_head to sq_atom_valid), no longer
-       from dp_lost_line, dp_fill_valid or rrb_max_ptr to the commit
-       outputs, 694.1 ps register to register; grf_lq -562.8 ps
-       (sb_ssn_oldest to lq_rrb_valid), -33.5 ps register to register
-       (entry state to the completion port); grf_atom -282.5 ps
-       (sb_ssn_oldest to atom_dev_ready), 721.1 ps register to register;
-       grf_dpipe -440.3 ps (mshr_mpf_line to dp_pf_ready), 363.2 ps
-       register to register. The other units were not run again.
-     - make synth-sq, synth-lq, synth-atom, synth-dpipe
+       which the unit budgets leave no time for (section 1.3); register to
+       register positive in grf_rrb (+487.1 ps), grf_sb (+290.8 ps) and
+       grf_lq (+15.5 ps) in their last runs
+     - make synth
    * - CompAck after the second fill beat
      - within GRF_COMPACK_BOUND (128) credit cycles
      - longest seen 62 in make test-top-random-set; the bound is shown for one fill on its own (119
@@ -143,17 +135,23 @@ The weaknesses below are known and not fixed.
        seven pinned ways of one set in the default build. make
        test-top-fig-store makes no entry at all, because its fills return in
        order and no store drains past an older incomplete one.
-   * - RRB grants
-     - rrb_lq_grant and rrb_sb_grant_d0 are formed combinationally through
-       about 650 and 580 ps of logic, mostly the 38-bit line compare.
-       Registering them changes the LQ and SB interfaces. Two attempts at
-       restructuring them made no gain.
+   * - LQ grant of the RRB
+     - The SB grant and rule P-6 read the registered line-match matrix
+       (microarchitecture section 4.6), but rrb_lq_grant still compares the
+       candidate's line with every entry line. Both are flops, and no path
+       through the compare is among the worst of make synth-top, so the
+       match is not registered. Registering it needs the candidate a cycle
+       earlier, which adds a cycle to a load that completes past older
+       stores, or the compare on the LQ's pick path, which has +15.5 ps in
+       make synth-lq.
    * - Paths through a unit
      - A core input that crosses a unit into another without a register gets
        no time in the first unit under the unit budgets. The load issue port
        through grf_lq to the load pipes is kept, because registering it would
        add a cycle to load-to-use. In grf_sq, core_rob_head reaches
-       sq_atom_valid and a fence allocation reaches sq_cpl_atom_ready.
+       sq_atom_valid and a fence allocation reaches sq_cpl_atom_ready. The LQ's request to the RRB
+       checks the SB's oldest SSN and the lost line of the same cycle, so
+       lq_rrb_valid has -595.4 ps from sb_ssn_oldest in make synth-lq.
    * - Pipe-model rule P-3 at the top
      - No top-level test builds P-3 (a snoop counts a d1 drain only if the
        drain passes its state check). top-rrb-p3 tries and fails (section
@@ -177,15 +175,11 @@ The weaknesses below are known and not fixed.
        assertions (test plan, section 7.2.2). The proof environment keeps
        at most two open boundaries.
    * - Rule P-6 in the proof
-     - The cross-unit snoop proof replaces the store pipe with a stand-in
-       that has its own copy of rule P-6, so the proof shows the rule's
-       effect, not grf_dpipe_st's implementation of it. The implementation
-       is checked by assertions in the simulator runs.
-   * - Drain ready after rule P-6
-     - The compare of a drain's line against the released snoop offered to
-       m0 adds a path from rrb_rel_line to dp_drn_ready_d0 that is -264 ps
-       against the unit budgets. A registered per-entry match in the RRB
-       would remove it.
+     - The cross-unit snoop proof holds drains in a store pipe stand-in on
+       the RRB's rrb_rel_drn_hit, so it covers the RRB's form of rule P-6
+       with an SB of two entries that hold the proof's two lines. The store
+       pipe's use of the signal is checked by assertions in the simulator
+       runs.
    * - Cases that passed without a fix aimed at them
      - top-random4-vlt showed PARK_WORST 10 (case tb_bug_13) and
        top-random-set-vlt a core without retirement for 20,000 cycles (case
