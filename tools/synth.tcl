@@ -9,6 +9,7 @@
 
 # gatesyn tools/synth.tcl -top T -list F.f -sdc S.sdc -out DIR -libs {..}
 #   [-dont_use {..}] [-clock_gate CELL] [-reset PORT] [-threads N] [-paths N]
+#   [-stages DIR]
 set options [dict create \
   -top        "" \
   -list       "" \
@@ -19,7 +20,8 @@ set options [dict create \
   -clock_gate "" \
   -reset      "" \
   -threads    1 \
-  -paths      3]
+  -paths      3 \
+  -stages     ""]
 
 if {[llength $argv] % 2 != 0} {
   puts stderr "synth: options come in pairs: $argv"
@@ -192,7 +194,12 @@ if {$clock_gate ne ""} {
 # Synthesis
 # ----------------------------------------------------------------------------
 
-synthesize
+# The stages guide the equivalence checker and leave the netlist unchanged
+if {[dict get $options -stages] ne ""} {
+  synthesize -stages [dict get $options -stages]
+} else {
+  synthesize
+}
 
 write_netlist -flat $out_dir/$top.v
 report_results > $out_dir/results.txt

@@ -52,14 +52,71 @@ syn_lint        = $(SYN_EXE) lint --top $(1) $(SYN_LINT_FLAGS) $(addprefix -I ,$
 # The router takes OpenROAD's command line, so the stock flow runs on it.
 FLOW_OPENROAD_EXE = $(shell command -v $(PNR_EXE))
 
-# $(call syn_run,TOP,LIST,DIR)
+# $(call syn_run,TOP,LIST,DIR[,STAGES])
 # Synthesizes LIST at the corner of syn/synth.mk and writes the netlist, reports
 # and summary.txt to DIR. Exits 1 on a latch, a lost or added clock gate, a
-# barred cell, an unclocked register or a design with nothing timed.
+# barred cell, an unclocked register or a design with nothing timed. STAGES
+# receives the inner stages that guide the equivalence checker.
 SYN_THREADS ?= 4
 syn_run      = $(SYN_EXE) tools/synth.tcl -top $(1) -list $(2) -out $(3) -sdc $(SYNTH_SDC) \
                -libs "$(SYNTH_LIBS)" -dont_use "$(SYNTH_DONT_USE)" -clock_gate $(SYNTH_CLOCK_GATE) \
-               -reset $(SYNTH_RESET) -threads $(SYN_THREADS)
+               -reset $(SYNTH_RESET) -threads $(SYN_THREADS) $(if $(4),-stages $(4))
 
-# $(call eq_run,JOB)
-eq_run = $(EQ_EXE) --config $(1)
+# ----------------------------------------------------------------------------
+# Equivalence
+# ----------------------------------------------------------------------------
+
+# $(call eq_ref,TOP,LIST,FILE)
+# Writes the RTL of LIST as one flat word-level module, the golden side of a
+# job. The macros and the clock-gate cell stay cells of SYNTH_LIBS, and
+# FILE.boxes lists their pins. FILE.findings names every x, undriven net and
+# full_case the check has to know of.
+eq_ref = $(SYN_EXE) ref --top $(1) $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix -I ,$(INCLUDE_DIRS)) \
+         --findings $(3).findings -o $(3) -f $(2)
+
+# $(call eq_job,DIR,TOP,NETLIST,STAGES)
+# Writes DIR/job.yaml. The checker refuses inputs in its working folder and
+# paths through links, so the reference, the netlist and the stages are
+# copied to DIR/in and the job runs from the real path of DIR. The stages of
+# synthesis guide the search. An x of the RTL binds the netlist unless the
+# findings of the reference name an x, an undriven net or a case pragma, as
+# the reference writer asks.
+EQ_WALL  ?= 3600
+eq_comma := ,
+eq_empty :=
+eq_space := $(eq_empty) $(eq_empty)
+eq_libs   = $(subst $(eq_space),$(eq_comma)$(eq_space),$(strip $(foreach lib,$(SYNTH_LIBS),'$(lib)')))
+eq_job  = mkdir -p $(1)/in && cp $(3) $(1)/in/net.v && rm -rf $(1)/in/stages && cp -r $(4) $(1)/in/stages && \
+          golden_x=free && \
+          if grep -Eq '^(x|undriven|full_case|parallel_case)\b' $(1)/in/ref.v.findings; then golden_x=dont_care; fi && \
+          printf '%s\n' \
+            "input_paths:" \
+            "  - ['in/ref.v', 'in/ref.v.boxes']" \
+            "  - ['in/net.v', 'in/ref.v.boxes']" \
+            "verilog_design1_top: '$(2)'" \
+            "verilog_design2_top: '$(2)'" \
+            "liberty_files: [$(eq_libs)]" \
+            "mode: replace" \
+            "golden_x: $$golden_x" \
+            "coarse_cells: true" \
+            "clock: ['clk']" \
+            "hints: ['in/stages']" \
+            "budget_wall_s: $(EQ_WALL)" \
+            "report_json: report.json" \
+            "log_file: eq.log" \
+            > $(1)/job.yaml
+
+# $(call eq_run,DIR[,WRAPPER])
+# Runs the job of DIR under WRAPPER (timeout N, say). Exit 0 is a proof, 1 a
+# difference, 2 no answer within the budget, 3 to 5 a refused input or a
+# tool fault.
+eq_run = cd $$(realpath $(1)) && $(2) $(EQ_EXE) --config job.yaml
+
+# ----------------------------------------------------------------------------
+# Gate-level simulation
+# ----------------------------------------------------------------------------
+
+# $(call gate_run,TOP,SOURCES,SEED)
+# As sim_run, with the timing of the cell models off. Registers start at x.
+gate_run = $(SIM_EXE) sim $(SIM_FLAGS) -nospecify $(addprefix -I,$(INCLUDE_DIRS)) --top $(1) --seed $(3) \
+           $(2) +seed=$(3)
