@@ -1,0 +1,109 @@
+# ============================================================================
+# pnr.mk
+# Unit layouts and equivalence of the routed netlists
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Blocks and settings
+# ----------------------------------------------------------------------------
+
+# The whole top is about 300,000 cells, so each unit is laid out as its own
+# top under the budgets that syn/unit_budgets.py derives from the SDC of the
+# top. make pnr-top lays out the whole block with that SDC.
+PNR_UNITS  ?= lq sq sb rrb dpipe mshr coh atom pf regs
+PNR_DIR    := $(BUILD)/pnr
+PNR_CONFIG := $(abspath syn/config.mk)
+PNR_CORES  ?= 3
+PNR_LIMIT  ?= 7200
+EQ_LIMIT   ?= 3900
+
+PNR_PLATFORM_DIR = $(FLOW_HOME)/platforms/asap7
+pnr_results      = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
+pnr_reports      = $(PNR_DIR)/$(1)/reports/asap7/$(1)/base
+pnr_sdc          = $(if $(filter top,$(1)),$(SYNTH_TOP_SDC),$(PNR_DIR)/sdc/grf_$(1).sdc)
+
+PNR_FIGURES = python3 syn/pnr_figures.py --dir $(PNR_DIR)
+
+# Synthesis inside these targets reads the unit budgets written below
+pnr-% eq-%: SYNTH_UNIT_SDC = $(PNR_DIR)/sdc
+
+.PHONY: pnr eq pnr-check
+
+pnr-check:
+	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
+	  echo "pnr: FLOW_HOME does not hold the flow"; exit 1; fi
+	@if [ -z "$(FLOW_OPENROAD_EXE)" ]; then echo "pnr: router $(PNR_EXE) not found"; exit 1; fi
+	@command -v $(SYN_EXE) > /dev/null || { echo "pnr: synthesis $(SYN_EXE) not found"; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Layout
+# ----------------------------------------------------------------------------
+
+# Every unit is laid out even when one fails, and the figures are printed
+# for all of them. The target fails on any failed flow, missing report or
+# missed criterion.
+pnr: pnr-check
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || failed="$$failed $$unit"; \
+	done; \
+	$(PNR_FIGURES) --blocks $(PNR_UNITS) || failed="$$failed figures"; \
+	if [ -n "$$failed" ]; then echo "pnr: failed$$failed"; exit 1; fi
+
+# Synthesis keeps its stages for the equivalence check. The flow then runs
+# from the netlist in a folder of its own, with the log kept whole.
+pnr-%: pnr-check
+	@dir=$(PNR_DIR)/$*; list=$(or $(wildcard rtl/$*.f),$(wildcard rtl/grf_$*.f)); \
+	if [ -z "$$list" ]; then echo "pnr: no file list for $*"; exit 1; fi; \
+	if [ "$*" != top ]; then \
+	  mkdir -p $(PNR_DIR)/sdc && python3 syn/unit_budgets.py --out $(PNR_DIR)/sdc --units $* || exit 1; \
+	fi; \
+	rm -rf $$dir; mkdir -p $$dir/synth; \
+	echo "pnr: synthesis of grf_$*"; \
+	if ! timeout $(SYNTH_LIMIT) $(call syn_run,grf_$*,$$list,$$dir/synth,$$dir/synth/stages) \
+	    > $$dir/synth/summary.log 2> $$dir/synth/synth.log; then \
+	  tail -n 30 $$dir/synth/synth.log; echo "pnr: synthesis of grf_$* failed"; exit 1; \
+	fi; \
+	echo "pnr: layout of grf_$* ($$(grep '^cells' $$dir/synth/summary.txt | awk '{print $$2}') cells)"; \
+	start=$$SECONDS; \
+	if ! MAKEFLAGS= timeout $(PNR_LIMIT) $(MAKE) -C $$dir -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=grf_$* DESIGN_NICKNAME=$* \
+	    SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$*/synth/grf_$*.v) \
+	    GRF_SDC=$(abspath $(call pnr_sdc,$*)) OPENROAD_EXE=$(FLOW_OPENROAD_EXE) \
+	    NUM_CORES=$(PNR_CORES) > $$dir/flow.log 2>&1; then \
+	  tail -n 30 $$dir/flow.log; echo "pnr: flow of grf_$* failed after $$((SECONDS - start)) s"; exit 1; \
+	fi; \
+	echo "pnr: grf_$* routed in $$((SECONDS - start)) s"; \
+	$(PNR_FIGURES) --blocks $*
+
+# ----------------------------------------------------------------------------
+# Equivalence of the routed netlists
+# ----------------------------------------------------------------------------
+
+# Each routed netlist is proved equal to the RTL of its unit. Any exit but 0
+# (a difference, no answer, a refused input or a time-out) is a failure.
+eq: pnr-check
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory eq-$$unit || failed="$$failed $$unit"; \
+	done; \
+	$(PNR_FIGURES) --equivalence --blocks $(PNR_UNITS) || failed="$$failed figures"; \
+	if [ -n "$$failed" ]; then echo "pnr: equivalence failed$$failed"; exit 1; fi
+
+eq-%:
+	@dir=$(PNR_DIR)/$*; eq=$(PNR_DIR)/$*/eq; list=$(or $(wildcard rtl/$*.f),$(wildcard rtl/grf_$*.f)); \
+	netlist=$(call pnr_results,$*)/6_final.v; \
+	if [ ! -f $$netlist ]; then echo "eq: no routed netlist of grf_$*, run make pnr-$*"; exit 1; fi; \
+	if [ ! -d $$dir/synth/stages ]; then echo "eq: no synthesis stages of grf_$*"; exit 1; fi; \
+	rm -rf $$eq; mkdir -p $$eq/in; \
+	if ! $(call eq_ref,grf_$*,$$list,$$eq/in/ref.v) > $$eq/ref.log 2>&1; then \
+	  tail -n 20 $$eq/ref.log; echo "eq: reference of grf_$* failed"; echo 5 > $$eq/status; exit 1; \
+	fi; \
+	$(call eq_job,$$eq,grf_$*,$$netlist,$$dir/synth/stages); \
+	echo "eq: grf_$*"; \
+	start=$$SECONDS; status=0; \
+	( $(call eq_run,$$eq,timeout $(EQ_LIMIT)) ) > $$eq/run.log 2>&1 || status=$$?; \
+	echo $$status > $$eq/status; \
+	tail -n 5 $$eq/run.log; \
+	echo "eq: grf_$* exit $$status after $$((SECONDS - start)) s"; \
+	exit $$status
