@@ -81,7 +81,8 @@ eq_ref = $(SYN_EXE) ref --top $(1) $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix
 # synthesis guide the search. An x of the RTL binds the netlist unless the
 # findings of the reference name an x, an undriven net or a case pragma, as
 # the reference writer asks.
-EQ_WALL  ?= 3600
+EQ_WALL    ?= 3600
+EQ_THREADS ?= 2
 eq_comma := ,
 eq_empty :=
 eq_space := $(eq_empty) $(eq_empty)
@@ -102,6 +103,7 @@ eq_job  = mkdir -p $(1)/in && cp $(3) $(1)/in/net.v && rm -rf $(1)/in/stages && 
             "clock: ['clk']" \
             "hints: ['in/stages']" \
             "budget_wall_s: $(EQ_WALL)" \
+            "threads: $(EQ_THREADS)" \
             "report_json: report.json" \
             "log_file: eq.log" \
             > $(1)/job.yaml
