@@ -17,10 +17,11 @@ PNR_CORES  ?= 3
 PNR_LIMIT  ?= 7200
 EQ_LIMIT   ?= 3900
 
-PNR_PLATFORM_DIR = $(FLOW_HOME)/platforms/asap7
-pnr_results      = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
-pnr_reports      = $(PNR_DIR)/$(1)/reports/asap7/$(1)/base
-pnr_sdc          = $(if $(filter top,$(1)),$(SYNTH_TOP_SDC),$(PNR_DIR)/sdc/grf_$(1).sdc)
+# Further variables for the flow, such as SKIP_INCREMENTAL_REPAIR=0
+PNR_FLOW_ARGS ?=
+
+pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
+pnr_sdc     = $(if $(filter top,$(1)),$(SYNTH_TOP_SDC),$(PNR_DIR)/sdc/grf_$(1).sdc)
 
 PNR_FIGURES = python3 syn/pnr_figures.py --dir $(PNR_DIR)
 
@@ -70,7 +71,7 @@ pnr-%: pnr-check
 	    DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=grf_$* DESIGN_NICKNAME=$* \
 	    SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$*/synth/grf_$*.v) \
 	    GRF_SDC=$(abspath $(call pnr_sdc,$*)) OPENROAD_EXE=$(FLOW_OPENROAD_EXE) \
-	    NUM_CORES=$(PNR_CORES) > $$dir/flow.log 2>&1; then \
+	    NUM_CORES=$(PNR_CORES) $(PNR_FLOW_ARGS) > $$dir/flow.log 2>&1; then \
 	  tail -n 30 $$dir/flow.log; echo "pnr: flow of grf_$* failed after $$((SECONDS - start)) s"; exit 1; \
 	fi; \
 	echo "pnr: grf_$* routed in $$((SECONDS - start)) s"; \
