@@ -52,6 +52,12 @@ syn_lint        = $(SYN_EXE) lint --top $(1) $(SYN_LINT_FLAGS) $(addprefix -I ,$
 # The router takes OpenROAD's command line, so the stock flow runs on it.
 FLOW_OPENROAD_EXE = $(shell command -v $(PNR_EXE))
 
+# Flow variable that has the virtual clocks of port delays follow the tree,
+# so that ports are timed against neighbours with a tree like the block's
+# own. The router's PNR_ALIGN_VIRTUAL_CLOCKS=1 in the environment was seen
+# to have no effect under the flow, so a hook gives the command.
+FLOW_FOLLOW_VIRTUAL_CLOCKS = POST_FLOORPLAN_TCL=$(abspath tools/pnr_follow_clocks.tcl)
+
 # $(call syn_run,TOP,LIST,DIR[,STAGES])
 # Synthesizes LIST at the corner of syn/synth.mk and writes the netlist, reports
 # and summary.txt to DIR. Exits 1 on a latch, a lost or added clock gate, a
