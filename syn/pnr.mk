@@ -20,13 +20,20 @@ EQ_LIMIT   ?= 3900
 # Further variables for the flow, such as SKIP_INCREMENTAL_REPAIR=0
 PNR_FLOW_ARGS ?=
 
+# The budgets time the ports against clk, whose ports see no tree, so every
+# input to a register misses hold by the latency of the tree. With a clock
+# name here, the port delays of the block's SDC copy move to a virtual clock
+# of that name, which the router aligns with the tree at every step, as if
+# the neighbours had a tree like this one.
+PNR_PORT_CLOCK ?=
+
 pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
-pnr_sdc     = $(if $(filter top,$(1)),$(SYNTH_TOP_SDC),$(PNR_DIR)/sdc/grf_$(1).sdc)
+pnr_sdc     = $(PNR_DIR)/sdc/grf_$(1).sdc
 
 PNR_FIGURES = python3 syn/pnr_figures.py --dir $(PNR_DIR)
 
-# Synthesis inside these targets reads the unit budgets written below
-pnr-% eq-%: SYNTH_UNIT_SDC = $(PNR_DIR)/sdc
+# Synthesis inside these targets reads the constraints written below
+pnr-%: SYNTH_SDC = $(call pnr_sdc,$*)
 
 .PHONY: pnr eq pnr-check
 
@@ -56,8 +63,17 @@ pnr: pnr-check
 pnr-%: pnr-check
 	@dir=$(PNR_DIR)/$*; list=$(or $(wildcard rtl/$*.f),$(wildcard rtl/grf_$*.f)); \
 	if [ -z "$$list" ]; then echo "pnr: no file list for $*"; exit 1; fi; \
-	if [ "$*" != top ]; then \
-	  mkdir -p $(PNR_DIR)/sdc && python3 syn/unit_budgets.py --out $(PNR_DIR)/sdc --units $* || exit 1; \
+	mkdir -p $(PNR_DIR)/sdc; \
+	if [ "$*" = top ]; then \
+	  cp $(SYNTH_TOP_SDC) $(call pnr_sdc,$*); \
+	else \
+	  python3 syn/unit_budgets.py --out $(PNR_DIR)/sdc --units $* || exit 1; \
+	fi; \
+	if [ -n "$(PNR_PORT_CLOCK)" ]; then \
+	  sed -i -e '/^ *set_\(input\|output\)_delay /s/-clock clk /-clock $(PNR_PORT_CLOCK) /' \
+	    -e '/^set_clock_uncertainty .*\[get_clocks clk\]/a create_clock -name $(PNR_PORT_CLOCK) -period $$clk_period\nset_clock_uncertainty $$clk_uncertainty [get_clocks $(PNR_PORT_CLOCK)]' \
+	    $(call pnr_sdc,$*); \
+	  grep -q -- '-clock $(PNR_PORT_CLOCK) ' $(call pnr_sdc,$*) || { echo "pnr: no port delay moved to $(PNR_PORT_CLOCK)"; exit 1; }; \
 	fi; \
 	rm -rf $$dir; mkdir -p $$dir/synth; \
 	echo "pnr: synthesis of grf_$*"; \
@@ -71,7 +87,8 @@ pnr-%: pnr-check
 	    DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=grf_$* DESIGN_NICKNAME=$* \
 	    SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$*/synth/grf_$*.v) \
 	    GRF_SDC=$(abspath $(call pnr_sdc,$*)) OPENROAD_EXE=$(FLOW_OPENROAD_EXE) \
-	    NUM_CORES=$(PNR_CORES) $(PNR_FLOW_ARGS) > $$dir/flow.log 2>&1; then \
+	    NUM_CORES=$(PNR_CORES) $(if $(PNR_PORT_CLOCK),$(FLOW_FOLLOW_VIRTUAL_CLOCKS)) $(PNR_FLOW_ARGS) \
+	    > $$dir/flow.log 2>&1; then \
 	  tail -n 30 $$dir/flow.log; echo "pnr: flow of grf_$* failed after $$((SECONDS - start)) s"; exit 1; \
 	fi; \
 	echo "pnr: grf_$* routed in $$((SECONDS - start)) s"; \

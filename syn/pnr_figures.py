@@ -13,7 +13,7 @@ CORNERS = ("WC", "BC")
 UNTIMED_PORTS = {"clk", "rst_n"}
 
 SIGNOFF_FIELDS = ["cells", "macros", "area_um2", "routed_nets", "unrouted_nets"] + [
-    f"{check}_slack_{corner}" for corner in CORNERS for check in ("setup", "hold")
+    f"{check}_slack_{corner}" for corner in CORNERS for check in ("setup", "hold", "setup_reg")
 ]
 
 
@@ -153,7 +153,7 @@ def main():
 
     header = (f"{'block':<7} {'cells':>8} {'macros':>6} {'area um2':>10} "
               f"{'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8} "
-              f"{'routed':>8} {'unrouted':>8} {'DRC':>5} {'equivalence':>11}  result")
+              f"{'reg WC':>8} {'routed':>8} {'unrouted':>8} {'DRC':>5} {'equivalence':>11}  result")
     print(header)
     problems = []
     for block in arguments.blocks:
@@ -168,12 +168,13 @@ def main():
               f"{figures['area_um2']:>10.1f} "
               f"{figures['setup_slack_WC']:>9.1f} {figures['hold_slack_WC']:>8.1f} "
               f"{figures['setup_slack_BC']:>9.1f} {figures['hold_slack_BC']:>8.1f} "
-              f"{int(figures['routed_nets']):>8} {int(figures['unrouted_nets']):>8} "
+              f"{figures['setup_reg_slack_WC']:>8.1f} {int(figures['routed_nets']):>8} {int(figures['unrouted_nets']):>8} "
               f"{figures['drc']:>5} {figures['equivalence']:>11}  {result}")
         if figures["failures"]:
             problems.append(block)
-    print("Slacks in ps, worst over the block; setup and hold of every port use its own "
-          "maximum and minimum delay.")
+    print("Slacks in ps, worst over the block. Every port but clk and rst_n has its own "
+          "maximum and minimum delay. reg WC is the worst setup slack between registers "
+          "at WC, apart from the port budgets.")
     if problems:
         print(f"pnr_figures: failed {' '.join(problems)}", file=sys.stderr)
         return 1

@@ -71,10 +71,18 @@ lappend lines [format "%-24s %.1f" area_um2 $cell_area]
 lappend lines [format "%-24s %d" routed_nets [expr {$net_count - [llength $unrouted]}]]
 lappend lines [format "%-24s %d" unrouted_nets [llength $unrouted]]
 foreach corner $::env(CORNERS) {
-  lappend lines [format "%-24s %.1f" setup_wns_$corner [expr {min(0.0, [worst_slack -max -corner $corner])}]]
-  lappend lines [format "%-24s %.1f" hold_wns_$corner [expr {min(0.0, [worst_slack -min -corner $corner])}]]
   lappend lines [format "%-24s %.1f" setup_slack_$corner [worst_slack -max -corner $corner]]
   lappend lines [format "%-24s %.1f" hold_slack_$corner [worst_slack -min -corner $corner]]
+}
+
+# Paths between registers alone, apart from the port budgets
+set register_clocks [all_registers -clock_pins]
+set register_data   [all_registers -data_pins]
+foreach corner $::env(CORNERS) {
+  set paths [find_timing_paths -from $register_clocks -to $register_data -path_delay max -corner $corner]
+  if {[llength $paths] > 0} {
+    lappend lines [format "%-24s %.1f" setup_reg_slack_$corner [get_property [lindex $paths 0] slack]]
+  }
 }
 foreach name [lrange $unrouted 0 9] {
   lappend lines [format "%-24s %s" unrouted_net $name]
