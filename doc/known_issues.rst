@@ -79,6 +79,27 @@ below. A figure names the make target that measured it.
        register: grf_lq -162.7 ps in its last run, the other units positive
        in their last runs
      - make synth
+   * - Layout of every unit at 400 MHz, WC and BC
+     - every net routed, no router DRC violation, no negative setup or hold
+       slack at WC or BC, with a maximum and a minimum delay on every port
+     - missed in 9 of 10 units, grf_regs passes. Every net is routed and no
+       DRC violation is left in any unit, and the setup slack between
+       registers at WC is positive in every unit (least +104.0 ps, in
+       grf_dpipe). The setup misses, worst -669.1 ps in grf_sq, are on paths
+       from a port to a port or to a register, which the unit budgets leave
+       no time for (section 1.3, Paths through a unit). The hold misses,
+       worst -552.8 ps in grf_dpipe, are on inputs to registers (section
+       1.3, Port timing of a unit laid out alone). The first attempt took
+       the unit budgets as derived. The second timed the ports on a virtual
+       clock that follows the tree, in grf_sq, grf_sb, grf_lq, grf_rrb,
+       grf_dpipe and grf_pf. It cut the worst hold miss to -174.7 ps
+       (grf_dpipe, where hold repair stopped at its buffer limit, as in
+       grf_sb at -155.3 ps), met hold in grf_rrb and passed grf_pf (+57.7 ps
+       setup, +7.3 ps hold at BC), but setup on paths through a unit lost
+       the spread of the tree (grf_sq -819.2 ps). Best figures: setup
+       -669.1 ps (grf_sq, first attempt), hold -174.7 ps (grf_dpipe, second
+       attempt).
+     - make pnr; make pnr PNR_PORT_CLOCK=clk_ports
    * - CompAck after the second fill beat
      - within GRF_COMPACK_BOUND (128) credit cycles
      - longest seen 62 in make test-top-random-set; the bound is shown for one fill on its own (119
@@ -154,6 +175,16 @@ The weaknesses below are known and not fixed.
    * - Load-to-use convention
      - The figure of 4 counts the issue cycle and the cycle of the data on
        the port. Data is on the port three cycles after the issue cycle.
+   * - Port timing of a unit laid out alone
+     - The unit budgets time every port against clk itself. Once the clock
+       tree is built, an input arrives 0.02 T after the ideal edge while its
+       register sees the clock 150 to 550 ps later, so hold repair spends
+       8,000 to 16,000 buffers in a large unit and stops at its limit. Port
+       delays on a virtual clock that the router aligns with the tree remove
+       most of the hold miss but lose the early-to-late spread of the tree
+       on paths through a unit. Putting the port delays of
+       ``syn/grf_top.sdc`` and ``syn/unit_budgets.py`` on such a clock is a
+       change to the constraints and is not made here.
 
 1.4 Not yet built or run
 ------------------------
@@ -166,10 +197,17 @@ The items below are not built or not run.
 
    * - Item
      - Reason
-   * - make pnr and equivalence of the routed netlist
-     - Not written yet.
-   * - Gate-level run of the synthesized netlist from X
-     - Not run yet.
+   * - Layout of the whole top
+     - make pnr-top lays out grf_top with its own SDC and was not run. At
+       about 300,000 cells the block is laid out unit by unit (README,
+       section 4).
+   * - Gate-level runs of the routed netlists
+     - Only the synthesized netlist of the top runs in the simulator (make
+       gate). The routed netlists are proved equal to the RTL instead (make
+       eq).
+   * - A planted fault in the reset run from x
+     - The reset run of make gate was not shown to fail on a netlist with a
+       control register left without reset.
    * - Clock gating in grf_coh
      - grf_coh does not gate its clock. grf_mshr gates its entry lines
        (POWER_STAT bit 13).
