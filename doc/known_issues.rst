@@ -91,14 +91,14 @@ below. A figure names the make target that measured it.
        worst -552.8 ps in grf_dpipe, are on inputs to registers (section
        1.3, Port timing of a unit laid out alone). The first attempt took
        the unit budgets as derived. The second timed the ports on a virtual
-       clock that follows the tree, in grf_sq, grf_sb, grf_lq, grf_rrb,
-       grf_dpipe and grf_pf. It cut the worst hold miss to -174.7 ps
-       (grf_dpipe, where hold repair stopped at its buffer limit, as in
-       grf_sb at -155.3 ps), met hold in grf_rrb and passed grf_pf (+57.7 ps
-       setup, +7.3 ps hold at BC), but setup on paths through a unit lost
-       the spread of the tree (grf_sq -819.2 ps). Best figures: setup
-       -669.1 ps (grf_sq, first attempt), hold -174.7 ps (grf_dpipe, second
-       attempt).
+       clock that follows the tree, in every unit that failed. It cut the
+       worst hold miss to -174.7 ps (grf_dpipe, where hold repair stopped at
+       its buffer limit, as in grf_sb at -155.3 ps and grf_mshr at
+       -128.4 ps), left grf_sq, grf_lq and grf_atom within 16 ps of hold,
+       met hold in grf_rrb and passed grf_pf (+57.7 ps setup, +7.3 ps hold
+       at BC). Setup on paths through a unit lost the spread of the tree
+       instead (grf_sq -819.2 ps). Best figures: setup -669.1 ps (grf_sq,
+       first attempt), hold -174.7 ps (grf_dpipe, second attempt).
      - make pnr; make pnr PNR_PORT_CLOCK=clk_ports
    * - CompAck after the second fill beat
      - within GRF_COMPACK_BOUND (128) credit cycles
