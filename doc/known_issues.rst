@@ -91,7 +91,7 @@ below. A figure names the make target that measured it.
        worst -552.8 ps in grf_dpipe, are on inputs to registers (section
        1.3, Port timing of a unit laid out alone). The first attempt took
        the unit budgets as derived. The second timed the ports on a virtual
-       clock that follows the tree, in every unit that failed. It cut the
+       clock that follows the tree in every unit and passed 2 of 10. It cut the
        worst hold miss to -174.7 ps (grf_dpipe, where hold repair stopped at
        its buffer limit, as in grf_sb at -155.3 ps and grf_mshr at
        -128.4 ps), left grf_sq, grf_lq and grf_atom within 16 ps of hold,
