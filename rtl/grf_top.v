@@ -511,6 +511,7 @@ module grf_top (
   wire [5:0] dp_park_snp_id_m1;
   wire dp_park_unique_m1;
   wire dp_rel_ready;
+  wire dp_rel_soon;
   wire dp_fill_valid;
   wire [37:0] dp_fill_line;
   wire [2:0] dp_fill_way;
@@ -1209,6 +1210,7 @@ module grf_top (
       .rrb_rel_unique(rrb_rel_unique),
       .rrb_rel_age(rrb_rel_age),
       .dp_rel_ready(dp_rel_ready),
+      .dp_rel_soon(dp_rel_soon),
       .dp_fill_valid(dp_fill_valid),
       .dp_fill_line(dp_fill_line),
       .dp_fill_way(dp_fill_way),
@@ -1476,6 +1478,8 @@ module grf_top (
       .dp_snp_res_rel_m3(dp_snp_res_rel_m3),
       .dp_snp_res_age_m3(dp_snp_res_age_m3),
       .coh_snp_res_ready(coh_snp_res_ready),
+      .dp_rel_soon(dp_rel_soon),
+      .dp_rel_ready(dp_rel_ready),
       .dp_vicq_valid_m1(dp_vicq_valid_m1),
       .dp_vicq_set_m1(dp_vicq_set_m1),
       .dp_vicq_mshr_m1(dp_vicq_mshr_m1),

@@ -74,6 +74,8 @@ module grf_coh (
     dp_snp_res_rel_m3,
     dp_snp_res_age_m3,
     coh_snp_res_ready,
+    dp_rel_soon,
+    dp_rel_ready,
     dp_vicq_valid_m1,
     dp_vicq_set_m1,
     dp_vicq_mshr_m1,
@@ -189,6 +191,8 @@ module grf_coh (
   input dp_snp_res_rel_m3;
   input [AGE_W-1:0] dp_snp_res_age_m3;
   output coh_snp_res_ready;
+  input dp_rel_soon;
+  input dp_rel_ready;
 
   // victim choice
   input dp_vicq_valid_m1;
@@ -399,6 +403,8 @@ module grf_coh (
       .snp_res_rel   (dp_snp_res_rel_m3),
       .snp_res_age   (dp_snp_res_age_m3),
       .snp_res_ready (coh_snp_res_ready),
+      .rel_soon      (dp_rel_soon),
+      .rel_taken     (dp_rel_ready),
       .compack_valid (mshr_compack_valid),
       .compack_txn   (mshr_compack_txn),
       .compack_ready (coh_compack_ready),

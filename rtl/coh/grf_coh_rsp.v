@@ -12,6 +12,8 @@ module grf_coh_rsp (
     snp_res_rel,
     snp_res_age,
     snp_res_ready,
+    rel_soon,
+    rel_taken,
     compack_valid,
     compack_txn,
     compack_ready,
@@ -64,6 +66,8 @@ module grf_coh_rsp (
   input snp_res_rel;
   input [AGE_W-1:0] snp_res_age;
   output snp_res_ready;
+  input rel_soon;
+  input rel_taken;
   input compack_valid;
   input [GRF_TXN_W-1:0] compack_txn;
   output compack_ready;
@@ -163,28 +167,35 @@ module grf_coh_rsp (
   // urgency passes to the CompAck loaded right behind it, up to
   // GRF_MSHR_ENTRIES CompAcks in a row, so that CompAcks queued in the MSHR
   // do not each wait their own CK_PATIENCE cycles. It does not pass while a
-  // released response waits behind others in the queue, so that response
-  // meets one urgent CompAck at most. A released parked snoop at the head
-  // still goes first, because its answer time is bounded. At most one
+  // released snoop is in the pipe or waits in the queue, so that a release
+  // group meets one urgent CompAck at most. A released parked snoop at the
+  // head still goes first, because its answer time is bounded. At most one
   // release group is waiting at a time, so an urgent CompAck lets at most
   // one group's worth of released responses pass and then goes regardless.
   // The cap never acts while the RRB keeps its group rule, and it bounds the
   // CompAck inside this unit.
   //
   // A CompAck that is not yet urgent leaves the last credit to the snoop
-  // responses. Otherwise a burst of CompAcks can take every credit just
-  // before a released snoop reaches RSP out, which then waits for the home.
+  // responses, and takes no credit at all while a release is coming
+  // (rel_soon) or a released snoop is in the pipe. Otherwise CompAcks and
+  // plain answers can hold every credit when the released answers reach
+  // RSP out, which then wait for the home.
   reg [CK_WAIT_W-1:0] ck_wait_q;
   reg [CHAIN_W-1:0] ck_chain_q;
   reg [PASS_W-1:0] rel_passed_q;
   reg [RESP_IDX_W:0] rel_count_q;
+  reg [RESP_IDX_W:0] rel_pipe_q;
+
+  wire rel_in_pipe = (rel_pipe_q != {(RESP_IDX_W + 1) {1'b0}}) || rel_taken;
+  wire rel_coming = rel_soon || rel_in_pipe;
   wire ck_urgent = compack_valid && (ck_wait_q == CK_PATIENCE);
   wire rel_queued = (rel_count_q != {(RESP_IDX_W + 1) {1'b0}}) || (accept && snp_res_rel);
-  wire ck_carry = ck_urgent && (ck_chain_q != CHAIN_LAST) && !rel_queued;
+  wire ck_carry = ck_urgent && (ck_chain_q != CHAIN_LAST) && !rel_queued && !rel_in_pipe;
   wire rel_waiting = resp_empty ? (accept && snp_res_rel) : resp_rel_q[resp_head_q];
   wire rel_first = rel_waiting && (rel_passed_q != REL_PASS_MAX);
   wire snoop_turn = !ck_urgent || rel_first;
-  wire ck_turn = (ck_urgent && !rel_first) || (resp_empty && !accept && (ck_urgent || rsp_spare));
+  wire ck_spare = rsp_spare && !rel_coming;
+  wire ck_turn = (ck_urgent && !rel_first) || (resp_empty && !accept && (ck_urgent || ck_spare));
 
   wire send_queued = rsp_available && snoop_turn && !resp_empty;
   wire send_bypass = rsp_available && snoop_turn && resp_empty && accept;
@@ -212,6 +223,7 @@ module grf_coh_rsp (
       ck_chain_q     <= {CHAIN_W{1'b0}};
       rel_passed_q   <= {PASS_W{1'b0}};
       rel_count_q    <= {(RESP_IDX_W + 1) {1'b0}};
+      rel_pipe_q     <= {(RESP_IDX_W + 1) {1'b0}};
       resp_head_q    <= {RESP_IDX_W{1'b0}};
       resp_tail_q    <= {RESP_IDX_W{1'b0}};
       resp_count_q   <= {(RESP_IDX_W + 1) {1'b0}};
@@ -277,6 +289,8 @@ module grf_coh_rsp (
           {{RESP_IDX_W{1'b0}}, send_queued};
       rel_count_q <= rel_count_q + {{RESP_IDX_W{1'b0}}, push_resp && snp_res_rel} -
           {{RESP_IDX_W{1'b0}}, send_queued && resp_rel_q[resp_head_q]};
+      rel_pipe_q <= rel_pipe_q + {{RESP_IDX_W{1'b0}}, rel_taken} -
+          {{RESP_IDX_W{1'b0}}, accept && snp_res_rel};
     end
   end
 

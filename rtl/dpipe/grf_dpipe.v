@@ -90,6 +90,7 @@ module grf_dpipe (
     rrb_rel_unique,
     rrb_rel_age,
     dp_rel_ready,
+    dp_rel_soon,
     dp_fill_valid,
     dp_fill_line,
     dp_fill_way,
@@ -307,6 +308,7 @@ module grf_dpipe (
   input rrb_rel_unique;
   input [3:0] rrb_rel_age;
   output dp_rel_ready;
+  output dp_rel_soon;
 
   // Broadcasts
   output dp_fill_valid;
@@ -815,6 +817,7 @@ module grf_dpipe (
       .rrb_rel_unique       (rrb_rel_unique),
       .rrb_rel_age          (rrb_rel_age),
       .dp_rel_ready         (dp_rel_ready),
+      .dp_rel_soon          (dp_rel_soon),
       .mshr_mpf_valid       (mshr_mpf_valid),
       .mshr_mpf_idx         (mshr_mpf_idx),
       .mshr_mpf_line        (mshr_mpf_line),

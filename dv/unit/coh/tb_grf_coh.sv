@@ -106,6 +106,8 @@ module tb_grf_coh;
   logic         dp_snp_res_rel_m3;
   logic [  4:0] dp_snp_res_age_m3;
   logic         coh_snp_res_ready;
+  logic         dp_rel_soon;
+  logic         dp_rel_ready;
   logic         dp_vicq_valid_m1;
   logic [  5:0] dp_vicq_set_m1;
   logic [  2:0] dp_vicq_mshr_m1;
@@ -390,10 +392,12 @@ module tb_grf_coh;
     snp_t snp;
     int   due;
     bit   parked;
+    bit   granted;
   } pipe_t;
 
   pipe_t         pipe        [$];
   bit            res_hold;
+  int            rel_granted;
   res_t          res_cur;
   int            wb_txn_beat;
   logic  [  3:0] wb_txn;
@@ -446,6 +450,7 @@ module tb_grf_coh;
     vic_due = 0;
     pipe.delete();
     res_hold = 0;
+    rel_granted = 0;
     wb_txn_beat = 0;
     resv_left = 0;
     snp_sent_last = 0;
@@ -654,6 +659,7 @@ module tb_grf_coh;
       pipe_t p;
       p.snp    = q[k];
       p.parked = chance(park_rate);
+      p.granted = 0;
       p.due    = cycle + 2 + (p.parked ? ($urandom % 30) : 0);
       pipe.push_back(p);
       q.delete(k);
@@ -682,6 +688,7 @@ module tb_grf_coh;
       r.accept = cycle;
       res_expect.push_back(r);
       res_hold = 0;
+      if (r.rel) rel_granted--;
       progress++;
     end
 
@@ -762,6 +769,8 @@ module tb_grf_coh;
     mshr_fill_ready     = 0;
     dp_snp_ready        = 0;
     dp_snp_res_valid_m3 = 0;
+    dp_rel_soon         = 0;
+    dp_rel_ready        = 0;
     dp_vicq_valid_m1    = 0;
   endtask
 
@@ -856,9 +865,24 @@ module tb_grf_coh;
 
       // maintenance pipe takes snoops and answers them later
       dp_snp_ready = chance(ready_rate);
+
+      // parked snoops are announced, then granted back into the pipe, at
+      // most four of them unanswered as the pipe keeps room for
+      foreach (pipe[e]) begin
+        if (pipe[e].parked && !pipe[e].granted && pipe[e].due <= cycle + 4) dp_rel_soon = 1;
+      end
+      foreach (pipe[e]) begin
+        if (pipe[e].parked && !pipe[e].granted && pipe[e].due <= cycle + 2 && rel_granted < 4) begin
+          pipe[e].granted = 1;
+          dp_rel_ready    = 1;
+          rel_granted++;
+          break;
+        end
+      end
+
       if (!res_hold) begin
         foreach (pipe[e]) begin
-          if (pipe[e].due <= cycle) begin
+          if (pipe[e].due <= cycle && (!pipe[e].parked || pipe[e].granted)) begin
             res_cur.id   = pipe[e].snp.id;
             res_cur.resp = res_nodata ? ((chance(50)) ? R_I : R_S) : 3'($urandom % 5);
             res_cur.data = {random_beat(), random_beat()};
