@@ -49,6 +49,8 @@ module grf_coh_sva #(
     input logic             dp_snp_res_valid_m3,
     input logic             dp_snp_res_rel_m3,
     input logic             coh_snp_res_ready,
+    input logic             dp_rel_soon,
+    input logic             dp_rel_ready,
     input logic             coh_park_lat_valid,
     input logic             dp_vicq_valid_m1,
     input logic [      2:0] dp_vicq_mshr_m1,
@@ -69,7 +71,8 @@ module grf_coh_sva #(
     input logic [      5:0] dp_snp_res_id_m3,
     input logic [      5:0] lsu_rsp_id,
     input logic             rsp_available,
-    input logic             dat_available
+    input logic             dat_available,
+    input logic             ck_urgent
 );
 
   // --------------------------------------------------------------------------
@@ -348,6 +351,32 @@ module grf_coh_sva #(
   else
     $error("grf_coh: released response for snoop %0d passed by more than one CompAck", lsu_rsp_id);
 
+  // Released snoops between the pipe's grant and their answer
+  int rel_in_pipe;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_in_pipe <= 0;
+    end else begin
+      rel_in_pipe <= rel_in_pipe + int'(dp_rel_ready) - int'(snp_answer && dp_snp_res_rel_m3);
+    end
+  end
+
+  a_rel_answer_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_answer && dp_snp_res_rel_m3 |-> rel_in_pipe > 0 || dp_rel_ready)
+  else $error("grf_coh: released answer for snoop %0d without a release grant", dp_snp_res_id_m3);
+
+  a_rel_in_pipe_max :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_in_pipe <= 4)
+  else $error("grf_coh: %0d released snoops in the pipe", rel_in_pipe);
+
+  // A CompAck that is not urgent leaves RSP out to a coming release
+  a_compack_rel_coming :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ck_taken && (dp_rel_soon || dp_rel_ready || rel_in_pipe > 0) |-> ck_urgent)
+  else $error("grf_coh: CompAck for txn %0d sent early while a release was coming", mshr_compack_txn);
+
   a_snp_hand_bound :
   assert property (@(posedge clk) disable iff (!rst_n) !hand_late)
   else $error("grf_coh: snoop not handed out within %0d ready cycles", HAND_BOUND);
@@ -500,5 +529,6 @@ bind grf_coh grf_coh_sva #(
     .snpq_count   (u_snpq.count_q),
     .rsp_available(u_rsp.rsp_available),
     .dat_available(u_rsp.dat_available),
+    .ck_urgent    (u_rsp.ck_urgent),
     .*
 );
