@@ -88,6 +88,8 @@ set port_budgets {
   {dp_snp_res_rel_m3      in   0.50  0.02  u_dpipe.logic}
   {dp_snp_res_age_m3      in   0.50  0.02  u_dpipe.logic}
   {coh_snp_res_ready      out  0.50  0.02  logic}
+  {dp_rel_soon            in   0.50  0.02  u_dpipe.logic}
+  {dp_rel_ready           in   0.50  0.02  u_dpipe.logic}
   {dp_vicq_valid_m1       in   0.50  0.02  u_dpipe.logic}
   {dp_vicq_set_m1         in   0.15  0.02  u_dpipe.reg}
   {dp_vicq_mshr_m1        in   0.15  0.02  u_dpipe.reg}

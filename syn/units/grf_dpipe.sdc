@@ -104,6 +104,7 @@ set port_budgets {
   {rrb_rel_unique         in   0.50  0.02  u_rrb.logic}
   {rrb_rel_age            in   0.50  0.02  u_rrb.logic}
   {dp_rel_ready           out  0.50  0.02  logic}
+  {dp_rel_soon            out  0.50  0.02  logic}
   {dp_fill_valid          out  0.50  0.02  logic}
   {dp_fill_line           out  0.85  0.02  reg}
   {dp_fill_way            out  0.85  0.02  reg}
