@@ -4,7 +4,7 @@
 # prove: every property unbounded, by k-induction of depth 4, with a
 #        four-entry snoop queue
 # prove2: the same with a two-entry snoop queue
-# cover: the cases the properties are about are reached within 16 cycles
+# cover: the cases the properties are about are reached within 24 cycles
 # Paths are from the repository root, where make runs sby.
 
 [tasks]
@@ -18,7 +18,7 @@ prove: depth 4
 prove2: mode prove
 prove2: depth 4
 cover: mode cover
-cover: depth 16
+cover: depth 24
 # Cover traces are kept as witness files only, because writing a VCD of each
 # took most of the task's time
 cover: vcd off

@@ -39,6 +39,8 @@ module grf_coh_formal (
     dp_snp_res_resp_m3,
     dp_snp_res_rel_m3,
     dp_snp_res_age_m3,
+    dp_rel_soon,
+    dp_rel_ready,
     track_pick
 );
 
@@ -65,8 +67,10 @@ module grf_coh_formal (
   localparam [WAIT_W-1:0] HAND_BOUND = GRF_SNPQ_ENTRIES + GRF_LR_SNOOP_HOLD;
 
   // An answer leaves within this many cycles with an RSP credit, for the
-  // three queued ahead of it, itself, one urgent CompAck and the flit cycle.
-  localparam [WAIT_W-1:0] RSP_BOUND = 6;
+  // three queued ahead of it, itself, one chain of urgent CompAcks and the
+  // flit cycle.
+  localparam [WAIT_W-1:0] RSP_BOUND = 5 + GRF_MSHR_ENTRIES;
+  localparam [2:0] REL_PIPE_MAX = 3'd4;
   localparam [2:0] CK_PATIENCE = 3'd4;
 
   localparam [2:0] TRACK_IDLE = 3'd0;
@@ -113,6 +117,8 @@ module grf_coh_formal (
   input [2:0] dp_snp_res_resp_m3;
   input dp_snp_res_rel_m3;
   input [AGE_W-1:0] dp_snp_res_age_m3;
+  input dp_rel_soon;
+  input dp_rel_ready;
   input track_pick;
 
   // --------------------------------------------------------------------------
@@ -237,6 +243,8 @@ module grf_coh_formal (
       .dp_snp_res_rel_m3    (dp_snp_res_rel_m3),
       .dp_snp_res_age_m3    (dp_snp_res_age_m3),
       .coh_snp_res_ready    (coh_snp_res_ready),
+      .dp_rel_soon          (dp_rel_soon),
+      .dp_rel_ready         (dp_rel_ready),
       .dp_vicq_valid_m1     (1'b0),
       .dp_vicq_set_m1       ({GRF_SET_W{1'b0}}),
       .dp_vicq_mshr_m1      ({GRF_MSHR_IDX_W{1'b0}}),
@@ -353,11 +361,16 @@ module grf_coh_formal (
   wire [IDS-1:0] id_handed = handed ? one << coh_snp_id : {IDS{1'b0}};
   wire [IDS-1:0] id_answered = answer_taken ? one << dp_snp_res_id_m3 : {IDS{1'b0}};
 
+  // Released snoops the pipe has taken back and not yet answered
+  reg [2:0] rel_in_pipe;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      id_in_pipe <= {IDS{1'b0}};
+      id_in_pipe  <= {IDS{1'b0}};
+      rel_in_pipe <= 3'd0;
     end else begin
-      id_in_pipe <= (id_in_pipe & ~id_answered) | id_handed;
+      id_in_pipe  <= (id_in_pipe & ~id_answered) | id_handed;
+      rel_in_pipe <= rel_in_pipe + dp_rel_ready - (answer_taken && dp_snp_res_rel_m3);
     end
   end
 
@@ -400,8 +413,11 @@ module grf_coh_formal (
     if (home_snp_valid) assume (!id_out[home_snp_id] || id_closing[home_snp_id]);
     if (home_snp_valid && track_out && !track_closing) assume (home_snp_addr != track_line);
 
-    // The maintenance pipe answers each snoop it was handed once
+    // The maintenance pipe answers each snoop it was handed once, a released
+    // one only after taking it back, and keeps room for four snoops
     if (dp_snp_res_valid_m3) assume (id_in_pipe[dp_snp_res_id_m3]);
+    if (dp_snp_res_valid_m3 && dp_snp_res_rel_m3) assume (rel_in_pipe != 3'd0);
+    if (dp_rel_ready) assume (rel_in_pipe < REL_PIPE_MAX);
   end
 
   // --------------------------------------------------------------------------
@@ -438,6 +454,7 @@ module grf_coh_formal (
   wire [1:0] sdat_sendable = dut.u_rsp.sdat_sendable_q;
   wire sdat_beat = dut.u_rsp.sdat_beat_q;
   wire [2:0] ck_wait = dut.u_rsp.ck_wait_q;
+  wire [2:0] ck_chain = dut.u_rsp.ck_chain_q;
 
   reg [3:0] snpq_track_count;
   reg [GRF_SNPQ_IDX_W-1:0] snpq_track_pos;
@@ -525,8 +542,9 @@ module grf_coh_formal (
   wire [IDS-1:0] rsp_flit_id = rsp_snoop ? one << lsu_rsp_id : {IDS{1'b0}};
   wire [IDS-1:0] beat_id = dat_snoop ? one << lsu_dat_id : {IDS{1'b0}};
 
-  // Cycles an urgent CompAck can still take ahead of the tracked answer
-  wire [3:0] urgent_ahead = ({1'b0, ck_wait} + resp_track_pos + 1'b1 > CK_PATIENCE) ? 4'd1 : 4'd0;
+  // Cycles the urgent CompAcks can still take ahead of the tracked answer
+  wire [3:0] chain_left = GRF_MSHR_ENTRIES[3:0] - {1'b0, ck_chain};
+  wire [3:0] urgent_ahead = ({1'b0, ck_wait} + resp_track_pos + 1'b1 > CK_PATIENCE) ? chain_left : 4'd0;
   wire [WAIT_W-1:0] rsp_cost = track_wait + resp_track_pos + 1'b1 + urgent_ahead;
   wire [WAIT_W-1:0] hand_cost = track_wait + snpq_track_pos;
 
@@ -542,6 +560,9 @@ module grf_coh_formal (
       assert (sdat_sendable <= sdat_count);
       if (sdat_beat) assert (sdat_sendable != 2'd0);
       assert (ck_wait <= CK_PATIENCE);
+      if (ck_wait != CK_PATIENCE) assert (ck_chain == 3'd0);
+      assert (rel_in_pipe <= REL_PIPE_MAX);
+      assert (dut.u_rsp.rel_pipe_q == rel_in_pipe);
       for (position = 0; position < GRF_SNPQ_ENTRIES; position = position + 1) begin
         if (snpq_valid[position]) assert (dut.u_snpq.held_q[position] <= HOLD_CAP);
       end
@@ -729,6 +750,8 @@ module grf_coh_formal (
       cover (track_state == TRACK_ANSWERED && track_rsp && track_wait == RSP_BOUND - 1'b1);
       cover (dut.u_snpq.count_q == GRF_SNPQ_ENTRIES && handed);
       cover (dut.u_rsp.ck_urgent && !dut.u_rsp.resp_empty);
+      cover (mshr_compack_valid && dut.u_rsp.rsp_spare && dut.u_rsp.resp_empty && dut.u_rsp.rel_coming &&
+             !dut.u_rsp.ck_urgent);
     end
   end
 
