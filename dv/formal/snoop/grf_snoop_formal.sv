@@ -118,6 +118,7 @@ module grf_snoop_formal (
 
   // Maintenance pipe outputs
   wire dp_rel_ready;
+  wire dp_rel_soon;
   wire dp_mpf_ready;
   wire dp_snp_ready;
   wire dp_mp_ready;
@@ -377,6 +378,8 @@ module grf_snoop_formal (
       .dp_snp_res_rel_m3    (dp_snp_res_rel_m3),
       .dp_snp_res_age_m3    (dp_snp_res_age_m3),
       .coh_snp_res_ready    (coh_snp_res_ready),
+      .dp_rel_soon          (dp_rel_soon),
+      .dp_rel_ready         (dp_rel_ready),
       .dp_vicq_valid_m1     (dp_vicq_valid_m1),
       .dp_vicq_set_m1       (dp_vicq_set_m1),
       .dp_vicq_mshr_m1      (dp_vicq_mshr_m1),
@@ -416,6 +419,7 @@ module grf_snoop_formal (
       .rrb_rel_unique       (rrb_rel_unique),
       .rrb_rel_age          (rrb_rel_age),
       .dp_rel_ready         (dp_rel_ready),
+      .dp_rel_soon          (dp_rel_soon),
       .mshr_mpf_valid       (1'b0),
       .mshr_mpf_idx         ({GRF_MSHR_IDX_W{1'b0}}),
       .mshr_mpf_line        ({LINE_W{1'b0}}),
