@@ -123,8 +123,9 @@ m4      AMO new value written.
 While a snoop is parked, no fill or AMO starts in a cycle in which a drain is
 in d1 or in the cycle after its write, unless its class is starving, so that a
 released snoop enters m0 two cycles after the releasing write. In grf_coh a
-released snoop's response goes ahead of an urgent CompAck, and a CompAck that
-is not urgent leaves the last RSP credit to snoop responses.
+released snoop's response goes ahead of an urgent CompAck. A CompAck that is
+not urgent leaves the last RSP credit to snoop responses, and takes no RSP
+credit while a release is coming or a released snoop is in the pipe.
 
 The banks that an operation holds in m2 are registered at the end of m1. The
 banks of the next cycle, which drains and the bank clock gates look at in d0,
@@ -748,12 +749,20 @@ dp_snp_res_data_m3      512               data for _I_D and _S_D
 dp_snp_res_rel_m3       1                 it was a released parked snoop
 dp_snp_res_age_m3       5                 cycles since its releasing store was written
 coh_snp_res_ready       1                 response and data buffer space
+dp_rel_soon             1                 a drain in d1 or d2 may release a parked snoop
+dp_rel_ready            1                 a released snoop enters m0 (section 4.7)
 ======================  ================  ==================================================
 
 ``coh_snp_valid`` is held until ``dp_snp_ready``, with one exception. When an
 LR starts its reservation hold (``atom_resv_hold``), a waiting snoop to the
 reserved line is withdrawn and offered again within GRF_LR_SNOOP_HOLD cycles,
 and a snoop to another line may be offered in its place.
+
+``dp_rel_soon`` is high while a snoop is parked and a drain is in d1 or d2.
+It is the signal that holds fills and AMOs out of m0 for the release
+(section 2.3). grf_coh counts the released snoops between ``dp_rel_ready``
+and their answer on ``dp_snp_res_valid_m3``. Note that ``dp_rel_ready`` is
+the m0 grant itself and reaches ``coh_compack_ready`` in the same cycle.
 
 4.13 Victim choice (grf_dpipe, grf_coh, grf_rrb, grf_mshr)
 ----------------------------------------------------------
@@ -820,8 +829,11 @@ keep it when all eight MSHRs wait for fills at once:
 4. In grf_coh the urgency of a CompAck passes to the CompAck loaded right
    behind it, up to GRF_MSHR_ENTRIES CompAcks in a row, so a queue of
    CompAcks waits the four urgency cycles once. The urgency does not pass
-   while a released snoop answer waits behind other answers, so a released
-   answer meets one urgent CompAck at most, as before.
+   from ``dp_rel_ready`` taking a released snoop until its answer has left
+   on RSP out, so a release group meets one urgent CompAck at most. A
+   CompAck that is not urgent takes no RSP credit while ``dp_rel_soon`` is
+   high or a released snoop is in the pipe, but still counts its credit
+   cycles and becomes urgent after four of them.
 
 The maintenance pipe must also keep the fill class raised after a grant made
 while it was starving, for as long as the next offer is ready. Without that,
@@ -853,9 +865,9 @@ Use window                             16      GRF_COMPACK_TIMEOUT, ACK phase an
                                                register included
 Turn on RSP out                        10      a younger CompAck already in the CompAck register
                                                that becomes urgent after four credit cycles and
-                                               passes no urgency because a released answer waits,
-                                               four more credit cycles for this one, the flit
-                                               register
+                                               passes no urgency because a released snoop is
+                                               between the pipe and RSP out, four more credit
+                                               cycles for this one, the flit register
 Total                                  128
 =====================================  ======  ===================================================
 
@@ -883,20 +895,26 @@ Install pass                           4       m0 to the final write in m3
 Use window                             16      as above
 Turn on RSP out                        25      four credit cycles to become urgent, seven older
                                                CompAcks and this one, three release groups that
-                                               each stop the chain for four more credit cycles
-                                               (one group every eight cycles), the flit register
+                                               each stop the chain once, from the release to the
+                                               last answer, for four more credit cycles (one
+                                               group every eight cycles), the flit register
 Total                                  127
 =====================================  ======  ===================================================
 
-A non-urgent CompAck leaves the last RSP credit to snoop answers, and an
-urgent one goes ahead of every answer except one release group. Released
-answers come at most one group at a time, because a release boundary drains
-only after the requests released before it have reached grf_coh. The boundary
-is written two cycles after it drains and the next group reaches m0 two cycles
-after that write, so release groups enter the pipe, and reach RSP out, at least
-eight cycles apart. A snoop answer
-that is not a released one can wait behind one chain of urgent CompAcks (up to
-GRF_MSHR_ENTRIES flits).
+A non-urgent CompAck leaves the last RSP credit to snoop answers, and every
+credit to a release from the drain's d1 until the released answers have
+left. Otherwise CompAcks and plain answers sent around the write can hold all
+four credits when the released answers reach RSP out, and the second answer
+then waits for the home. An urgent CompAck goes ahead of every answer except
+one release group. Released answers come at most one group at a time,
+because a release boundary drains only after the requests released before it
+have reached grf_coh. The boundary is written two cycles after it drains and
+the next group reaches m0 two cycles after that write, so release groups
+enter the pipe, and reach RSP out, at least eight cycles apart. The chain
+now stops from the release rather than from the queue, and because the
+groups stay that far apart each group still stops it once, so both tables
+keep their totals. A snoop answer that is not a released one can wait
+behind one chain of urgent CompAcks (up to GRF_MSHR_ENTRIES flits).
 
 The worst case is the first, 128 cycles, for a fill that parks for the full
 limit while the seven other MSHRs receive their fills. Both cases meet the
