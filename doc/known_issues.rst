@@ -42,20 +42,17 @@ The failing tests are listed below.
        cancelled in d1 by the eviction. A cancel by a snoop is ruled out by
        the drain's wait on a snoop of its line in m1 or m2. The Verilator
        twin was not run.
-   * - top-compack8-starved
-     - PARK_WORST of unit 0 reads 32, above the parked-answer bound of 8,
-       and ``a_parked_answer`` fires. The home returns RSP-out and DAT-out
-       credits 8 to 24 cycles after each flit, and the released answers of
-       the group, which carry data, wait for those credits. The bound of the
-       memory model specification (section
-       3.4) counts every cycle, while the CompAck bound counts only cycles
-       with credits, so no design meets it against a home that holds its
-       credits. The specification has to say which cycles count. With
-       credits returned 2 to 8 cycles after each flit (top-compack8) the
-       figure is 8.
-   * - top-compack8-starved-vlt
-     - The same run in the Verilator build, with the same result
-       (PARK_WORST 32).
+   * - top-compack8-vlt
+     - PARK_WORST of unit 0 reads 12 in the Verilator build, above the
+       parked-answer bound of 8 (section 1.2). The simulator run at the
+       test's own seed passes with 7.
+   * - top-compack8-starved, top-compack8-starved-vlt
+     - The home returns RSP-out and DAT-out credits 8 to 24 cycles after
+       each flit, and the released answers of a group, which carry data,
+       wait for those credits. PARK_WORST of unit 0 reads 23 and
+       ``a_parked_answer`` fires. The parked-answer bound counts every
+       cycle, so no design meets it against a home that holds its credits
+       that long.
 
 1.2 Targets
 -----------
@@ -82,22 +79,38 @@ below. A figure names the make target that measured it.
        that performed ahead of an older load) change the memory model
        specification and are not made.
      - make test-top-fig-lock
+   * - Parked request answered after its last older store
+     - within 8 cycles
+     - missed under credit contention. With eight fills in flight and RSP
+       and DAT credits returned 2 to 8 cycles after each flit, a released
+       answer can find no credit, because CompAcks and plain snoop answers
+       took the credits just before the release, or plain data answers
+       filled the snoop data buffer. make test-top-compack8 reads 7 at its
+       own seed, but 9, 11, 15 and 10 at seeds 6, 8, 9 and 10, and 12 in
+       the Verilator build. Every other top-level test stays at 8 or below.
+       Two attempts were made (new snoops, fills and AMOs wait while a
+       release is coming, and non-urgent CompAcks leave RSP out to a coming
+       release). The remedies not made are a warning of the release earlier
+       than the releasing drain's d1, stopping urgent CompAck chains while
+       a release is coming (which the CompAck bound must then allow for),
+       and room in the snoop data buffer and DAT out kept for released
+       answers.
+     - make test-top-compack8, make test-top-compack8-vlt
    * - Clock at the slow corner, 400 MHz, whole top
      - no negative slack register to register before buffering, and at
        least 250 ps in the layout estimate
-     - missed: -134.0 ps register to register, inside grf_pf from the
-       training queue head to a stride table entry, then -127.9 ps inside
-       grf_mshr between entry phases, and +88.4 ps in the layout estimate.
-       The worst path from a port is -161.5 ps (load issue index to the
-       violation SSN of a grf_lq entry). No register-to-register path
-       through grf_rrb, grf_sb, grf_lq_cpl or the store pipe's drain ready
-       misses: the worst end in grf_rrb at +85.2 ps, in grf_lq_cpl at
-       +7.9 ps and in grf_sb at +207.1 ps, and the worst leaving grf_rrb
-       (the released snoop into the tag read of m0) has +14.3 ps. Before
-       the registered line matches, the worst path was -99.8 ps inside
-       grf_rrb through the grants. Synthesis draws its cells anew on any
-       change of the text, and the grf_pf and grf_mshr paths above, whose
-       RTL did not change, measured +221.6 ps and +99.5 ps in that run.
+     - missed: -139.5 ps register to register, from the SB's forwarding
+       stage (dword_s2_q) to the entry state of grf_mshr through the miss
+       request of the load pipe, and -5.0 ps from a data macro to the AMO
+       result of grf_atom. Every path from or to a port meets its budget
+       (worst +26.6 ps, core_ld_alloc_valid to the same-line matrix of
+       grf_lq). The layout estimate is +121.3 ps. The RRB grants, the drain
+       ready of rule P-6, the flush and the store issue and load retirement
+       ports were registered in two attempts, which removed the paths of
+       -99.8 ps to -281.7 ps through grf_rrb and of -124 ps to -212 ps from
+       the core ports. Synthesis draws its cells anew on any change of the
+       text, and paths in unchanged units move by up to 200 ps from run to
+       run, so each figure is one sample.
      - make synth-top
    * - The same criterion for every unit synthesized alone
      - as above
@@ -129,11 +142,11 @@ below. A figure names the make target that measured it.
      - make pnr; make pnr PNR_PORT_CLOCK=clk_ports
    * - CompAck after the second fill beat
      - within GRF_COMPACK_BOUND (128) credit cycles
-     - longest seen 62 in make test-top-random-set; the bound is shown for one fill on its own (119
-       cycles, microarchitecture section 4.13.1), not with all eight MSHRs
-       contending, where offer and CompAck turns can add up to 105 cycles.
-       With all eight MSHRs busy and one fill parked for the full limit,
-       make test-top-compack8 measured 49 (47 in the Verilator build).
+     - met: 53 in make test-top-random-set and 50 in make
+       test-top-compack8 (eight MSHRs busy, one fill parked for the full
+       limit). The bound is derived with all eight MSHRs contending in
+       microarchitecture section 4.13.1 (128 for a fill that parks, 127 for
+       one behind seven older fills), with no margin.
      - checked in every top-level test by the home model;
        make test-top-random-set, make test-top-compack8
 
@@ -148,14 +161,12 @@ The weaknesses below are known and not fixed.
 
    * - Item
      - Reason
-   * - Release groups of two
-     - With the default GRF_RRB_GROUP of two, a boundary store follows every
-       two entries and younger drains must pass it under the address rule.
-       At most four live entries were seen (make test-top-random4 and make
-       test-top-rrb-full), and no test yet reaches sixteen live entries or
-       seven pinned ways of one set in the default build. make
-       test-top-fig-store makes no entry at all, because its fills return in
-       order and no store drains past an older incomplete one.
+   * - Store-stream figure and the RRB
+     - make test-top-fig-store makes no RRB entry, because its fills return
+       in order and no store drains past an older incomplete one, so the
+       stream figures are measured without out-of-order drains. Sixteen
+       live entries and seven pinned ways are reached by make
+       test-top-rrb-groups16 and make test-top-rrb-pin7.
    * - LQ grant of the RRB
      - The SB grant and rule P-6 read the registered line-match matrix
        (microarchitecture section 4.6), but rrb_lq_grant still compares the
@@ -201,13 +212,6 @@ The weaknesses below are known and not fixed.
        with an SB of two entries that hold the proof's two lines. The store
        pipe's use of the signal is checked by assertions in the simulator
        runs.
-   * - Cases that passed without a fix aimed at them
-     - top-random4-vlt showed PARK_WORST 10 (case tb_bug_13) and
-       top-random-set-vlt a core without retirement for 20,000 cycles (case
-       tb_bug_14) before the last retiming merges. Both pass now, but their
-       causes were not found, so they may only be hidden. The firings of the
-       atomic checker in top-random4-wmo-vlt (case tb_bug_12) were a checker
-       fault and are gone with its fix.
    * - Load-to-use convention
      - The figure of 4 counts the issue cycle and the cycle of the data on
        the port. Data is on the port three cycles after the issue cycle.
