@@ -15,6 +15,10 @@ module grf_rrb_formal (
     input [7:0] sb_rrb_ptr_d0,
     input sb_boundary_valid,
     input sb_boundary_written,
+    input [7:0] sb_drn_idx_d0,
+    input [7:0] sb_alloc_idx,
+    input sb_alloc_valid,
+    input [37:0] sb_alloc_line,
     input lq_rrb_valid,
     input [37:0] lq_rrb_line,
     input [7:0] lq_rrb_way,
@@ -26,8 +30,6 @@ module grf_rrb_formal (
     input dp_snp_line_valid_m1,
     input [37:0] dp_snp_line_m1,
     input dp_snp_unique_m1,
-    input dp_snp_line_valid_m2,
-    input [37:0] dp_snp_line_m2,
     input dp_park_valid_m1,
     input [7:0] dp_park_idx_m1,
     input [7:0] dp_park_snp_id_m1,
@@ -56,6 +58,8 @@ module grf_rrb_formal (
   localparam integer SSN_W = GRF_SSN_W;
   localparam integer SNP_W = GRF_SNP_ID_W;
   localparam integer COUNT_W = 4;
+  localparam integer SB_ENTRIES = GRF_SB_ENTRIES;
+  localparam integer SB_IDX_W = GRF_SB_IDX_W;
 
   // Cycles a parked request may stay once its pointer is satisfied, with
   // dp_rel_ready high at least every other cycle: one to release, then two
@@ -96,8 +100,43 @@ module grf_rrb_formal (
   wire rrb_ev_park;
   wire rrb_ev_full;
   wire rrb_clk_gated;
+  wire rrb_rel_drn_hit;
   wire sb_bound_valid;
   wire [SSN_W-1:0] sb_bound_ssn;
+
+  // --------------------------------------------------------------------------
+  // SB stand-in
+  // --------------------------------------------------------------------------
+
+  // The SB's entries hold the lines written at allocation. The same-line
+  // vectors are computed from them as the SB does.
+  reg [LINE_W-1:0] sb_line[0:SB_ENTRIES-1];
+  reg [SB_ENTRIES-1:0] sb_known = {SB_ENTRIES{1'b0}};
+  reg [SB_ENTRIES-1:0] sb_recent = {SB_ENTRIES{1'b0}};
+
+  wire [SB_IDX_W-1:0] drain_idx = sb_drn_idx_d0[SB_IDX_W-1:0];
+  wire [SB_ENTRIES-1:0] sb_alloc_vec = sb_alloc_valid ?
+      ({{(SB_ENTRIES - 1) {1'b0}}, 1'b1} << sb_alloc_idx[SB_IDX_W-1:0]) : {SB_ENTRIES{1'b0}};
+  wire [SB_ENTRIES-1:0] sb_rrb_same_d0;
+  wire [SB_ENTRIES-1:0] sb_lq_same;
+
+  genvar sb_entry;
+  generate
+    for (sb_entry = 0; sb_entry < SB_ENTRIES; sb_entry = sb_entry + 1) begin : g_sb
+      assign sb_rrb_same_d0[sb_entry] = sb_line[sb_entry] == sb_line[drain_idx];
+      assign sb_lq_same[sb_entry] = sb_line[sb_entry] == lq_rrb_line;
+
+      always @(posedge clk) begin
+        sb_recent[sb_entry] <= sb_alloc_vec[sb_entry];
+        if (sb_alloc_vec[sb_entry]) sb_line[sb_entry] <= sb_alloc_line;
+        if (!rst_n) begin
+          sb_known[sb_entry] <= 1'b0;
+        end else if (sb_alloc_vec[sb_entry]) begin
+          sb_known[sb_entry] <= 1'b1;
+        end
+      end
+    end
+  endgenerate
 
   grf_rrb dut (
       .clk                   (clk),
@@ -111,6 +150,11 @@ module grf_rrb_formal (
       .sb_rrb_way_d0         (sb_rrb_way_d0[GRF_WAY_W-1:0]),
       .sb_rrb_ptr_d0         (sb_rrb_ptr_d0[SSN_W-1:0]),
       .rrb_sb_grant_d0       (rrb_sb_grant_d0),
+      .sb_drn_idx_d0         (drain_idx),
+      .sb_rrb_same_d0        (sb_rrb_same_d0),
+      .sb_lq_same            (sb_lq_same),
+      .sb_alloc_vec          (sb_alloc_vec),
+      .sb_alloc_line         (sb_alloc_line),
       .sb_boundary_valid     (sb_boundary_valid),
       .sb_bound_valid        (sb_bound_valid),
       .sb_bound_ssn          (sb_bound_ssn),
@@ -127,8 +171,6 @@ module grf_rrb_formal (
       .dp_snp_line_valid_m1  (dp_snp_line_valid_m1),
       .dp_snp_line_m1        (dp_snp_line_m1),
       .dp_snp_unique_m1      (dp_snp_unique_m1),
-      .dp_snp_line_valid_m2  (dp_snp_line_valid_m2),
-      .dp_snp_line_m2        (dp_snp_line_m2),
       .rrb_snp_park_m1       (rrb_snp_park_m1),
       .rrb_snp_idx_m1        (rrb_snp_idx_m1),
       .dp_park_valid_m1      (dp_park_valid_m1),
@@ -142,6 +184,7 @@ module grf_rrb_formal (
       .rrb_rel_snp_id        (rrb_rel_snp_id),
       .rrb_rel_unique        (rrb_rel_unique),
       .rrb_rel_age           (rrb_rel_age),
+      .rrb_rel_drn_hit       (rrb_rel_drn_hit),
       .dp_rel_ready          (dp_rel_ready),
       .dp_snp_res_valid_m3   (dp_snp_res_valid_m3),
       .dp_snp_res_rel_m3     (dp_snp_res_rel_m3),
@@ -193,6 +236,8 @@ module grf_rrb_formal (
   wire [ENTRIES-1:0] entry_open = dut.entry_open;
   wire [ENTRIES*SSN_W-1:0] entry_ptr = dut.entry_ptr;
   wire [ENTRIES-1:0] moved = dut.fwd_a_vec | dut.fwd_b_vec;
+  wire [ENTRIES-1:0] drain_row = dut.sb_row;
+  wire [ENTRIES-1:0] drain_line_hit;
   wire handed = rrb_rel_valid && dp_rel_ready;
   wire answer_offered = dp_snp_res_valid_m3 && dp_snp_res_rel_m3;
   wire answer_taken = answer_offered && coh_snp_res_ready;
@@ -239,6 +284,13 @@ module grf_rrb_formal (
       .bound_oldest_ssn ()
   );
 
+  genvar entry;
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_line
+      assign drain_line_hit[entry] = dut.entry_line[entry*LINE_W+:LINE_W] == sb_rrb_line_d0;
+    end
+  endgenerate
+
   integer index;
 
   always @(*) begin
@@ -258,6 +310,15 @@ module grf_rrb_formal (
 
     // A released answer that grf_coh stalls stays in m3 until it is taken
     if (answer_stalled) assume (answer_offered);
+
+    // The SB and the LQ hold back the line of a snoop in m1. A drain is of an
+    // SB entry allocated two cycles before or earlier, and carries its line.
+    if (sb_rrb_valid_d0) begin
+      assume (!(dp_snp_line_valid_m1 && dp_snp_line_m1 == sb_rrb_line_d0));
+      assume (sb_known[drain_idx] && !sb_recent[drain_idx]);
+      assume (sb_line[drain_idx] == sb_rrb_line_d0);
+    end
+    if (lq_rrb_valid) assume (!(dp_snp_line_valid_m1 && dp_snp_line_m1 == lq_rrb_line));
 
     // Victim parkings come at most every other cycle
     if (repl_park_last) assume (!coh_repl_park_valid);
@@ -333,6 +394,13 @@ module grf_rrb_formal (
           assert (!ssn_before(entry_ptr[index*SSN_W+:SSN_W], sb_bound_ssn));
       end
 
+      // The drain's row of the line-match matrix names the live entries of
+      // its line, so grants and rule P-6 see what a line compare would
+      if (sb_rrb_valid_d0) begin
+        assert ((drain_row & entry_valid) == (drain_line_hit & entry_valid));
+        assert (rrb_rel_drn_hit == |(entry_valid & entry_rel & entry_home & drain_line_hit));
+      end
+
       // A released snoop is always offered
       if (|(entry_valid & entry_rel & entry_home)) assert (rrb_rel_valid);
 
@@ -349,6 +417,8 @@ module grf_rrb_formal (
       cover (sb_boundary_valid && !rrb_empty);
       cover (&(entry_valid & entry_home) && sb_ssn_any);
       cover (answer_stalled && rrb_rel_pending);
+      cover (sb_rrb_valid_d0 && rrb_rel_drn_hit);
+      cover (sb_rrb_valid_d0 && rrb_sb_grant_d0 && |(drain_row & entry_valid));
       cover (sb_bound_valid && |(entry_valid & entry_open & entry_home) &&
              |(entry_valid & ~entry_open & entry_home));
     end

@@ -5,8 +5,9 @@
 # prove: the same properties unbounded, by property-directed reachability
 # cover: the cases the properties are about can be reached
 # Release groups hold one entry, so both entries can sit in two groups behind
-# an open boundary. The SSN keeps its full width, since it has no _CFG
-# define. Paths are from the repository root, where make runs sby.
+# an open boundary. The line-match matrix has rows for four SB entries. The
+# SSN keeps its full width, since it has no _CFG define. Paths are from the
+# repository root, where make runs sby.
 
 [tasks]
 bmc
@@ -30,7 +31,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -I . -DGRF_RRB_ENTRIES_CFG=2 -DGRF_RRB_GROUP_CFG=1 -DGRF_SETS_CFG=2 -DGRF_SET_W_CFG=1 -DGRF_WAYS_CFG=2 -DGRF_WAY_W_CFG=1 -DGRF_MSHR_ENTRIES_CFG=4 grf_clkgate.v grf_formal_env.sv grf_rrb_req.v grf_rrb_state.v grf_rrb_rel.v grf_rrb_pin.v grf_rrb.v grf_rrb_formal.sv --top grf_rrb_formal
+read_slang -I . -DGRF_RRB_ENTRIES_CFG=2 -DGRF_RRB_GROUP_CFG=1 -DGRF_SB_ENTRIES_CFG=4 -DGRF_SETS_CFG=2 -DGRF_SET_W_CFG=1 -DGRF_WAYS_CFG=2 -DGRF_WAY_W_CFG=1 -DGRF_MSHR_ENTRIES_CFG=4 grf_clkgate.v grf_formal_env.sv grf_rrb_req.v grf_rrb_state.v grf_rrb_rel.v grf_rrb_pin.v grf_rrb.v grf_rrb_formal.sv --top grf_rrb_formal
 prep -flatten -top grf_rrb_formal
 memory_map
 opt -fast
