@@ -142,6 +142,10 @@ module grf_sb_formal (
   wire sb_boundary_valid;
   wire sb_bound_valid;
   wire [SSN_W-1:0] sb_bound_ssn;
+  wire [ENTRIES-1:0] sb_rrb_same_d0;
+  wire [ENTRIES-1:0] sb_lq_same;
+  wire [ENTRIES-1:0] sb_alloc_vec;
+  wire [LINE_W-1:0] sb_alloc_line;
   wire dp_drn_done_valid_d2;
   wire [IDX_W-1:0] dp_drn_done_idx_d2;
   wire sb_prb_valid;
@@ -195,6 +199,11 @@ module grf_sb_formal (
       .sb_rrb_way_d0       (sb_rrb_way_d0),
       .sb_rrb_ptr_d0       (sb_rrb_ptr_d0),
       .rrb_sb_grant_d0     (rrb_sb_grant_d0),
+      .sb_rrb_same_d0      (sb_rrb_same_d0),
+      .lq_rrb_line         (lq_rrbq_line),
+      .sb_lq_same          (sb_lq_same),
+      .sb_alloc_vec        (sb_alloc_vec),
+      .sb_alloc_line       (sb_alloc_line),
       .sb_boundary_valid   (sb_boundary_valid),
       .sb_bound_valid      (sb_bound_valid),
       .sb_bound_ssn        (sb_bound_ssn),
@@ -714,6 +723,13 @@ module grf_sb_formal (
   // --------------------------------------------------------------------------
 
   wire offered = sb_drn_valid_d0 || sb_rrb_valid_d0;
+  reg [ENTRIES-1:0] alloc_last;
+  reg [LINE_W-1:0] alloc_line_last;
+
+  always @(posedge clk) begin
+    alloc_last      <= rst_n ? sb_alloc_vec : {ENTRIES{1'b0}};
+    alloc_line_last <= sb_alloc_line;
+  end
   wire [ENTRIES-1:0] entry_boundary = dut.u_drain.boundary_q;
   wire [ENTRIES-1:0] bound_onehot = one << dut.u_drain.bound_idx_q;
   wire bound_leaving = |(bound_onehot & (drain_done_ok | entry_drop));
@@ -791,6 +807,18 @@ module grf_sb_formal (
         assert (sb_ssn_any);
         assert (!ssn_before(sb_bound_ssn, sb_ssn_oldest));
       end
+
+      // Line-match rows for the RRB. An entry holds the line sent with its
+      // allocation, drains two cycles after it at the earliest, when its row
+      // has been written, and the drain's same-line vector names the live
+      // entries of its line.
+      assert (sb_alloc_vec == alloc_vec);
+      for (row = 0; row < ENTRIES; row = row + 1) begin
+        if (alloc_last[row]) assert (entry_line[row*LINE_W+:LINE_W] == alloc_line_last);
+        if (offered && entry_live[row])
+          assert (sb_rrb_same_d0[row] == (entry_line[row*LINE_W+:LINE_W] == drain_line));
+      end
+      if (offered) assert (!(|(alloc_last & drain_onehot)));
 
       // The gated storage is written only with its clock running
       if (|placed) assert (dut.gate_open);
