@@ -248,25 +248,9 @@ module grf_snoop_formal (
   wire [SSN_W-1:0] sb_bound_ssn;
   wire [SSN_W-1:0] bound_oldest_ssn;
 
-  // Store pipe stand-in: a drain offered in d0 is taken unless a snoop holds
-  // its line or a released snoop of its line is offered to m0, as in
-  // grf_dpipe_st. It is written at the end of d1 if it passes the state check,
-  // and is reported in d2.
-  reg d1_valid;
-  reg d1_bound;
-  reg [LINE_W-1:0] d1_line;
-  reg d2_written;
-  reg d2_bound;
-
-  wire snoop_holds_line = (hold_valid && hold_line == drain_line) ||
-      (dp_snp_line_valid_m1 && dp_snp_line_m1 == drain_line) ||
-      (dp_snp_line_valid_m2 && dp_snp_line_m2 == drain_line) ||
-      rrb_rel_drn_hit;
-  wire drain_offer = drain_valid && !snoop_holds_line;
-  wire sb_rrb_valid_d0 = drain_offer && drain_ooo;
-
-  // SB stand-in for the RRB's line-match rows: SB entry 0 holds line 0 and
-  // entry 1 line 1, and one of them is allocated again every cycle.
+  // SB stand-in for the RRB's line-match rows. SB entry 0 holds line 0 and
+  // entry 1 line 1, and one of them is allocated again every cycle, so its
+  // row is rewritten with the same line.
   localparam integer SB_ENTRIES = GRF_SB_ENTRIES;
   localparam integer SB_IDX_W = GRF_SB_IDX_W;
 
@@ -283,6 +267,23 @@ module grf_snoop_formal (
     sb_alloc_last <= rst_n ? sb_alloc_vec : {SB_ENTRIES{1'b0}};
     sb_written    <= sb_written | sb_alloc_last;
   end
+
+  // Store pipe stand-in: a drain offered in d0 is taken unless a snoop holds
+  // its line or the RRB holds a released snoop of its line still to be
+  // handed out (rrb_rel_drn_hit), as in grf_dpipe_st. It is written at the
+  // end of d1 if it passes the state check, and is reported in d2.
+  reg d1_valid;
+  reg d1_bound;
+  reg [LINE_W-1:0] d1_line;
+  reg d2_written;
+  reg d2_bound;
+
+  wire snoop_holds_line = (hold_valid && hold_line == drain_line) ||
+      (dp_snp_line_valid_m1 && dp_snp_line_m1 == drain_line) ||
+      (dp_snp_line_valid_m2 && dp_snp_line_m2 == drain_line) ||
+      rrb_rel_drn_hit;
+  wire drain_offer = drain_valid && !snoop_holds_line;
+  wire sb_rrb_valid_d0 = drain_offer && drain_ooo;
   wire drain_take = drain_offer && (!drain_ooo || rrb_sb_grant_d0);
 
   always @(posedge clk or negedge rst_n) begin

@@ -9,6 +9,7 @@
 #        the park task's environment, which allows fewer runs than once's
 # Every task runs with a four-entry snoop queue, two RRB entries in release
 # groups of one, so that two groups can be alive, and two sets of two ways.
+# The RRB's line-match matrix has rows for two SB entries, one for each line.
 # Paths are from the repository root, where make runs sby.
 
 [tasks]
@@ -31,9 +32,9 @@ cover: vcd off
 smtbmc bitwuzla
 
 [script]
-once: read_slang -I . -DGRF_SNPQ_ENTRIES_CFG=4 -DGRF_RRB_ENTRIES_CFG=2 -DGRF_RRB_GROUP_CFG=1 -DGRF_SETS_CFG=2 -DGRF_SET_W_CFG=1 -DGRF_WAYS_CFG=2 -DGRF_WAY_W_CFG=1 -DGRF_MSHR_ENTRIES_CFG=4 grf_clkgate.v grf_formal_env.sv grf_coh_credit.v grf_coh_snpq.v grf_coh_rsp.v grf_coh_vic.v grf_coh.v grf_dpipe_fill.v grf_dpipe_snprsp.v grf_dpipe_mp_sel.v grf_dpipe_mp_m2.v grf_dpipe_mp_out.v grf_dpipe_mp.v grf_rrb_req.v grf_rrb_state.v grf_rrb_rel.v grf_rrb_pin.v grf_rrb.v grf_snoop_formal.sv --top grf_snoop_formal
-park: read_slang -I . -DGRF_SNOOP_PARK_BOUND -DGRF_SNPQ_ENTRIES_CFG=4 -DGRF_RRB_ENTRIES_CFG=2 -DGRF_RRB_GROUP_CFG=1 -DGRF_SETS_CFG=2 -DGRF_SET_W_CFG=1 -DGRF_WAYS_CFG=2 -DGRF_WAY_W_CFG=1 -DGRF_MSHR_ENTRIES_CFG=4 grf_clkgate.v grf_formal_env.sv grf_coh_credit.v grf_coh_snpq.v grf_coh_rsp.v grf_coh_vic.v grf_coh.v grf_dpipe_fill.v grf_dpipe_snprsp.v grf_dpipe_mp_sel.v grf_dpipe_mp_m2.v grf_dpipe_mp_out.v grf_dpipe_mp.v grf_rrb_req.v grf_rrb_state.v grf_rrb_rel.v grf_rrb_pin.v grf_rrb.v grf_snoop_formal.sv --top grf_snoop_formal
-cover: read_slang -I . -DGRF_SNOOP_PARK_BOUND -DGRF_SNPQ_ENTRIES_CFG=4 -DGRF_RRB_ENTRIES_CFG=2 -DGRF_RRB_GROUP_CFG=1 -DGRF_SETS_CFG=2 -DGRF_SET_W_CFG=1 -DGRF_WAYS_CFG=2 -DGRF_WAY_W_CFG=1 -DGRF_MSHR_ENTRIES_CFG=4 grf_clkgate.v grf_formal_env.sv grf_coh_credit.v grf_coh_snpq.v grf_coh_rsp.v grf_coh_vic.v grf_coh.v grf_dpipe_fill.v grf_dpipe_snprsp.v grf_dpipe_mp_sel.v grf_dpipe_mp_m2.v grf_dpipe_mp_out.v grf_dpipe_mp.v grf_rrb_req.v grf_rrb_state.v grf_rrb_rel.v grf_rrb_pin.v grf_rrb.v grf_snoop_formal.sv --top grf_snoop_formal
+once: read_slang -I . -DGRF_SNPQ_ENTRIES_CFG=4 -DGRF_RRB_ENTRIES_CFG=2 -DGRF_RRB_GROUP_CFG=1 -DGRF_SB_ENTRIES_CFG=2 -DGRF_SETS_CFG=2 -DGRF_SET_W_CFG=1 -DGRF_WAYS_CFG=2 -DGRF_WAY_W_CFG=1 -DGRF_MSHR_ENTRIES_CFG=4 grf_clkgate.v grf_formal_env.sv grf_coh_credit.v grf_coh_snpq.v grf_coh_rsp.v grf_coh_vic.v grf_coh.v grf_dpipe_fill.v grf_dpipe_snprsp.v grf_dpipe_mp_sel.v grf_dpipe_mp_m2.v grf_dpipe_mp_out.v grf_dpipe_mp.v grf_rrb_req.v grf_rrb_state.v grf_rrb_rel.v grf_rrb_pin.v grf_rrb.v grf_snoop_formal.sv --top grf_snoop_formal
+park: read_slang -I . -DGRF_SNOOP_PARK_BOUND -DGRF_SNPQ_ENTRIES_CFG=4 -DGRF_RRB_ENTRIES_CFG=2 -DGRF_RRB_GROUP_CFG=1 -DGRF_SB_ENTRIES_CFG=2 -DGRF_SETS_CFG=2 -DGRF_SET_W_CFG=1 -DGRF_WAYS_CFG=2 -DGRF_WAY_W_CFG=1 -DGRF_MSHR_ENTRIES_CFG=4 grf_clkgate.v grf_formal_env.sv grf_coh_credit.v grf_coh_snpq.v grf_coh_rsp.v grf_coh_vic.v grf_coh.v grf_dpipe_fill.v grf_dpipe_snprsp.v grf_dpipe_mp_sel.v grf_dpipe_mp_m2.v grf_dpipe_mp_out.v grf_dpipe_mp.v grf_rrb_req.v grf_rrb_state.v grf_rrb_rel.v grf_rrb_pin.v grf_rrb.v grf_snoop_formal.sv --top grf_snoop_formal
+cover: read_slang -I . -DGRF_SNOOP_PARK_BOUND -DGRF_SNPQ_ENTRIES_CFG=4 -DGRF_RRB_ENTRIES_CFG=2 -DGRF_RRB_GROUP_CFG=1 -DGRF_SB_ENTRIES_CFG=2 -DGRF_SETS_CFG=2 -DGRF_SET_W_CFG=1 -DGRF_WAYS_CFG=2 -DGRF_WAY_W_CFG=1 -DGRF_MSHR_ENTRIES_CFG=4 grf_clkgate.v grf_formal_env.sv grf_coh_credit.v grf_coh_snpq.v grf_coh_rsp.v grf_coh_vic.v grf_coh.v grf_dpipe_fill.v grf_dpipe_snprsp.v grf_dpipe_mp_sel.v grf_dpipe_mp_m2.v grf_dpipe_mp_out.v grf_dpipe_mp.v grf_rrb_req.v grf_rrb_state.v grf_rrb_rel.v grf_rrb_pin.v grf_rrb.v grf_snoop_formal.sv --top grf_snoop_formal
 prep -flatten -top grf_snoop_formal
 memory_map
 opt -fast
