@@ -10,7 +10,7 @@ module grf_rrb_formal (
     input regs_en_rrb,
     input regs_en_clkgate,
     input sb_rrb_valid_d0,
-    input [37:0] sb_rrb_line_d0,
+    input [3:0] sb_rrb_line_d0,
     input [7:0] sb_rrb_way_d0,
     input [7:0] sb_rrb_ptr_d0,
     input sb_boundary_valid,
@@ -18,9 +18,9 @@ module grf_rrb_formal (
     input [7:0] sb_drn_idx_d0,
     input [7:0] sb_alloc_idx,
     input sb_alloc_valid,
-    input [37:0] sb_alloc_line,
+    input [3:0] sb_alloc_line,
     input lq_rrb_valid,
-    input [37:0] lq_rrb_line,
+    input [3:0] lq_rrb_line,
     input [7:0] lq_rrb_way,
     input [7:0] lq_rrb_ptr,
     input [7:0] sb_ssn_oldest,
@@ -28,7 +28,7 @@ module grf_rrb_formal (
     input sq_flush_valid,
     input [7:0] sq_flush_ssn,
     input dp_snp_line_valid_m1,
-    input [37:0] dp_snp_line_m1,
+    input [3:0] dp_snp_line_m1,
     input dp_snp_unique_m1,
     input dp_park_valid_m1,
     input [7:0] dp_park_idx_m1,
@@ -60,6 +60,7 @@ module grf_rrb_formal (
   localparam integer COUNT_W = 4;
   localparam integer SB_ENTRIES = GRF_SB_ENTRIES;
   localparam integer SB_IDX_W = GRF_SB_IDX_W;
+  localparam integer DRAWN_W = 4;
 
   // Cycles a parked request may stay once its pointer is satisfied, with
   // dp_rel_ready high at least every other cycle: one to release, then two
@@ -108,9 +109,19 @@ module grf_rrb_formal (
   // SB stand-in
   // --------------------------------------------------------------------------
 
+  // Lines are drawn from sixteen, eight in each set. The RRB only compares
+  // lines and reads their set bits, and at most eight lines are held at once
+  // by the RRB, the SB stand-in and the requests, so every pattern of equal
+  // and differing lines is still reached. Narrow lines keep the stand-in
+  // small enough for the prove task.
+  wire [LINE_W-1:0] drain_line = {{(LINE_W - DRAWN_W) {1'b0}}, sb_rrb_line_d0[DRAWN_W-1:0]};
+  wire [LINE_W-1:0] alloc_line = {{(LINE_W - DRAWN_W) {1'b0}}, sb_alloc_line[DRAWN_W-1:0]};
+  wire [LINE_W-1:0] load_line = {{(LINE_W - DRAWN_W) {1'b0}}, lq_rrb_line[DRAWN_W-1:0]};
+  wire [LINE_W-1:0] snoop_line = {{(LINE_W - DRAWN_W) {1'b0}}, dp_snp_line_m1[DRAWN_W-1:0]};
+
   // The SB's entries hold the lines written at allocation. The same-line
   // vectors are computed from them as the SB does.
-  reg [LINE_W-1:0] sb_line[0:SB_ENTRIES-1];
+  reg [DRAWN_W-1:0] sb_line[0:SB_ENTRIES-1];
   reg [SB_ENTRIES-1:0] sb_known = {SB_ENTRIES{1'b0}};
   reg [SB_ENTRIES-1:0] sb_recent = {SB_ENTRIES{1'b0}};
 
@@ -124,11 +135,11 @@ module grf_rrb_formal (
   generate
     for (sb_entry = 0; sb_entry < SB_ENTRIES; sb_entry = sb_entry + 1) begin : g_sb
       assign sb_rrb_same_d0[sb_entry] = sb_line[sb_entry] == sb_line[drain_idx];
-      assign sb_lq_same[sb_entry] = sb_line[sb_entry] == lq_rrb_line;
+      assign sb_lq_same[sb_entry] = sb_line[sb_entry] == load_line[DRAWN_W-1:0];
 
       always @(posedge clk) begin
         sb_recent[sb_entry] <= sb_alloc_vec[sb_entry];
-        if (sb_alloc_vec[sb_entry]) sb_line[sb_entry] <= sb_alloc_line;
+        if (sb_alloc_vec[sb_entry]) sb_line[sb_entry] <= alloc_line[DRAWN_W-1:0];
         if (!rst_n) begin
           sb_known[sb_entry] <= 1'b0;
         end else if (sb_alloc_vec[sb_entry]) begin
@@ -146,7 +157,7 @@ module grf_rrb_formal (
       .regs_en_rrb           (regs_en_rrb),
       .regs_en_clkgate       (regs_en_clkgate),
       .sb_rrb_valid_d0       (sb_rrb_valid_d0),
-      .sb_rrb_line_d0        (sb_rrb_line_d0),
+      .sb_rrb_line_d0        (drain_line),
       .sb_rrb_way_d0         (sb_rrb_way_d0[GRF_WAY_W-1:0]),
       .sb_rrb_ptr_d0         (sb_rrb_ptr_d0[SSN_W-1:0]),
       .rrb_sb_grant_d0       (rrb_sb_grant_d0),
@@ -154,13 +165,13 @@ module grf_rrb_formal (
       .sb_rrb_same_d0        (sb_rrb_same_d0),
       .sb_lq_same            (sb_lq_same),
       .sb_alloc_vec          (sb_alloc_vec),
-      .sb_alloc_line         (sb_alloc_line),
+      .sb_alloc_line         (alloc_line),
       .sb_boundary_valid     (sb_boundary_valid),
       .sb_bound_valid        (sb_bound_valid),
       .sb_bound_ssn          (sb_bound_ssn),
       .lq_rrb_valid          (lq_rrb_valid),
       .lq_rrb_held           (1'b0),
-      .lq_rrb_line           (lq_rrb_line),
+      .lq_rrb_line           (load_line),
       .lq_rrb_way            (lq_rrb_way[GRF_WAY_W-1:0]),
       .lq_rrb_ptr            (lq_rrb_ptr[SSN_W-1:0]),
       .rrb_lq_grant          (rrb_lq_grant),
@@ -169,7 +180,7 @@ module grf_rrb_formal (
       .sq_flush_valid        (sq_flush_valid),
       .sq_flush_ssn          (sq_flush_ssn[SSN_W-1:0]),
       .dp_snp_line_valid_m1  (dp_snp_line_valid_m1),
-      .dp_snp_line_m1        (dp_snp_line_m1),
+      .dp_snp_line_m1        (snoop_line),
       .dp_snp_unique_m1      (dp_snp_unique_m1),
       .rrb_snp_park_m1       (rrb_snp_park_m1),
       .rrb_snp_idx_m1        (rrb_snp_idx_m1),
@@ -223,7 +234,7 @@ module grf_rrb_formal (
   reg answer_stalled = 1'b0;
   reg [ENTRIES-1:0] parked_shadow = {ENTRIES{1'b0}};
   reg [SNP_W-1:0] parked_id[0:ENTRIES-1];
-  reg [LINE_W-1:0] parked_line[0:ENTRIES-1];
+  reg [DRAWN_W-1:0] parked_line[0:ENTRIES-1];
   reg [COUNT_W-1:0] home_wait[0:ENTRIES-1];
   reg [COUNT_W-1:0] repl_wait[0:ENTRIES-1];
   reg [ENTRIES-1:0] satisfied_last = {ENTRIES{1'b0}};
@@ -238,6 +249,12 @@ module grf_rrb_formal (
   wire [ENTRIES-1:0] moved = dut.fwd_a_vec | dut.fwd_b_vec;
   wire [ENTRIES-1:0] drain_row = dut.sb_row;
   wire [ENTRIES-1:0] drain_line_hit;
+  wire [SB_ENTRIES*ENTRIES-1:0] match = dut.match_q;
+  wire [SB_ENTRIES-1:0] same_a = dut.same_a_q;
+  wire [SB_ENTRIES-1:0] same_b = dut.same_b_q;
+  wire [ENTRIES-1:0] made_a = dut.made_a_q;
+  wire [ENTRIES-1:0] made_b = dut.made_b_q;
+  wire [SB_ENTRIES*ENTRIES-1:0] line_equal;
   wire handed = rrb_rel_valid && dp_rel_ready;
   wire answer_offered = dp_snp_res_valid_m3 && dp_snp_res_rel_m3;
   wire answer_taken = answer_offered && coh_snp_res_ready;
@@ -287,11 +304,17 @@ module grf_rrb_formal (
   genvar entry;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_line
-      assign drain_line_hit[entry] = dut.entry_line[entry*LINE_W+:LINE_W] == sb_rrb_line_d0;
+      assign drain_line_hit[entry] = dut.entry_line[entry*LINE_W+:LINE_W] == drain_line;
+
+      for (sb_entry = 0; sb_entry < SB_ENTRIES; sb_entry = sb_entry + 1) begin : g_equal
+        assign line_equal[sb_entry*ENTRIES+entry] = dut.entry_line[entry*LINE_W+:LINE_W] ==
+            {{(LINE_W - DRAWN_W) {1'b0}}, sb_line[sb_entry]};
+      end
     end
   endgenerate
 
   integer index;
+  integer row;
 
   always @(*) begin
     // The maintenance pipe parks what the RRB matched and takes a released
@@ -302,7 +325,7 @@ module grf_rrb_formal (
     // The home sends one snoop per line until it is answered
     for (index = 0; index < ENTRIES; index = index + 1) begin
       if (parked_shadow[index] && dp_snp_line_valid_m1)
-        assume (dp_snp_line_m1 != parked_line[index]);
+        assume (snoop_line[DRAWN_W-1:0] != parked_line[index]);
     end
 
     // Only handed-out snoops come back as released answers
@@ -314,11 +337,11 @@ module grf_rrb_formal (
     // The SB and the LQ hold back the line of a snoop in m1. A drain is of an
     // SB entry allocated two cycles before or earlier, and carries its line.
     if (sb_rrb_valid_d0) begin
-      assume (!(dp_snp_line_valid_m1 && dp_snp_line_m1 == sb_rrb_line_d0));
+      assume (!(dp_snp_line_valid_m1 && snoop_line == drain_line));
       assume (sb_known[drain_idx] && !sb_recent[drain_idx]);
-      assume (sb_line[drain_idx] == sb_rrb_line_d0);
+      assume (sb_line[drain_idx] == drain_line[DRAWN_W-1:0]);
     end
-    if (lq_rrb_valid) assume (!(dp_snp_line_valid_m1 && dp_snp_line_m1 == lq_rrb_line));
+    if (lq_rrb_valid) assume (!(dp_snp_line_valid_m1 && snoop_line == load_line));
 
     // Victim parkings come at most every other cycle
     if (repl_park_last) assume (!coh_repl_park_valid);
@@ -352,7 +375,7 @@ module grf_rrb_formal (
       if (handed) begin
         assert (parked_shadow[rrb_rel_idx]);
         assert (rrb_rel_snp_id == parked_id[rrb_rel_idx]);
-        assert (rrb_rel_line == parked_line[rrb_rel_idx]);
+        assert (rrb_rel_line == {{(LINE_W - DRAWN_W) {1'b0}}, parked_line[rrb_rel_idx]});
       end
       for (index = 0; index < ENTRIES; index = index + 1) begin
         if (handed && rrb_rel_idx == index) begin
@@ -361,7 +384,7 @@ module grf_rrb_formal (
         if (dp_park_valid_m1 && dp_park_idx_m1[IDX_W-1:0] == index) begin
           parked_shadow[index] <= 1'b1;
           parked_id[index]     <= dp_park_snp_id_m1[SNP_W-1:0];
-          parked_line[index]   <= dp_snp_line_m1;
+          parked_line[index]   <= snoop_line[DRAWN_W-1:0];
         end
         assert (parked_shadow[index] == (entry_valid[index] && entry_home[index]));
 
@@ -399,6 +422,22 @@ module grf_rrb_formal (
       if (sb_rrb_valid_d0) begin
         assert ((drain_row & entry_valid) == (drain_line_hit & entry_valid));
         assert (rrb_rel_drn_hit == |(entry_valid & entry_rel & entry_home & drain_line_hit));
+      end
+
+      // Every written row agrees with the lines, in the matrix or, for an
+      // entry made in the last cycle, in the requester's same-line vector
+      for (row = 0; row < SB_ENTRIES; row = row + 1) begin
+        for (index = 0; index < ENTRIES; index = index + 1) begin
+          if (sb_known[row] && !sb_recent[row] && entry_valid[index]) begin
+            if (made_a[index]) begin
+              assert (same_a[row] == line_equal[row*ENTRIES+index]);
+            end else if (made_b[index]) begin
+              assert (same_b[row] == line_equal[row*ENTRIES+index]);
+            end else begin
+              assert (match[row*ENTRIES+index] == line_equal[row*ENTRIES+index]);
+            end
+          end
+        end
       end
 
       // A released snoop is always offered
