@@ -10,7 +10,7 @@ module grf_rrb_formal (
     input regs_en_rrb,
     input regs_en_clkgate,
     input sb_rrb_valid_d0,
-    input [3:0] sb_rrb_line_d0,
+    input [4:0] sb_rrb_line_d0,
     input [7:0] sb_rrb_way_d0,
     input [7:0] sb_rrb_ptr_d0,
     input sb_boundary_valid,
@@ -18,9 +18,9 @@ module grf_rrb_formal (
     input [7:0] sb_drn_idx_d0,
     input [7:0] sb_alloc_idx,
     input sb_alloc_valid,
-    input [3:0] sb_alloc_line,
+    input [4:0] sb_alloc_line,
     input lq_rrb_valid,
-    input [3:0] lq_rrb_line,
+    input [4:0] lq_rrb_line,
     input [7:0] lq_rrb_way,
     input [7:0] lq_rrb_ptr,
     input [7:0] sb_ssn_oldest,
@@ -28,7 +28,7 @@ module grf_rrb_formal (
     input sq_flush_valid,
     input [7:0] sq_flush_ssn,
     input dp_snp_line_valid_m1,
-    input [3:0] dp_snp_line_m1,
+    input [4:0] dp_snp_line_m1,
     input dp_snp_unique_m1,
     input dp_park_valid_m1,
     input [7:0] dp_park_idx_m1,
@@ -60,7 +60,7 @@ module grf_rrb_formal (
   localparam integer COUNT_W = 4;
   localparam integer SB_ENTRIES = GRF_SB_ENTRIES;
   localparam integer SB_IDX_W = GRF_SB_IDX_W;
-  localparam integer DRAWN_W = 4;
+  localparam integer DRAWN_W = 5;
 
   // Cycles a parked request may stay once its pointer is satisfied, with
   // dp_rel_ready high at least every other cycle: one to release, then two
@@ -109,11 +109,11 @@ module grf_rrb_formal (
   // SB stand-in
   // --------------------------------------------------------------------------
 
-  // Lines are drawn from sixteen, eight in each set. The RRB only compares
-  // lines and reads their set bits, and at most eight lines are held at once
-  // by the RRB, the SB stand-in and the requests, so every pattern of equal
-  // and differing lines is still reached. Narrow lines keep the stand-in
-  // small enough for the prove task.
+  // Lines are drawn from 32, sixteen in each set. The RRB only compares lines
+  // and reads their set bits, and at most nine lines are held at once by the
+  // RRB, the SB stand-in, an allocation and the requests, so every pattern of
+  // equal and differing lines is still reached. Narrow lines keep the
+  // stand-in small enough for the prove task.
   wire [LINE_W-1:0] drain_line = {{(LINE_W - DRAWN_W) {1'b0}}, sb_rrb_line_d0[DRAWN_W-1:0]};
   wire [LINE_W-1:0] alloc_line = {{(LINE_W - DRAWN_W) {1'b0}}, sb_alloc_line[DRAWN_W-1:0]};
   wire [LINE_W-1:0] load_line = {{(LINE_W - DRAWN_W) {1'b0}}, lq_rrb_line[DRAWN_W-1:0]};
