@@ -820,6 +820,13 @@ module grf_sb_formal (
       end
       if (offered) assert (!(|(alloc_last & drain_onehot)));
 
+      // No drain is offered to the line of a snoop in m1 or m2, which the
+      // RRB no longer compares
+      if (offered) begin
+        assert (!(dp_snp_line_valid_m1 && dp_snp_line_m1 == sb_drn_line_d0));
+        assert (!(dp_snp_line_valid_m2 && dp_snp_line_m2 == sb_drn_line_d0));
+      end
+
       // The gated storage is written only with its clock running
       if (|placed) assert (dut.gate_open);
 
