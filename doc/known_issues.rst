@@ -177,9 +177,11 @@ The weaknesses below are known and not fixed.
    * - Rule P-6 in the proof
      - The cross-unit snoop proof holds drains in a store pipe stand-in on
        the RRB's rrb_rel_drn_hit, so it covers the RRB's form of rule P-6
-       with an SB of two entries that hold the proof's two lines. The store
-       pipe's use of the signal is checked by assertions in the simulator
-       runs.
+       with an SB of two entries that hold the proof's two lines. The RRB
+       proof checks the line-match matrix behind the signal with four SB
+       entries and lines drawn from 32, against an SB stand-in whose
+       rules the SB proof asserts. The store pipe's use of the signal is
+       checked by assertions in the simulator runs.
    * - Cases that passed without a fix aimed at them
      - top-random4-vlt showed PARK_WORST 10 (case tb_bug_13) and
        top-random-set-vlt a core without retirement for 20,000 cycles (case

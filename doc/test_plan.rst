@@ -854,31 +854,37 @@ The proofs run in ``make formal`` with SymbiYosys, at small sizes set with
 the ``_CFG`` defines: a four-entry SB and snoop queue, two RRB entries, two
 sets of two ways and release groups of one entry (``GRF_RRB_GROUP_CFG=1``).
 With groups of one, the two RRB entries can be alive in two release groups
-behind an open boundary. The agent proof also runs with a two-entry snoop
-queue. The four properties of the requirements and the proofs that cover
-them are listed below. Each time is the wall-clock time of one task in one
-``make formal`` on the shared machine, with its CPU time in parentheses. The
-machine had a load average of about 25 on eight cores, so the times vary
-with its load. That ``make formal`` took 12 min 16 s, and its tasks used
-20 min 7 s of CPU time in all. The tasks of one proof run side by side, and
-smtbmc runs the base case and the induction step of a prove task side by
-side, so a task can use more CPU time than wall-clock time.
+behind an open boundary. The RRB's line-match matrix has rows for four SB
+entries in the RRB proof and for two in the snoop path proof (section
+7.2.3). The agent proof also runs with a two-entry snoop queue. The four
+properties of the requirements and the proofs that cover them are listed
+below.
+
+Each time is the wall-clock time of one task, with its CPU time in
+parentheses. The RRB, SB and snoop path figures are from ``make
+formal-rrb``, ``make formal-sb`` and ``make formal-snoop``, run one after
+another on the shared machine at a load average of 1 to 12 on eight cores,
+and took 2 min 10 s, 2 min 41 s and 9 min 38 s. The agent figures are from
+an earlier ``make formal`` at a load average of about 25 and were not
+measured again. The tasks of one proof run side by side, and smtbmc runs
+the base case and the induction step of a prove task side by side, so a task
+can use more CPU time than wall-clock time.
 
 ========================================  ======================================  ==============  ===================  ==============
 Property                                  Proof (file, task)                      Engine          Depth                Time
 ========================================  ======================================  ==============  ===================  ==============
-Out-of-order drains keep the address      ``dv/formal/sb/sb.sby``, prove          smtbmc          unbounded,           142 s (163 s)
+Out-of-order drains keep the address      ``dv/formal/sb/sb.sby``, prove          smtbmc          unbounded,           160 s (220 s)
 rule                                                                              bitwuzla        k-induction 4
-Every snoop answered exactly once,        ``dv/formal/snoop/snoop.sby``, once     smtbmc          bounded, 16 cycles   92 s (93 s)
+Every snoop answered exactly once,        ``dv/formal/snoop/snoop.sby``, once     smtbmc          bounded, 16 cycles   122 s (137 s)
 across grf_coh, grf_dpipe_mp, grf_rrb                                             bitwuzla
 Every snoop answered exactly once, the    ``dv/formal/coh/coh.sby``, prove and    smtbmc          unbounded,           167 s, 156 s
 agent alone                               prove2                                  bitwuzla        k-induction 4        (189 s, 102 s)
-Parked request leaves the RRB within the  ``dv/formal/rrb/rrb.sby``, prove        abc pdr         unbounded            74 s (48 s)
+Parked request leaves the RRB within the  ``dv/formal/rrb/rrb.sby``, prove        abc pdr         unbounded            129 s (182 s)
 bound once its pointer is satisfied
-Parked snoop answered within 8 cycles of  ``dv/formal/snoop/snoop.sby``, park     smtbmc          bounded, 20 cycles   332 s (409 s)
+Parked snoop answered within 8 cycles of  ``dv/formal/snoop/snoop.sby``, park     smtbmc          bounded, 20 cycles   578 s (696 s)
 the releasing write, two release groups                                           bitwuzla
 alive
-Each store drains exactly once            ``dv/formal/sb/sb.sby``, prove          smtbmc          unbounded,           142 s (163 s)
+Each store drains exactly once            ``dv/formal/sb/sb.sby``, prove          smtbmc          unbounded,           160 s (220 s)
                                                                                   bitwuzla        k-induction 4
 ========================================  ======================================  ==============  ===================  ==============
 
@@ -890,18 +896,18 @@ Task                           Engine          Depth               Time
 =============================  ==============  ==================  ==============
 ``coh.sby`` cover              smtbmc          16 cycles           32 s (23 s)
                                bitwuzla
-``rrb.sby`` bmc                smtbmc yices    bounded, 20 cycles  92 s (107 s)
-``rrb.sby`` cover              smtbmc yices    24 cycles           7 s (6 s)
-``sb.sby`` cover               smtbmc          16 cycles           45 s (50 s)
+``rrb.sby`` bmc                smtbmc yices    bounded, 20 cycles  56 s (61 s)
+``rrb.sby`` cover              smtbmc yices    24 cycles           6 s (10 s)
+``sb.sby`` cover               smtbmc          16 cycles           42 s (81 s)
                                bitwuzla
-``snoop.sby`` cover            smtbmc          16 cycles           12 s (17 s)
+``snoop.sby`` cover            smtbmc          16 cycles           15 s (26 s)
                                bitwuzla
 =============================  ==============  ==================  ==============
 
-Every cover point of the four cover tasks was reached: 7 of the agent, 8 of
-the RRB, 10 of the SB and 6 of the snoop path. A cover task keeps each trace
-as a witness file and a Verilog testbench (``trace*.yw`` and ``trace*_tb.v``
-under ``engine_0``) and writes no VCD.
+Every cover point of the four cover tasks was reached: 7 of the agent, 10
+of the RRB, 10 of the SB and 6 of the snoop path. A cover task keeps each
+trace as a witness file and a Verilog testbench (``trace*.yw`` and
+``trace*_tb.v`` under ``engine_0``) and writes no VCD.
 
 Each proof has a make target of its own, and ``make formal`` runs them one
 after another, each under ``FORMAL_LIMIT`` (1200 s). The targets are listed
@@ -1062,6 +1068,41 @@ checker, ``a_boundary_mark``, ``a_boundary_drain``, ``a_bound_entry`` and
 ``a_boundary_after_ptrs`` and ``a_bound_report`` in the checkers of
 ``dv/sva/grf_formal_props_sva.sv``, bound to ``grf_rrb`` and ``grf_sb``. That
 file is not yet in the testbench's file list (known issues).
+
+7.2.3 Line-match matrix
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The RRB grants an SB drain and holds it under rule P-6 from its registered
+matrix of SB entries by RRB entries, so the proofs check the matrix against
+the lines it stands for. In the RRB proof a stand-in of four SB entries
+keeps the line of each allocation and computes the same-line vectors as the
+SB does. A drain is of an entry allocated at least two cycles before, and
+the SB and the LQ offer no request to the line of a snoop in m1. The lines
+are drawn from 32, sixteen in each set. The RRB only compares lines and
+reads their set bits, and at most nine lines are held at once, so every
+pattern of equal and differing lines is reached. With full-width lines,
+before the row checks below were added, the prove task was still undecided
+on the drain's row after four minutes and was stopped. The SB proof asserts
+each rule that the stand-in assumes of the SB. The LQ's hold on the line of
+a snoop is assumed and not proved. The properties are listed below.
+
+============================================================  ======================
+Property                                                      Proof
+============================================================  ======================
+The drain's row names the valid RRB entries of its line and   ``rrb.sby`` prove
+no others
+``rrb_rel_drn_hit`` is set when, and only when, a released    ``rrb.sby`` prove
+entry with a parked snoop has the drain's line (rule P-6)
+Every written row, and the same-line vector of an entry made  ``rrb.sby`` prove
+in the last cycle, agrees with the lines
+The drain's same-line vector names the live SB entries of     ``sb.sby`` prove
+its line
+An SB entry holds the line sent with its allocation and does  ``sb.sby`` prove
+not drain in the cycle after it
+No drain is offered to the line of a snoop in m1 or m2        ``sb.sby`` prove
+A drain held by ``rrb_rel_drn_hit``, and a granted drain      ``rrb.sby`` cover
+whose row names a valid entry (cover)
+============================================================  ======================
 
 8 Status
 ========
