@@ -99,18 +99,18 @@ below. A figure names the make target that measured it.
    * - Clock at the slow corner, 400 MHz, whole top
      - no negative slack register to register before buffering, and at
        least 250 ps in the layout estimate
-     - missed: -139.5 ps register to register, from the SB's forwarding
-       stage (dword_s2_q) to the entry state of grf_mshr through the miss
-       request of the load pipe, and -5.0 ps from a data macro to the AMO
-       result of grf_atom. Every path from or to a port meets its budget
-       (worst +26.6 ps, core_ld_alloc_valid to the same-line matrix of
-       grf_lq). The layout estimate is +121.3 ps. The RRB grants, the drain
-       ready of rule P-6, the flush and the store issue and load retirement
-       ports were registered in two attempts, which removed the paths of
-       -99.8 ps to -281.7 ps through grf_rrb and of -124 ps to -212 ps from
-       the core ports. Synthesis draws its cells anew on any change of the
-       text, and paths in unchanged units move by up to 200 ps from run to
-       run, so each figure is one sample.
+     - missed: -80.0 ps register to register, from a data macro to the
+       AMO result of grf_atom, then -24.0 ps from the LQ entry state to
+       lsu_ld_cpl_rob. From a port: -41.2 ps, core_ld_alloc_valid to the
+       LQ entry state. The layout estimate is +61.7 ps. The run before the
+       last change of grf_coh read -139.5 ps (from the SB's forwarding stage
+       to the entry state of grf_mshr), +26.6 ps from the ports and
+       +121.3 ps in the layout estimate, so paths in unchanged units move by
+       up to 200 ps from run to run and each figure is one sample. The RRB
+       grants, the drain ready of rule P-6, the flush and the store issue
+       and load retirement ports were registered in two attempts, which
+       removed the paths of -99.8 ps to -281.7 ps through grf_rrb and of
+       -124 ps to -212 ps from the core ports.
      - make synth-top
    * - The same criterion for every unit synthesized alone
      - as above
@@ -122,7 +122,8 @@ below. A figure names the make target that measured it.
    * - Layout of every unit at 400 MHz, WC and BC
      - every net routed, no router DRC violation, no negative setup or hold
        slack at WC or BC, with a maximum and a minimum delay on every port
-     - missed in 9 of 10 units, grf_regs passes. Every net is routed and no
+     - measured on the RTL before this release's timing, RRB and CompAck
+       changes, and not again. missed in 9 of 10 units, grf_regs passes. Every net is routed and no
        DRC violation is left in any unit, and the setup slack between
        registers at WC is positive in every unit (least +104.0 ps, in
        grf_dpipe). The setup misses, worst -669.1 ps in grf_sq, are on paths
