@@ -122,9 +122,9 @@ below. A figure names the make target that measured it.
    * - Layout of every unit at 400 MHz, WC and BC
      - every net routed, no router DRC violation, no negative setup or hold
        slack at WC or BC, with a maximum and a minimum delay on every port
-     - measured on the RTL before this release's timing, RRB and CompAck
-       changes, and not again. missed in 9 of 10 units, grf_regs passes. Every net is routed and no
-       DRC violation is left in any unit, and the setup slack between
+     - missed in 9 of 10 units, grf_regs passes, on the RTL before this
+       release's timing, RRB and CompAck changes (not measured again). Every
+       net is routed and no DRC violation is left in any unit, and the setup slack between
        registers at WC is positive in every unit (least +104.0 ps, in
        grf_dpipe). The setup misses, worst -669.1 ps in grf_sq, are on paths
        from a port to a port or to a register, which the unit budgets leave
