@@ -839,11 +839,11 @@ and draws only the lines needed to bring them back to 30. It needs a seed of
 its own, takes at least one line from ``MUTANT_DRAW_FILES`` (the release group
 logic of ``rtl/rrb`` and ``rtl/sb/grf_sb_drain.v``), gives each row to a unit
 with the fewest live rows and keeps half of the drawn rows in control logic.
-A dry run of the branch before the new release-group logic, with seed
-20270107, found 29 live drawn rows (14 in control logic) and proposed one
-row, m36, on ``rtl/sb/grf_sb_drain.v`` line 202 (control, ``bitand_to_or``).
-It was not written to the table.
-It prints the rows and writes them, under a ``# draw seed N`` line, only with
+The draw for release 1.0, with seed 20261221 on the final RTL, found 29 live
+drawn rows (14 in control logic) and wrote one row, m36, on
+``rtl/sb/grf_sb_drain.v`` line 212 (control, ``bitand_to_or``), so that 30
+drawn rows are live and 15 of them are in control logic. The table was
+committed before the row was run. The draw prints the rows and writes them, under a ``# draw seed N`` line, only with
 ``MUTANT_WRITE=1``. ``make mutants`` reports a row whose line is gone as
 retired, neither killed nor survived, and such a row does not fail the target.
 
