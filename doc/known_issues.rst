@@ -70,14 +70,17 @@ below. A figure names the make target that measured it.
      - Make target
    * - Snoop squashes, four-core lock hand-off, TSO with RRB over TSO
      - at most 0.5
-     - missed: 1.09 (63 with the RRB against 58 in plain TSO, 640
-       rounds); best seen 0.93 (70 against 75) on an earlier state of the
-       design. Two attempts made: the classification of every squash
-       found no squash that the RRB's rules could avoid. The remedies
+     - missed: 0.90 on the final design (35 with the RRB against 39 in
+       plain TSO, 640 rounds). Earlier figures were 1.09 (63 against 58) and
+       0.93 (70 against 75). Two attempts made: the classification of every
+       squash found no squash that the RRB's rules could avoid. The remedies
        (a TSO load-load rule that squashes only while an older load is
        unperformed or a fence holds the load, or an RRB entry for a load
        that performed ahead of an older load) change the memory model
-       specification and are not made.
+       specification. RRB entries for loads that performed ahead of an older
+       load were considered and not adopted (design review, DR-26 to DR-29):
+       such an entry would park a snoop with no older incomplete store,
+       against the invariant and the park bound of the specification.
      - make test-top-fig-lock
    * - Parked request answered after its last older store
      - within 8 cycles
