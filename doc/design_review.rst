@@ -278,3 +278,15 @@ timing work on the landed design.
        deadlock cases between cores.
      - None needed. Rule 1 of section 4 of the memory model specification
        keeps every older load performed first (make test-top-rrb-load-past).
+
+3 Runs for release 1.0
+======================
+
+Every test and proof named in the tables above was run for release 1.0 by
+``bash .ci/run`` on a clean clone of the final tree, except the following.
+The protocol models of ``make model`` were run on the final RTL outside CI.
+The timing rows (DR-10 and the later timing findings) rest on ``make
+synth-top`` of the final RTL, whose misses are in the known issues. The
+layout, equivalence and gate-level runs were made on the RTL before the
+release's changes and were not repeated. top-rrb-p3 does not reach the case
+of rule P-3 and fails as listed in the known issues.

@@ -1113,17 +1113,27 @@ listed in the known issues.
 Random initial state is run only in the Verilator build. The simulator's own
 option for it needs a hook in the tool make include.
 
-The coverage measured by ``make coverage`` is listed below. The run covered
-every unit test in Verilator and every top-level test of section 3 in the
-Verilator build except top-fig-lock-vlt, which the target leaves out because
-its 640 rounds take over half an hour there. Every run that was made passed.
+Release 1.0 was checked by ``bash .ci/run`` on a clean clone of the final
+tree, which runs ``make lint test elab mutants coverage formal``. In that run
+``make test`` passed 73 tests, with top-fig-lock, top-rrb-p3 and
+top-compack8-starved failing as listed in the known issues. ``make mutants``
+killed 33 rows and left the two waived survivors m23 and m30. The protocol
+models (``make model``), synthesis (``make synth-top``) and the layout,
+equivalence and gate-level runs are outside CI. The models and synthesis were
+run on the final RTL, and the layout, equivalence and gate-level runs on the
+RTL before the release's timing, reorder-buffer and CompAck changes.
+
+The coverage measured by ``make coverage`` in that run is listed below. It
+covered every unit test in Verilator and every top-level test of section 3 in
+the Verilator build except top-fig-lock-vlt (section 6.1). top-rrb-p3-vlt and
+top-compack8-starved-vlt failed as known and left no data.
 
 ============================  ===========  =======================
 Figure                        Goal         Measured
 ============================  ===========  =======================
-Line points of ``rtl/``       >= 90 %      99.9 % (701 of 702)
-Branch points of ``rtl/``     >= 90 %      99.5 % (1206 of 1212)
-Cover points of section 4     reported     41 of 41 hit
+Line points of ``rtl/``       >= 90 %      99.9 % (728 of 729)
+Branch points of ``rtl/``     >= 90 %      99.5 % (1258 of 1264)
+Cover points of section 4     all hit      46 of 46 hit
 ============================  ===========  =======================
 
 Verilator places line points only in procedural blocks, so continuous
