@@ -284,7 +284,8 @@ timing work on the landed design.
 
 Every test and proof named in the tables above was run for release 1.0 by
 ``bash .ci/run`` on a clean clone of the final tree, except the following.
-The protocol models of ``make model`` were run on the final RTL outside CI.
+The protocol models of ``make model`` were run outside CI, with the
+release-group rule in the pipe model.
 The timing rows (DR-10 and the later timing findings) rest on ``make
 synth-top`` of the final RTL, whose misses are in the known issues. The
 layout, equivalence and gate-level runs were made on the RTL before the

@@ -1119,9 +1119,9 @@ tree, which runs ``make lint test elab mutants coverage formal``. In that run
 top-compack8-starved failing as listed in the known issues. ``make mutants``
 killed 33 rows and left the two waived survivors m23 and m30. The protocol
 models (``make model``), synthesis (``make synth-top``) and the layout,
-equivalence and gate-level runs are outside CI. The models and synthesis were
-run on the final RTL, and the layout, equivalence and gate-level runs on the
-RTL before the release's timing, reorder-buffer and CompAck changes.
+equivalence and gate-level runs are outside CI. Synthesis was run on the
+final RTL and the models with the release-group rule. The layout, equivalence and gate-level runs were made on
+the RTL before the release's timing, reorder-buffer and CompAck changes.
 
 The coverage measured by ``make coverage`` in that run is listed below. It
 covered every unit test in Verilator and every top-level test of section 3 in
