@@ -1115,14 +1115,14 @@ option for it needs a hook in the tool make include.
 
 Release 1.0 was checked by ``bash .ci/run`` on a clean clone of the final
 tree, which runs ``make lint test elab mutants coverage formal``. In that run
-``make test`` passed 73 tests, with top-fig-lock, top-rrb-p3 and top-
-compack8-starved failing as listed in the known issues. ``make mutants``
+``make test`` passed 73 tests, with top-fig-lock, top-rrb-p3 and
+top-compack8-starved failing as listed in the known issues. ``make mutants``
 killed 33 rows and left the two waived survivors m23 and m30. The protocol
 models (``make model``), synthesis (``make synth-top``) and the layout,
 equivalence and gate-level runs are outside CI. Synthesis was run on the final
 RTL and the models with the release-group rule. The layout, equivalence and
-gate-level runs were made on the RTL before the release's timing, reorder-
-buffer and CompAck changes.
+gate-level runs were made on the RTL before the release's timing,
+reorder-buffer and CompAck changes.
 
 The coverage measured by ``make coverage`` in that run is listed below. It
 covered every unit test in Verilator and every top-level test of section 3 in
