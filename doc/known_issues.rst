@@ -218,6 +218,11 @@ The weaknesses below are known and not fixed.
        entries and lines drawn from 32, against an SB stand-in whose
        rules the SB proof asserts. The store pipe's use of the signal is
        checked by assertions in the simulator runs.
+   * - CI run time
+     - bash .ci/run on a clean clone took 53 minutes on eight cores, over
+       the half-hour aim of the requirements. make formal took 18 minutes
+       of it (the snoop proofs 695 s) and make coverage, which runs every
+       top-level test again in the Verilator build, most of the rest.
    * - Load-to-use convention
      - The figure of 4 counts the issue cycle and the cycle of the data on
        the port. Data is on the port three cycles after the issue cycle.
