@@ -25,10 +25,13 @@ module grf_atom_sva (
     input logic [43:0] atom_mp_addr,
     input logic [ 1:0] atom_mp_size,
     input logic [ 2:0] atom_mp_type,
+    input logic [ 3:0] atom_mp_amo_op,
+    input logic [63:0] atom_mp_data,
     input logic [ 7:0] atom_mp_ssn,
     input logic        dp_mp_ready,
     input logic        dp_amo_old_valid,
     input logic        atom_amo_new_valid,
+    input logic [63:0] atom_amo_new_data,
     input logic        atom_amo_new_write,
     input logic        atom_resv_valid,
     input logic        atom_resv_hold,
@@ -201,6 +204,20 @@ module grf_atom_sva (
   ))
   else $error("grf_atom: new value without an old value");
 
+  // The new value is formed in its own cycle from the registered old value
+  // and the operation registers, so the operation must not change under it.
+  a_new_same_op :
+  assert property (@(posedge clk) disable iff (!rst_n) atom_amo_new_valid |-> $stable(
+      {atom_mp_type, atom_mp_amo_op, atom_mp_size, atom_mp_data, atom_mp_ssn}
+  ))
+  else $error("grf_atom: operation changed under the new value");
+
+  a_new_data_known :
+  assert property (@(posedge clk) disable iff (!rst_n) atom_amo_new_write |-> !$isunknown(
+      atom_amo_new_data
+  ))
+  else $error("grf_atom: new value unknown on a write");
+
   a_write_with_valid :
   assert property (@(posedge clk) disable iff (!rst_n) atom_amo_new_write |-> atom_amo_new_valid)
   else $error("grf_atom: write without a new value");
@@ -357,10 +374,13 @@ bind grf_atom grf_atom_sva u_grf_atom_sva (
     .atom_mp_addr       (atom_mp_addr),
     .atom_mp_size       (atom_mp_size),
     .atom_mp_type       (atom_mp_type),
+    .atom_mp_amo_op     (atom_mp_amo_op),
+    .atom_mp_data       (atom_mp_data),
     .atom_mp_ssn        (atom_mp_ssn),
     .dp_mp_ready        (dp_mp_ready),
     .dp_amo_old_valid   (dp_amo_old_valid),
     .atom_amo_new_valid (atom_amo_new_valid),
+    .atom_amo_new_data  (atom_amo_new_data),
     .atom_amo_new_write (atom_amo_new_write),
     .atom_resv_valid    (atom_resv_valid),
     .atom_resv_hold     (atom_resv_hold),

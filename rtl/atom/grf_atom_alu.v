@@ -21,6 +21,7 @@ module grf_atom_alu (
 
   localparam integer XW = GRF_DATA_W;
   localparam integer HW = GRF_DATA_W / 2;
+  localparam integer LEVELS = 6;
 
   // --------------------------------------------------------------------------
   // Operands
@@ -39,13 +40,39 @@ module grf_atom_alu (
   // Add and compare
   // --------------------------------------------------------------------------
 
-  wire [XW-1:0] sum = a + b;
+  // Both carry chains are written as Kogge-Stone prefix trees, because
+  // synthesis maps a plain adder to a ripple chain that fills the cycle.
+  // A signed compare is an unsigned one with both sign bits inverted, and
+  // a is less than b exactly when a + ~b + 1 has no carry out.
+  wire [XW-1:0] flip = {is_signed, {(XW - 1) {1'b0}}};
+  wire [XW-1:0] a_cmp = a ^ flip;
+  wire [XW-1:0] b_cmp = ~(b ^ flip);
 
-  // One extra bit carries the sign for signed compares and zero otherwise
-  wire a_ext = is_signed & a[XW-1];
-  wire b_ext = is_signed & b[XW-1];
-  wire [XW:0] difference = {a_ext, a} - {b_ext, b};
-  wire a_less = difference[XW];
+  wire [XW-1:0] sum_g[0:LEVELS];
+  wire [XW-1:0] sum_p[0:LEVELS];
+  wire [XW-1:0] cmp_g[0:LEVELS];
+  wire [XW-1:0] cmp_p[0:LEVELS];
+
+  assign sum_g[0] = a & b;
+  assign sum_p[0] = a ^ b;
+  assign cmp_g[0] = a_cmp & b_cmp;
+  assign cmp_p[0] = a_cmp | b_cmp;
+
+  genvar level;
+  generate
+    for (level = 0; level < LEVELS; level = level + 1) begin : g_level
+      localparam integer DISTANCE = 1 << level;
+      assign sum_g[level+1] = sum_g[level] |
+                              (sum_p[level] & {sum_g[level][XW-1-DISTANCE:0], {DISTANCE{1'b0}}});
+      assign sum_p[level+1] = sum_p[level] & {sum_p[level][XW-1-DISTANCE:0], {DISTANCE{1'b1}}};
+      assign cmp_g[level+1] = cmp_g[level] |
+                              (cmp_p[level] & {cmp_g[level][XW-1-DISTANCE:0], {DISTANCE{1'b0}}});
+      assign cmp_p[level+1] = cmp_p[level] & {cmp_p[level][XW-1-DISTANCE:0], {DISTANCE{1'b1}}};
+    end
+  endgenerate
+
+  wire [XW-1:0] sum = sum_p[0] ^ {sum_g[LEVELS][XW-2:0], 1'b0};
+  wire a_less = ~(cmp_g[LEVELS][XW-1] | cmp_p[LEVELS][XW-1]);
 
   // --------------------------------------------------------------------------
   // Select

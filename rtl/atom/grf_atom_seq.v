@@ -132,7 +132,7 @@ module grf_atom_seq (
   input [1:0] dp_amo_status;
   input [MW-1:0] dp_amo_mshr;
   output reg atom_amo_new_valid;
-  output reg [XW-1:0] atom_amo_new_data;
+  output [XW-1:0] atom_amo_new_data;
   output reg atom_amo_new_write;
 
   // fills and lost lines
@@ -262,12 +262,20 @@ module grf_atom_seq (
   // AMO value
   // --------------------------------------------------------------------------
 
+  // The old value is registered before the arithmetic, which runs in m4 and
+  // feeds the bank write there. The operation registers cannot change in m4,
+  // because the sequencer leaves S_PIPE for a state other than S_IDLE.
+  reg [XW-1:0] old_q;
   wire [XW-1:0] alu_result;
+
+  always @(posedge clk) begin
+    if (old_here) old_q <= dp_amo_old_data;
+  end
 
   grf_atom_alu u_alu (
       .op      (amo_op_q),
       .word    (size_q == GRF_SIZE_W),
-      .old_data(dp_amo_old_data),
+      .old_data(old_q),
       .operand (data_q),
       .result  (alu_result)
   );
@@ -284,11 +292,7 @@ module grf_atom_seq (
     end
   end
 
-  always @(posedge clk) begin
-    if (old_here) begin
-      atom_amo_new_data <= is_sc ? data_q : alu_result;
-    end
-  end
+  assign atom_amo_new_data = is_sc ? data_q : alu_result;
 
   // --------------------------------------------------------------------------
   // Sequencer

@@ -60,7 +60,7 @@ set port_budgets {
   {dp_amo_status        in   0.50  0.02  u_dpipe.logic}
   {dp_amo_mshr          in   0.50  0.02  u_dpipe.logic}
   {atom_amo_new_valid   out  0.85  0.02  reg}
-  {atom_amo_new_data    out  0.85  0.02  reg}
+  {atom_amo_new_data    out  0.50  0.02  logic}
   {atom_amo_new_write   out  0.85  0.02  reg}
   {dp_fill_valid        in   0.50  0.02  u_dpipe.logic}
   {dp_fill_mshr         in   0.15  0.02  u_dpipe.reg}

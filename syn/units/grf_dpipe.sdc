@@ -182,7 +182,7 @@ set port_budgets {
   {dp_amo_status          out  0.50  0.02  logic}
   {dp_amo_mshr            out  0.50  0.02  logic}
   {atom_amo_new_valid     in   0.15  0.02  u_atom.reg}
-  {atom_amo_new_data      in   0.15  0.02  u_atom.reg}
+  {atom_amo_new_data      in   0.50  0.02  u_atom.logic}
   {atom_amo_new_write     in   0.15  0.02  u_atom.reg}
   {atom_ld_data_valid     in   0.15  0.02  u_atom.reg}
   {atom_ld_data_rob       in   0.15  0.02  u_atom.reg}
