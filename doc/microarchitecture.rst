@@ -116,8 +116,10 @@ m2      State and tag update; victim chosen; data banks read (a whole
         line in one cycle, for a dirty snoop hit or for any fill pass
         that chose a victim); line-lost broadcast.
 m3      Fill data written and fill broadcast; snoop response and data to
-        grf_coh; victim data to the write-back buffer; AMO old value out.
-m4      AMO new value written.
+        grf_coh; victim data to the write-back buffer; AMO old value out
+        and registered in grf_atom.
+m4      AMO new value formed in grf_atom from the registered old value,
+        and written.
 ======  ===================================================================
 
 While a snoop is parked, no fill or AMO starts in a cycle in which a drain is
@@ -1006,7 +1008,7 @@ dp_amo_old_data         64                old value, aligned
 dp_amo_status           2                 0 done, 1 missed (MSHR asked), 2 retry, 3 fault
 dp_amo_mshr             MSHR_IDX_W        MSHR to wait on
 atom_amo_new_valid      1                 value to write (one cycle after dp_amo_old_valid)
-atom_amo_new_data       64                value
+atom_amo_new_data       64                value (formed in the same cycle, see below)
 atom_amo_new_write      1                 write it (SC success or AMO)
 atom_resv_valid         1                 reservation held
 atom_resv_line          LINE_ADDR_W       its line
@@ -1028,6 +1030,14 @@ atom_ld_data_idx        LQ_IDX_W          LQ entry
 atom_ld_data            64                data
 dp_atom_ld_ready        1                 load port 1 free this cycle
 ======================  ================  ==================================================
+
+The old value of an AMO leaves the data banks in m3 and is registered in
+grf_atom without any arithmetic behind it. In m4 the ALU forms the new value
+from that register and the operation register, and ``atom_amo_new_data``
+reaches the bank write of m4 without a further register. The bank read and
+the arithmetic thus fall in different cycles at no cost in latency. The operation register cannot change in m4, because the sequencer
+leaves S_PIPE for a state other than S_IDLE. The add and the compare of the
+ALU are built as Kogge-Stone prefix trees.
 
 4.15 Prefetcher
 ---------------
