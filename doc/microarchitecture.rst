@@ -228,6 +228,14 @@ whose lower neighbour is kept (or the head), so the counts and the tail of
 the next cycle need no scan. A load in s0 of the apply cycle is checked
 against the removal in s1, from a registered copy of the removal vector.
 
+A free entry at the tail, and the free entry after it, take the fields of
+the two allocation slots (ROB tag, pointer and barrier copies) in every cycle.
+A free entry also clears its state fields, its marks, its address check and
+its column of the same-line order matrix. An allocation therefore only sets
+the valid bit and the state, and ``core_ld_alloc_valid`` reaches no wide
+write enable. The order matrix is clocked in every cycle with an allocation,
+so the column of a new entry is clear when it is first used.
+
 Issues and load retirements reach the entry states and the address rows one
 cycle after the port, from registered copies. A load sent straight into a pipe
 is watched in that cycle for store issues and line losses through the
@@ -249,8 +257,13 @@ Completion picks the two oldest entries among the loads that may complete and
 the raised order or line-loss marks. A pick that lands on a mark completes
 nothing from there on, so a load never completes at or behind a mark in the
 cycle the mark is raised. The TSO and RVWMO rules each have their own pick, and
-the active mode selects one of the two results. The RRB candidate is the oldest eligible load that passes the address and
-atomic checks of the same cycle, and the request checks the load's W-R barrier
+the active mode selects one of the two results. Without a first completion
+there is no second one, so the first completion slot then carries the load of
+the RRB path, and the second pick never reaches it. The RRB candidate is the
+oldest eligible load that passes the address and atomic checks of the same
+cycle. Its pointer is selected from registers before it is compared with the
+SQ's oldest unaddressed and atomic SSNs, so the SQ's status meets a single
+compare. The request checks the load's W-R barrier
 against ``sb_ssn_oldest`` of the same cycle. A request made a cycle late from
 the registered views was seen to stretch the answer time of a parked snoop past
 its bound (make test-top-random4). A result from a load pipe reaches

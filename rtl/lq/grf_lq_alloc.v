@@ -346,7 +346,11 @@ module grf_lq_alloc (
       reg              rr_ok_q;
       reg  [IDX_W-1:0] rr_idx_q;
 
-      wire             slot0 = core_ld_alloc_valid[0] && (INDEX == tail_q);
+      // The free entries at the tail take the slot values in every cycle, so
+      // that an allocation only has to set the valid bit and the state. This
+      // keeps core_ld_alloc_valid off the wide field enables.
+      wire             at_tail = (INDEX == tail_q);
+      wire             take = !valid_q[entry] && (at_tail || (INDEX == tail_plus_one));
       wire [IDX_W-1:0] rr_age = rr_idx_q - head_q;
       wire             wr_done = !sb_ssn_any || ssn_before(wr_ssn_q, sb_ssn_oldest);
       wire             rr_done = !oldest_unperf_any || (unperf_age > rr_age);
@@ -361,15 +365,15 @@ module grf_lq_alloc (
           rr_valid_q <= 1'b0;
           rr_ok_q    <= 1'b1;
           rr_idx_q   <= {IDX_W{1'b0}};
-        end else if (entry_alloc[entry]) begin
-          rob_q      <= slot0 ? core_ld_alloc_rob[0+:ROB_W] : core_ld_alloc_rob[ROB_W+:ROB_W];
-          ptr_q      <= slot0 ? slot0_ptr : slot1_ptr;
-          wr_valid_q <= slot0 ? slot0_wr_valid : slot1_wr_valid;
-          wr_ssn_q   <= slot0 ? slot0_wr_ssn : slot1_wr_ssn;
-          wr_ok_q    <= slot0 ? !slot0_wr_valid : !slot1_wr_valid;
-          rr_valid_q <= slot0 ? slot0_rr_valid : slot1_rr_valid;
-          rr_ok_q    <= slot0 ? !slot0_rr_valid : !slot1_rr_valid;
-          rr_idx_q   <= slot0 ? slot0_rr_idx : slot1_rr_idx;
+        end else if (take) begin
+          rob_q      <= at_tail ? core_ld_alloc_rob[0+:ROB_W] : core_ld_alloc_rob[ROB_W+:ROB_W];
+          ptr_q      <= at_tail ? slot0_ptr : slot1_ptr;
+          wr_valid_q <= at_tail ? slot0_wr_valid : slot1_wr_valid;
+          wr_ssn_q   <= at_tail ? slot0_wr_ssn : slot1_wr_ssn;
+          wr_ok_q    <= at_tail ? !slot0_wr_valid : !slot1_wr_valid;
+          rr_valid_q <= at_tail ? slot0_rr_valid : slot1_rr_valid;
+          rr_ok_q    <= at_tail ? !slot0_rr_valid : !slot1_rr_valid;
+          rr_idx_q   <= at_tail ? slot0_rr_idx : slot1_rr_idx;
         end else begin
           if (wr_valid_q && wr_done) wr_valid_q <= 1'b0;
           wr_ok_q <= !wr_valid_q || wr_done;

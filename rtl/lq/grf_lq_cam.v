@@ -13,7 +13,6 @@ module grf_lq_cam (
     core_ld_issue_size,
     core_ld_issue_signed,
     core_ld_issue_device,
-    entry_alloc,
     entry_valid,
     entry_issued,
     entry_unperf,
@@ -52,7 +51,6 @@ module grf_lq_cam (
   input [1:0] core_ld_issue_signed;
   input [1:0] core_ld_issue_device;
 
-  input [ENTRIES-1:0] entry_alloc;
   input [ENTRIES-1:0] entry_valid;
   input [ENTRIES-1:0] entry_issued;
   input [ENTRIES-1:0] entry_unperf;
@@ -259,8 +257,10 @@ module grf_lq_cam (
   // --------------------------------------------------------------------------
 
   // Row r, column k set: k is an older load to the same line as r. A row is
-  // written whole by the search of its load, and a column is cleared when its
-  // entry is allocated, so that no bit of an earlier occupant survives.
+  // written whole by the search of its load, and a column is cleared while
+  // its entry is free, so that no bit of an earlier occupant survives. The
+  // clock is open in the cycle of every allocation, so the clear is complete
+  // when the entry is taken again.
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_row
       wire [IDX_W-1:0] age = entry_age[entry*IDX_W+:IDX_W];
@@ -283,9 +283,9 @@ module grf_lq_cam (
 
       always @(posedge clk_cam or negedge rst_n) begin
         if (!rst_n) row_q <= {ENTRIES{1'b0}};
-        else if (search_onehot[0][entry]) row_q <= (row_write[0] | cross_0) & ~entry_alloc;
-        else if (search_onehot[1][entry]) row_q <= (row_write[1] | cross_1) & ~entry_alloc;
-        else row_q <= (row_q & ~entry_alloc) | columns;
+        else if (search_onehot[0][entry]) row_q <= row_write[0] | cross_0;
+        else if (search_onehot[1][entry]) row_q <= row_write[1] | cross_1;
+        else row_q <= (row_q & entry_valid) | columns;
       end
 
       assign same_line_block[entry] = |(row_q & entry_unperf);

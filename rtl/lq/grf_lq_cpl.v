@@ -8,7 +8,6 @@ module grf_lq_cpl (
     head,
     from_head,
     entry_valid,
-    entry_alloc,
     entry_retire,
     entry_remove,
     entry_rob,
@@ -101,7 +100,6 @@ module grf_lq_cpl (
   input [ENTRIES-1:0] from_head;
 
   input [ENTRIES-1:0] entry_valid;
-  input [ENTRIES-1:0] entry_alloc;
   input [ENTRIES-1:0] entry_retire;
   input [ENTRIES-1:0] entry_remove;
   input [ENTRIES*ROB_W-1:0] entry_rob;
@@ -296,7 +294,6 @@ module grf_lq_cpl (
   // the answer time of a snoop parked on the new entry past its bound.
   reg [ENTRIES-1:0] addr_known_q;
   wire [ENTRIES-1:0] addr_known_now;
-  wire [ENTRIES-1:0] atomic_clear_now;
   wire [ENTRIES-1:0] addr_wait;
   wire [ENTRIES*LINE_W-1:0] entry_line;
 
@@ -306,7 +303,6 @@ module grf_lq_cpl (
       wire [SSN_W-1:0] ptr = entry_ptr[entry*SSN_W+:SSN_W];
 
       assign addr_known_now[entry] = !sq_noaddr_any || ssn_before(ptr, sq_noaddr_ssn);
-      assign atomic_clear_now[entry] = !sq_atomic_any || ssn_before(ptr, sq_atomic_ssn);
       assign addr_wait[entry] = !addr_known_q[entry] && (entry_exc[entry*2+:2] == GRF_EXC_NONE);
       assign entry_line[entry*LINE_W+:LINE_W] = entry_addr[entry*PA_W+GRF_LINE_OFF_W+:LINE_W];
     end
@@ -316,7 +312,7 @@ module grf_lq_cpl (
     if (!rst_n) begin
       addr_known_q <= {ENTRIES{1'b0}};
     end else begin
-      addr_known_q <= addr_known_now & ~entry_alloc;
+      addr_known_q <= addr_known_now & entry_valid;
     end
   end
 
@@ -350,13 +346,8 @@ module grf_lq_cpl (
       .older(rrb_older)
   );
 
-  // Loads ahead in the queue have smaller pointers, so checking the oldest
-  // candidate against the SQ's oldest unaddressed and atomic ops keeps order.
   wire [ENTRIES-1:0] rrb_first = rrb_pool & ~rrb_older;
-  wire rrb_order = |(rrb_first & addr_known_now & atomic_clear_now) && rrb_mode && !core_flush_valid;
-  wire rrb_addr_ok = |(rrb_first & addr_ok_q);
-  wire cand_next = rrb_order && rrb_addr_ok;
-  wire query_next = rrb_order && !rrb_addr_ok;
+  wire rrb_any = |rrb_pool;
 
   reg [IDX_W-1:0] rrb_idx;
   reg [LINE_W-1:0] rrb_line;
@@ -379,6 +370,18 @@ module grf_lq_cpl (
       end
     end
   end
+
+  // Loads ahead in the queue have smaller pointers, so checking the oldest
+  // candidate against the SQ's oldest unaddressed and atomic ops keeps order.
+  // Its pointer is selected from flops first, so that the SQ's status meets
+  // one compare rather than one for every entry.
+  wire rrb_known = !sq_noaddr_any || ssn_before(rrb_ptr, sq_noaddr_ssn);
+  wire rrb_clear = !sq_atomic_any || ssn_before(rrb_ptr, sq_atomic_ssn);
+  wire rrb_order = rrb_any && rrb_known && rrb_clear && rrb_mode && !core_flush_valid;
+  wire rrb_addr_ok = |(rrb_first & addr_ok_q);
+  wire cand_next = rrb_order && rrb_addr_ok;
+  wire query_next = rrb_order && !rrb_addr_ok;
+
 
   // A snoop or eviction already past the RRB match would not see the new
   // entry, so the request waits while one is in flight to the same line.
@@ -427,8 +430,10 @@ module grf_lq_cpl (
       wait_onehot_q  <= {ENTRIES{1'b0}};
       addr_ok_q      <= {ENTRIES{1'b0}};
     end else begin
+      // The candidate fields are read only while cand_valid_q is set, so they
+      // follow the oldest eligible load and cand_next stays off their enables.
       cand_valid_q <= cand_next;
-      if (cand_next) begin
+      if (rrb_any) begin
         cand_idx_q  <= rrb_idx;
         cand_line_q <= rrb_line;
         cand_way_q  <= rrb_way;
@@ -446,7 +451,7 @@ module grf_lq_cpl (
       query_onehot_q <= query_next ? rrb_first : {ENTRIES{1'b0}};
       wait_onehot_q <= (lq_rrbq_valid && !core_flush_valid) ? query_onehot_q : {ENTRIES{1'b0}};
 
-      addr_ok_q <= (addr_ok_q & ~entry_alloc) | (wait_onehot_q & {ENTRIES{query_answer}});
+      addr_ok_q <= (addr_ok_q & entry_valid) | (wait_onehot_q & {ENTRIES{query_answer}});
     end
   end
 
@@ -484,11 +489,13 @@ module grf_lq_cpl (
   wire [ENTRIES-1:0] cpl_pick_second = mode_tso ? tso_second : wmo_second;
 
   // The flush is applied after the pick, and the RRB path takes the second
-  // completion slot while it asks.
-  wire first_open = !core_flush_valid && !(|(cpl_pick_first & squash_pool));
-  wire [ENTRIES-1:0] cpl_first = cpl_pick_first & {ENTRIES{first_open}};
-  wire [ENTRIES-1:0] cpl_second = cpl_pick_second & ~squash_pool &
-                                  {ENTRIES{first_open && !lq_rrb_valid}};
+  // completion slot while it asks. A pick that lands on a mark completes
+  // nothing, and a second pick is behind a mark exactly when some mark is
+  // older, so each entry is decided from its own bits without a reduction
+  // over the first pick.
+  wire [ENTRIES-1:0] cpl_first = cpl_pick_first & ~squash_pool & {ENTRIES{!core_flush_valid}};
+  wire [ENTRIES-1:0] cpl_second = cpl_pick_second & ~squash_block &
+                                  {ENTRIES{!core_flush_valid && !lq_rrb_valid}};
   wire [ENTRIES-1:0] rrb_onehot = rrb_done ? cand_onehot_q : {ENTRIES{1'b0}};
 
   wire first_valid = |cpl_first;
@@ -519,6 +526,12 @@ module grf_lq_cpl (
   wire [ROB_W-1:0] other_rob = rrb_done ? cand_rob_q : second_rob;
   wire [1:0] other_exc = rrb_done ? GRF_EXC_NONE : second_exc;
 
+  // Without a first completion there is no second one either, so the first
+  // slot then carries the RRB path's load and the second pick never reaches
+  // it. The second slot keeps its fields when it is not valid.
+  wire [ROB_W-1:0] lead_rob = first_valid ? first_rob : cand_rob_q;
+  wire [1:0] lead_exc = first_valid ? first_exc : GRF_EXC_NONE;
+
   assign cpl_set = cpl_first | cpl_second | rrb_onehot;
 
   always @(posedge clk or negedge rst_n) begin
@@ -528,16 +541,10 @@ module grf_lq_cpl (
       lsu_ld_cpl_exc   <= 4'b0000;
       lq_ev_load       <= 2'd0;
     end else begin
-      if (first_valid) begin
-        lsu_ld_cpl_valid <= {other_valid, 1'b1};
-        lsu_ld_cpl_rob   <= {other_rob, first_rob};
-        lsu_ld_cpl_exc   <= {other_exc, first_exc};
-      end else begin
-        lsu_ld_cpl_valid <= {1'b0, other_valid};
-        lsu_ld_cpl_rob   <= {{ROB_W{1'b0}}, other_rob};
-        lsu_ld_cpl_exc   <= {2'b00, other_exc};
-      end
-      lq_ev_load <= {1'b0, first_valid} + {1'b0, other_valid};
+      lsu_ld_cpl_valid <= first_valid ? {other_valid, 1'b1} : {1'b0, rrb_done};
+      lsu_ld_cpl_rob   <= {other_rob, lead_rob};
+      lsu_ld_cpl_exc   <= {other_exc, lead_exc};
+      lq_ev_load       <= {1'b0, first_valid} + {1'b0, other_valid};
     end
   end
 

@@ -360,8 +360,9 @@ module grf_lq_state (
         pipe_lost_next    = pipe_lost_q;
         pipe_snoop_next   = pipe_snoop_q;
 
-        if (entry_alloc[entry]) begin
-          state_base     = ST_ALLOC;
+        // A free entry is cleared in every cycle, so an allocation only has
+        // to set the state.
+        if (state_q == ST_FREE) begin
           exc_next       = GRF_EXC_NONE;
           way_known_next = 1'b0;
           hit_next       = 1'b0;
@@ -499,9 +500,12 @@ module grf_lq_state (
         if ((state_q == ST_PERF) && cpl_set[entry]) state_run = ST_CPL;
       end
 
+      // Only a free entry is allocated, and it is neither retired nor
+      // removed, so the allocation enters at the last select.
       always @(*) begin
         state_next = state_run;
         if (entry_remove[entry] || entry_retire[entry]) state_next = ST_FREE;
+        if (state_q == ST_FREE) state_next = entry_alloc[entry] ? ST_ALLOC : ST_FREE;
       end
 
       // ----------------------------------------------------------------------
@@ -540,11 +544,11 @@ module grf_lq_state (
           pipe_vio_ssn_q <= pipe_vio_ssn_next;
           pipe_lost_q    <= pipe_lost_next;
           pipe_snoop_q   <= pipe_snoop_next;
-          if (entry_alloc[entry]) begin
+          if (!entry_valid[entry]) begin
             vio_q   <= 1'b0;
             lost_q  <= 1'b0;
             snoop_q <= 1'b0;
-          end else if (entry_valid[entry]) begin
+          end else begin
             vio_q   <= vio_q || vio_perf || vio_res;
             lost_q  <= lost_q || lost_perf || lost_res;
             snoop_q <= snoop_q || (lost_perf && lost_snoop) || lost_res_snoop;
