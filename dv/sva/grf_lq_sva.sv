@@ -178,6 +178,23 @@ module grf_lq_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) (entry_retire & ~entry_valid) == '0)
   else $error("grf_lq: retire of an empty entry");
 
+  // The entry state takes an allocation at its last select, from ST_FREE
+  // alone, and a free entry keeps the cleared fields that an allocation needs.
+  a_remove_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (entry_remove & ~entry_valid) == '0)
+  else $error("grf_lq: removal of an empty entry");
+
+  for (genvar k = 0; k < N; k++) begin : g_free
+    a_free_state :
+    assert property (@(posedge clk) disable iff (!rst_n) entry_valid[k] == (state[k] != ST_FREE))
+    else $error("grf_lq: valid bit and state of entry %0d disagree", k);
+
+    a_free_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (!entry_valid[k] && !$past(entry_valid[k])) |-> (!marked[k] && exc[k] == GRF_EXC_NONE))
+    else $error("grf_lq: free entry %0d not cleared", k);
+  end
+
   for (genvar k = 0; k < N; k++) begin : g_entry
     localparam int NEXT = (k + 1) % N;
 
