@@ -203,7 +203,8 @@ Register               Content
                        previous cycle taken before pipe moves, completion,
                        retirement and flush
 ``older_unissued_q``   some older load has not issued its address
-``oldest_unperf_*``    oldest unperformed load and whether one exists
+``oldest_unperf_*``    oldest unperformed load, kept one-hot and encoded after the
+                       register, and whether one exists
 ``from_head_q``        split of the ring at the head
 ``wr_ok_q``            the load's W-R barrier is satisfied (one per entry), from
                        ``sb_ssn_oldest`` of the previous cycle
@@ -263,11 +264,15 @@ the RRB path, and the second pick never reaches it. The RRB candidate is the
 oldest eligible load that passes the address and atomic checks of the same
 cycle. Its pointer is selected from registers before it is compared with the
 SQ's oldest unaddressed and atomic SSNs, so the SQ's status meets a single
-compare. The request checks the load's W-R barrier
+compare. The candidate and query fields load whenever some load is eligible,
+because they are read only with ``cand_valid_q`` and ``lq_rrbq_valid``, which
+keeps the order check off their write enables. The request checks the load's W-R barrier
 against ``sb_ssn_oldest`` of the same cycle. A request made a cycle late from
 the registered views was seen to stretch the answer time of a parked snoop past
 its bound (make test-top-random4). A result from a load pipe reaches
-its entry through a decoded copy of the index of the last stage.
+its entry through a decoded copy of the index of the last stage, which is
+met bit by bit with the decoded index of the pipe instead of a compare whose
+outcome would fan out to every entry.
 
 2.6 Store queue
 ---------------

@@ -426,6 +426,6 @@ bind grf_lq grf_lq_sva #(
     .entry_wr_ok         (entry_wr_ok),
     .sqb_mask            (sqb_mask),
     .cpl_set             (cpl_set),
-    .result_ok           (u_sel.result_ok),
+    .result_ok           ({|result_entry[2*ENTRIES-1:ENTRIES], |result_entry[ENTRIES-1:0]}),
     .issue_clock_enable  (u_cam.gate_enable)
 );

@@ -441,8 +441,10 @@ module grf_lq_cpl (
         cand_rob_q  <= rrb_rob;
       end
 
+      // The SQ and the SB read the query fields only in the cycle of
+      // lq_rrbq_valid, so the fields load like the candidate's.
       lq_rrbq_valid <= query_next;
-      if (query_next) begin
+      if (rrb_any) begin
         lq_rrbq_line <= rrb_line;
         lq_rrbq_ptr  <= rrb_ptr;
       end

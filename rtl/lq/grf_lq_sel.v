@@ -217,7 +217,6 @@ module grf_lq_sel (
 
   // Results are taken only for loads the LQ still holds: a load flushed while
   // in the pipe may have its entry reused before its result arrives.
-  wire [1:0] result_ok;
   reg [IDX_W-1:0] shadow_idx_q[0:1][1:STAGES];
   reg [STAGES:1] shadow_valid_q[0:1];
 
@@ -263,11 +262,15 @@ module grf_lq_sel (
       end
 
       // A removal in the result cycle itself is left to the entry state,
-      // where it takes priority.
-      assign result_ok[pipe] = dp_ld_res_valid_s3[pipe] && shadow_valid_q[pipe][STAGES] &&
-                               (dp_ld_res_idx_s3[pipe*IDX_W+:IDX_W] == shadow_idx_q[pipe][STAGES]);
-      assign result_entry[pipe*ENTRIES+:ENTRIES] = shadow_entry_q[pipe] &
-                                                   {ENTRIES{result_ok[pipe]}};
+      // where it takes priority. The pipe's index is decoded and met with the
+      // decoded shadow entry bit by bit, which is the index compare without
+      // a fan-out of its result to every entry.
+      wire result_live = dp_ld_res_valid_s3[pipe] && shadow_valid_q[pipe][STAGES];
+      wire [ENTRIES-1:0] result_decoded = {{(ENTRIES - 1) {1'b0}}, 1'b1} <<
+          dp_ld_res_idx_s3[pipe*IDX_W+:IDX_W];
+
+      assign result_entry[pipe*ENTRIES+:ENTRIES] = shadow_entry_q[pipe] & result_decoded &
+                                                   {ENTRIES{result_live}};
     end
   endgenerate
 

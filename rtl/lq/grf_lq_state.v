@@ -636,26 +636,32 @@ module grf_lq_state (
   );
 
   wire [ENTRIES-1:0] oldest_unperf = unperf_scan & ~older_unperf_scan;
-  reg [IDX_W-1:0] oldest_unperf_enc;
-  integer scan;
-  always @(*) begin
-    oldest_unperf_enc = {IDX_W{1'b0}};
-    for (scan = 0; scan < ENTRIES; scan = scan + 1) begin
-      if (oldest_unperf[scan]) oldest_unperf_enc = oldest_unperf_enc | scan[IDX_W-1:0];
-    end
-  end
+  wire unperf_left = |(unperf_scan & ~entry_remove);
+  wire [ENTRIES-1:0] tail_onehot = {{(ENTRIES - 1) {1'b0}}, 1'b1} << tail;
+
+  // The oldest unperformed load is kept one-hot and encoded behind the
+  // register, so that the encoder is not in series with the scan.
+  reg [ENTRIES-1:0] oldest_unperf_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       older_perf_q      <= {ENTRIES{1'b1}};
       older_unissued_q  <= {ENTRIES{1'b0}};
       oldest_unperf_any <= 1'b0;
-      oldest_unperf_idx <= {IDX_W{1'b0}};
+      oldest_unperf_q   <= {{(ENTRIES - 1) {1'b0}}, 1'b1};
     end else begin
       older_perf_q      <= ~older_unperf_scan;
       older_unissued_q  <= older_unissued_scan;
-      oldest_unperf_any <= |(unperf_scan & ~entry_remove) || |entry_alloc;
-      oldest_unperf_idx <= |(unperf_scan & ~entry_remove) ? oldest_unperf_enc : tail;
+      oldest_unperf_any <= unperf_left || |entry_alloc;
+      oldest_unperf_q   <= unperf_left ? oldest_unperf : tail_onehot;
+    end
+  end
+
+  integer scan;
+  always @(*) begin
+    oldest_unperf_idx = {IDX_W{1'b0}};
+    for (scan = 0; scan < ENTRIES; scan = scan + 1) begin
+      if (oldest_unperf_q[scan]) oldest_unperf_idx = oldest_unperf_idx | scan[IDX_W-1:0];
     end
   end
 
