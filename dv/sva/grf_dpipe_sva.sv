@@ -292,6 +292,12 @@ module grf_dpipe_sva (
   assert property ((mp_bank & dr_bank) == 8'd0)
   else $error("grf_dpipe: drain and maintenance pipe on one bank");
 
+  // The SB proof assumes this of the maintenance pipe: a snoop of the line
+  // holds the drain in d0, and a fill pass that may evict holds every bank
+  a_drain_line_kept :
+  assert property (drain_take |=> !(dp_lost_valid && dp_lost_line == $past(sb_drn_line_d0)))
+  else $error("grf_dpipe: line of a drain in d1 lost in m2");
+
   a_mp_bank_foreseen :
   assert property ((mp_bank & ~$past(mp_bank_next)) == 8'd0)
   else $error("grf_dpipe: maintenance bank use not announced a cycle ahead");

@@ -212,6 +212,23 @@ module grf_top_sva #(
         )
     );
 
+  // The SB offers a drain only with its line owned in the hinted way, and no
+  // loss of that line reaches m2 in its d1, so the state check never fails
+  // and nothing is chained behind a cancelled drain (SB proof).
+  a_drain_not_cancelled :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      dp_drn_done_valid_d2 |-> dp_drn_done_ok_d2)
+  else
+    $error(
+        "grf_top: drain of SB entry %0d (line %h) cancelled in d1",
+        $sampled(
+            dp_drn_done_idx_d2
+        ),
+        $sampled(
+            done_line
+        )
+    );
+
   a_amo_ssn_order :
   assert property (@(posedge clk) disable iff (!rst_n_sync)
       atom_amo_new_valid && atom_amo_new_write && tso_mode(

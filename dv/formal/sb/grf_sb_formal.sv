@@ -50,7 +50,11 @@ module grf_sb_formal (
     mshr_err_line,
     lq_rrbq_valid,
     lq_rrbq_line,
-    track_pick
+    track_pick,
+    watch_line_in,
+    watch_owned,
+    watch_way,
+    victim_m1
 );
 
   `include "grf_params.vh"
@@ -117,6 +121,10 @@ module grf_sb_formal (
   input lq_rrbq_valid;
   input [LINE_W-1:0] lq_rrbq_line;
   input track_pick;
+  input [LINE_W-1:0] watch_line_in;
+  input watch_owned;
+  input [WAY_W-1:0] watch_way;
+  input victim_m1;
 
   // --------------------------------------------------------------------------
   // Unit under proof
@@ -841,6 +849,107 @@ module grf_sb_formal (
       cover (pending && track_done_ok && relaxed && (older_than_done != {ENTRIES{1'b0}}));
       cover (d2_valid && dp_drn_done_ok_d2 && |(entry_boundary & d2_onehot) && sb_bound_valid);
       cover (sb_boundary_valid && sb_bound_valid);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Drain state check of one line (rule P-3 of the pipe model)
+  // --------------------------------------------------------------------------
+
+  // The cache's hold on one line, chosen at reset, is followed in the
+  // harness. watch_owned says that the state flops hold the line in M or E
+  // in way watch_way during the cycle. A loss in m2 (dp_lost) takes effect at
+  // the end of its cycle, and only a loss ends the hold.
+  reg [LINE_W-1:0] watch_line;
+  reg watch_owned_last;
+  reg [WAY_W-1:0] watch_way_last;
+  reg watch_lost_last;
+  reg watch_fill_last;
+  reg [WAY_W-1:0] watch_fill_way_last;
+  reg watch_snoop_m1_last;
+  reg victim_m1_last;
+  reg [ENTRIES-1:0] watch_probe_lost;
+  reg watch_d1_valid;
+  reg [WAY_W-1:0] watch_d1_way;
+
+  wire watch_lost = dp_lost_valid && dp_lost_line == watch_line;
+  wire watch_fill = dp_fill_valid && dp_fill_line == watch_line &&
+      (dp_fill_state == GRF_MESI_E || dp_fill_state == GRF_MESI_M);
+  wire watch_snoop_m1 = dp_snp_line_valid_m1 && dp_snp_line_m1 == watch_line;
+  wire watch_commit = sq_cmt_valid && sq_cmt_hint_valid && sq_cmt_owned &&
+      sq_cmt_dw_addr[GRF_DW_ADDR_W-1:3] == watch_line;
+  wire watch_result = dp_prb_res_valid && dp_prb_res_owned && probe_out[dp_prb_res_idx] &&
+      entry_line[dp_prb_res_idx*LINE_W+:LINE_W] == watch_line;
+  wire watch_fire = fire && sb_drn_line_d0 == watch_line;
+
+  reg [ENTRIES-1:0] watch_entry;
+
+  always @(*) begin
+    for (slot = 0; slot < ENTRIES; slot = slot + 1) begin
+      watch_entry[slot] = entry_live[slot] && entry_line[slot*LINE_W+:LINE_W] == watch_line;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) watch_line <= watch_line_in;
+    watch_owned_last    <= watch_owned;
+    watch_way_last      <= watch_way;
+    watch_lost_last     <= rst_n && watch_lost;
+    watch_fill_last     <= rst_n && watch_fill;
+    watch_fill_way_last <= dp_fill_way;
+    watch_snoop_m1_last <= rst_n && watch_snoop_m1;
+    victim_m1_last      <= rst_n && victim_m1;
+    watch_d1_valid      <= rst_n && watch_fire;
+    watch_d1_way        <= sb_drn_way_d0;
+    if (!rst_n) begin
+      watch_probe_lost <= {ENTRIES{1'b0}};
+    end else begin
+      watch_probe_lost <= (watch_probe_lost | (probe_out & watch_entry & {ENTRIES{watch_lost}})) &
+          ~probe_back & ~probe_sent & ~alloc_vec;
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && started) begin
+      // The hold lasts, in its way, until a loss, and a fill of the line in
+      // M or E holds it from the next cycle
+      if (watch_owned_last && !watch_lost_last)
+        assume (watch_owned && watch_way == watch_way_last);
+      if (watch_fill_last) assume (watch_owned && watch_way == watch_fill_way_last);
+      assume (!(watch_fill && watch_lost));
+
+      // The SQ's commit hint and a probe result say M or E only for a line
+      // held in that way. A probe reads the state after it is sent, so a
+      // result may be stale only after a loss while it was out.
+      if (watch_commit) assume (watch_owned && sq_cmt_way == watch_way);
+      if (watch_result && !watch_probe_lost[dp_prb_res_idx])
+        assume (watch_owned && dp_prb_res_way == watch_way);
+
+      // A loss in m2 comes from the snoop or fill pass in m1 a cycle before.
+      // A fill pass that may choose a victim holds every bank in m2, so the
+      // store pipe takes no drain in its m1 cycle.
+      if (watch_lost) assume (watch_snoop_m1_last || victim_m1_last);
+      if (victim_m1) assume (!dp_drn_ready_d0);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // A drain of the line in d1 finds it held in the hinted way with no
+      // loss in m2, so its state check passes
+      assert (!watch_d1_valid || (watch_owned && watch_d1_way == watch_way && !watch_lost));
+
+      // Every owned hint of the line names the way that holds it, and a
+      // probe out across a loss is marked stale in the SB
+      for (slot = 0; slot < ENTRIES; slot = slot + 1) begin
+        if (watch_entry[slot] && entry_owned[slot])
+          assert (watch_owned && dut.u_own.entry_way[slot*WAY_W+:WAY_W] == watch_way);
+        if (watch_probe_lost[slot]) assert (dut.u_own.probe_stale_q[slot]);
+      end
+      if (watch_d1_valid) assert (d1_valid && entry_line[d1_idx*LINE_W+:LINE_W] == watch_line);
+
+      cover (watch_d1_valid && d1_ooo);
+      cover (watch_lost && |(watch_entry & entry_owned));
     end
   end
 
