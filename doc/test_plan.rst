@@ -207,7 +207,8 @@ top-rrb-groups16          2      Sixteen entries in eight groups of the default 
 top-rrb-dr25              2      A store older than an open boundary drains in order and makes
                                  no entry; one write releases one group (DR-25)
 top-rrb-p3                2      An out-of-order drain cancelled by an eviction of its line while
-                                 a snoop of the line is in m1 (P-3)
+                                 a snoop of the line is in m1 (P-3), a case that the SB proof
+                                 shows unreachable (section 7.2.4)
 top-rrb-p5-d1             2      A snoop parks in the joining drain's d1 (P-5), swept one cycle
                                  at a time
 top-compack8              2      Eight fills in flight, one of them parked for the full limit,
@@ -278,8 +279,10 @@ DR-12   top-fig-store, stores alternating between two owned lines
 DR-19   top-dr19, fills parked on two units behind each other's stores
 MM 4.1  top-rrb-load-past
 DR-25   top-rrb-dr25, per-answer bound and in-order drain of the older store
-P-3     top-rrb-p3, which fails unless the snoop reaches m1 in the d1 cycle of
-        a drain of its line that the eviction cancels
+P-3     ``sb.sby`` prove, which shows that no drain fails its state check in
+        d1 (section 7.2.4), so a snoop never meets a cancelled drain;
+        ``a_drain_not_cancelled`` in every top-level test; top-rrb-p3, which
+        tries to build the case and fails
 P-5     top-rrb-p5, which sweeps the entry's release across a park four
         cycles after the joining drain's d0, and top-rrb-p5-d1, which fails
         unless a snoop parks in the joining drain's d1
@@ -790,7 +793,9 @@ bounds of the proof are not checked at the top level, where fills, AMOs and
 starved channels can lengthen each stage. ``a_load_address_rule``
 checks that a load that completes past older stores (``lq_rrb_valid`` with
 ``rrb_lq_grant``) has a greater line than every undrained SB entry. Older
-stores still in the SQ are not covered by this check.
+stores still in the SQ are not covered by this check. ``a_drain_not_cancelled``
+checks that every drain reported in d2 was written, which is the property of
+section 7.2.4 for the whole unit.
 
 7.1.5 Checkers against planted bugs
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -864,7 +869,9 @@ Each time is the wall-clock time of one task, with its CPU time in
 parentheses. The RRB, SB and snoop path figures are from ``make
 formal-rrb``, ``make formal-sb`` and ``make formal-snoop``, run one after
 another on the shared machine at a load average of 1 to 12 on eight cores,
-and took 2 min 10 s, 2 min 41 s and 9 min 38 s. The agent figures are from
+and took 2 min 10 s, 2 min 41 s and 9 min 38 s. ``make formal-sb`` was run
+again with the drain state check of section 7.2.4, at a load average of about
+20, and took 1 min 51 s, and its figures are the ones below. The agent figures are from
 an earlier ``make formal`` at a load average of about 25 and were not
 measured again. The tasks of one proof run side by side, and smtbmc runs
 the base case and the induction step of a prove task side by side, so a task
@@ -873,7 +880,7 @@ can use more CPU time than wall-clock time.
 ========================================  ======================================  ==============  ===================  ==============
 Property                                  Proof (file, task)                      Engine          Depth                Time
 ========================================  ======================================  ==============  ===================  ==============
-Out-of-order drains keep the address      ``dv/formal/sb/sb.sby``, prove          smtbmc          unbounded,           160 s (220 s)
+Out-of-order drains keep the address      ``dv/formal/sb/sb.sby``, prove          smtbmc          unbounded,           110 s (135 s)
 rule                                                                              bitwuzla        k-induction 4
 Every snoop answered exactly once,        ``dv/formal/snoop/snoop.sby``, once     smtbmc          bounded, 16 cycles   122 s (137 s)
 across grf_coh, grf_dpipe_mp, grf_rrb                                             bitwuzla
@@ -884,8 +891,10 @@ bound once its pointer is satisfied
 Parked snoop answered within 8 cycles of  ``dv/formal/snoop/snoop.sby``, park     smtbmc          bounded, 20 cycles   578 s (696 s)
 the releasing write, two release groups                                           bitwuzla
 alive
-Each store drains exactly once            ``dv/formal/sb/sb.sby``, prove          smtbmc          unbounded,           160 s (220 s)
+Each store drains exactly once            ``dv/formal/sb/sb.sby``, prove          smtbmc          unbounded,           110 s (135 s)
                                                                                   bitwuzla        k-induction 4
+A drain in d1 passes its state check      ``dv/formal/sb/sb.sby``, prove          smtbmc          unbounded,           110 s (135 s)
+(rule P-3)                                                                        bitwuzla        k-induction 4
 ========================================  ======================================  ==============  ===================  ==============
 
 The other tasks check the same properties more shallowly or show that their
@@ -898,14 +907,14 @@ Task                           Engine          Depth               Time
                                bitwuzla
 ``rrb.sby`` bmc                smtbmc yices    bounded, 20 cycles  56 s (61 s)
 ``rrb.sby`` cover              smtbmc yices    24 cycles           6 s (10 s)
-``sb.sby`` cover               smtbmc          16 cycles           42 s (81 s)
+``sb.sby`` cover               smtbmc          16 cycles           35 s (46 s)
                                bitwuzla
 ``snoop.sby`` cover            smtbmc          16 cycles           15 s (26 s)
                                bitwuzla
 =============================  ==============  ==================  ==============
 
 Every cover point of the four cover tasks was reached: 7 of the agent, 10
-of the RRB, 10 of the SB and 6 of the snoop path. A cover task keeps each
+of the RRB, 12 of the SB and 6 of the snoop path. A cover task keeps each
 trace as a witness file and a Verilog testbench (``trace*.yw`` and
 ``trace*_tb.v`` under ``engine_0``) and writes no VCD.
 
@@ -1103,6 +1112,59 @@ No drain is offered to the line of a snoop in m1 or m2        ``sb.sby`` prove
 A drain held by ``rrb_rel_drn_hit``, and a granted drain      ``rrb.sby`` cover
 whose row names a valid entry (cover)
 ============================================================  ======================
+
+7.2.4 Drain state check
+^^^^^^^^^^^^^^^^^^^^^^^
+
+Rule P-3 of the protocol models lets a snoop in m1 count a drain of its line
+in d1 only if the drain passes its state check. In this design no drain
+fails that check, so the rule never applies. The SB proof shows it for one
+line chosen freely at reset (``watch_line``), and so for every line. The
+harness follows the cache's hold on that line (``watch_owned`` and
+``watch_way``) and assumes of the rest of the unit what the specification
+states. The assumptions are listed below.
+
+* The hold lasts, in its way, until a loss of the line in m2
+  (``dp_lost_valid``), which takes effect at the end of its cycle. A fill of
+  the line with grant M or E holds it from the next cycle.
+* The SQ's commit hint says M or E only for a held line and names its way. A
+  probe result says so only for a held line, or after a loss of the line
+  while the probe was out.
+* A loss in m2 comes from a snoop of the line or from a fill pass that may
+  choose a victim, in m1 a cycle earlier. While such a fill pass is in m1 the
+  store pipe takes no drain, because the pass holds every bank in m2.
+
+The property and the invariants that make it inductive are listed below.
+
+===============================================================  ==========================
+Property                                                         Proof
+===============================================================  ==========================
+A drain of the line in d1 finds it held in the hinted way, with  ``sb.sby`` prove
+no loss of it in m2 in that cycle
+Every SB entry of the line whose hint says M or E names the way  ``sb.sby`` prove
+that holds it
+A probe out across a loss of the line is marked stale in the SB  ``sb.sby`` prove
+A drain of the line reaches d1 out of order, and the line is     ``sb.sby`` cover
+lost while an entry of it holds an owned hint (cover)
+===============================================================  ==========================
+
+The SB keeps its share by offering a drain only from an owned hint, by
+re-reading that hint in the offer cycle, and by holding the offer while a
+loss of the line (``dp_lost_valid``) or a snoop of it in m1 or m2 is seen.
+The maintenance pipe's share, that no loss of a drain's line reaches m2 in
+the drain's d1, is checked in simulation by ``a_drain_line_kept`` in the
+checker bound to ``grf_dpipe``. The SQ's hint is not proved. With no cancel
+by the state check, no drain is cancelled behind one either, and
+``a_drain_not_cancelled`` in ``grf_top_sva`` checks both in every top-level
+test. The cancel path of the store pipe (``dp_drn_done_lost_d2``) stays in
+the RTL as a guard. Only the unit test of ``grf_dpipe`` reaches it, because
+its SB model may offer a drain from a stale hint.
+
+A planted bug was applied to a copy of ``grf_sb_drain.v``, in which the SB no
+longer holds an offer on a loss of its line in the same cycle. The induction
+step of the prove task then fails on the d1 assertion, while its 4-cycle base
+case passes, so the task ends undecided, which ``make formal`` counts as a
+failure.
 
 8 Status
 ========
