@@ -12,13 +12,17 @@ between them, and checks ownership, data, TSO order and progress. The pipe
 model (``dv/murphi/grf_pipe.m``) follows one agent cycle by cycle through the
 maintenance pipe and the drain path, and checks that snoops, drains,
 evictions and RRB entries that meet on one line keep every store and every
-snoop answer correct within the 8-cycle bound.
+snoop answer correct within the 8-cycle bound. Its home returns RSP-out and
+DAT-out credits after any delay, and the credit reservation of section 3.4
+keeps the bound against it.
 
 Both models were first run with the rules as the architecture states them.
 Every failure found is listed in section 5 with the rule it adds to the
 specification, and each one is kept as a directed-test description in
 ``dv/tests/cases/murphi_*.txt``. Each added rule has a switch at the top of its
-model, and setting the switch to false brings the failure back.
+model, and setting the switch to false brings the failure back. The credit
+reservation of the pipe model and its rules R-1 and R-2 have no switch and no
+case file yet. They were checked by a fault applied to a copy (section 4.2).
 
 ``make model`` builds and runs both models. It is not part of CI.
 
@@ -173,7 +177,8 @@ m1     State read, with the m2 update of the same cycle visible. A new snoop is
        snoop uses the way kept in its entry.
 m2     State and tag update, data read for a dirty snoop hit or victim, hint
        clear of the line (snoop, victim) or hint set (fill, owned probe).
-m3     Snoop response leaves. A fill's MSHR is freed.
+m3     Snoop result handed to the agent, whose answer leaves on RSP out as in
+       section 3.4. A fill's MSHR waits to send its CompAck.
 d0     The SB picks any entry whose hint says M or E and that may drain, in
        order or past older incomplete stores. The out-of-order decision is
        taken here.
@@ -217,6 +222,9 @@ load completes         load entry for a line, under the same conditions     1, s
 eviction requested     victim for a present line                            as above
 =====================  ===================================================  ==========
 
+Credit returns from the home are rules of their own between cycles and are
+not counted as inputs (section 3.4).
+
 All three lines start in E, one a way. The model has three start states,
 whose budgets are listed below. Groups of 1 entry make release boundaries
 reachable with stores alone.
@@ -248,7 +256,43 @@ older than an open boundary is retried in order (switch
 BOUNDARY_HOLDS_OLDER). Loads are always younger than every store of the
 model, so the boundary rule never holds one back.
 
-3.4 Sizes and limits
+3.4 Credits and the reservation
+-------------------------------
+
+The unit starts with RSP_CREDITS (2) RSP-out credits and DAT_CREDITS (2)
+DAT-out credits. One DAT credit stands for the two beats of one line. The
+home returns a credit by a rule of its own, which may fire between any two
+cycles once a flit has used the credit, and it never waits for the unit. No
+rule forces a return, so the home may hold a credit for any number of cycles.
+
+RSP out carries one flit a cycle, a snoop answer or a CompAck. A dirty answer
+sends its data in the same cycle and needs a DAT credit as well, and the
+WriteBack of a dirty victim needs a DAT credit. Answers of snoops that were
+parked go first, then other answers, then CompAcks. A fill's MSHR is freed
+when its CompAck leaves, and the home sends no snoop of the line before that.
+
+The reservation rule is listed below. It is counted again every cycle.
+
+* An answer is reserved while it has not left, for every snoop that was
+  parked and released and for every parked snoop of the next release group
+  (the older group, while one of its entries is unreleased). It takes one RSP
+  credit, and one DAT credit if its line is dirty (in M, or with a store
+  still to be written to it).
+* An RRB entry of the next group with nothing parked reserves one dirty
+  answer once all its older stores are written or in the store pipe, because
+  a snoop may park in it until its release (rule R-1). A new entry counts
+  from the d0 of its out-of-order drain (rule R-2).
+* CompAcks, other snoop answers and WriteBacks use only the credits above the
+  reservation.
+* A drain that completes the last older store of an entry, or that makes an
+  entry whose older stores are all written or in the store pipe, goes into d0
+  only while the credits held cover the reservation counted with it in
+  flight. A load makes such an entry only under the same condition.
+
+The bound timer of a snoop that parks after the write of its entry's last
+older store, in the cycle before the release, starts at 1.
+
+3.5 Sizes and limits
 --------------------
 
 The model has 1 set of 3 ways, 3 lines, 3 stores, 2 snoops, 2 RRB entries and
@@ -258,7 +302,11 @@ release groups of 1 and 2. It leaves out the following:
   squash.
 * AMO, LR and SC, prefetches and the anti-starvation counter.
 * Data bank conflicts and the fill's blocking write to the tag copies.
-* The home and the write-back buffer. Victim data counts as gone in m2.
+* The home's directory and the write-back buffer. Victim data counts as gone
+  in m2, and only its WriteBack's DAT credit is modelled.
+* The snoop-data buffer of the agent. It has room for the data of both
+  snoops, so its share of the reservation never binds. The REQ channel and
+  the beat-by-beat timing of DAT out are left out as well.
 * Victim choice on a miss. Evictions are requested by the environment.
 * A load completion and an eviction in the same run. No failure of section 5
   needs both.
@@ -269,6 +317,8 @@ release groups of 1 and 2. It leaves out the following:
   release with two snoops. This cut took the search from 5.0 million states
   to 1.1 million (section 4.2). With these budgets the 7-cycle worst case of
   section 4.1 is no longer reached.
+* The CompAck bound. Fills never choose a victim, so only an eviction writes
+  back.
 * More than one open boundary, and a join that moves an entry of an older
   group into the open group. Three stores and one load completion cannot
   fill a second group, so design review finding DR-25 (an older store that
@@ -319,12 +369,15 @@ input can change, except the final one.
 
 The bound counter starts in the cycle in which the last store up to an
 entry's pointer is written (its d1) and is read in the cycle in which the
-snoop response leaves (m3). With the rules of section 5, a released snoop
-that finds m0 free answers 6 cycles after that write. The worst case is 7
+snoop answer leaves RSP out. An invariant also checks it in every state, so
+an answer that waits for a credit fails as soon as it passes the bound.
+With the rules of section 5, a released snoop that finds m0 free answers 6
+cycles after that write. The worst case is 7
 cycles, when a recirculated snoop or a second snoop released by the same
 store takes m0 first. A run with the bound set to 7 passed, and one with the
-bound set to 6 failed, before the cut of section 3.4. With the cut, a run
-with the bound set to 6 also passes (1,094,576 states), so the worst case
+bound set to 6 failed, before the cut of section 3.5. With the cut, a run
+with the bound set to 6 also passed (1,094,576 states, before the credits of
+section 3.4), so the worst case
 searched now is 6 cycles. A run of the uncut budgets with the bound set to 6
 was stopped without a result after 1.35 million of its 4.65 million states.
 
@@ -343,8 +396,16 @@ times the CPU time.
 Model    States      Rules fired   Wall      CPU       Result
 =======  ==========  ============  ========  ========  ============================
 Message  790,826     3,659,457     388 s     122 s     no error, 19 covers reached
-Pipe     1,094,576   2,336,374     162 s     74 s      no error, 18 covers reached
+Pipe     2,853,958   7,229,746     144 s     221 s     no error, 22 covers reached
 =======  ==========  ============  ========  ========  ============================
+
+The pipe model's row is from ``make model-grf_pipe`` with the credits and the
+reservation of section 3.4, at a load average of 12 to 30. The credits took
+its search from 1,094,576 states (74 s of CPU) to 2,853,958. Each start state
+with two snoops has about 1.02 million states and the one with a load
+completion or an eviction 0.80 million, from runs of one start state at a
+time. The same search took 494 s of wall time (222 s of CPU) at a load
+average of 60 to 75, which is past the limit of ``make model``.
 
 The message model was run from a binary built with the flags of ``make model``
 and its progress property, and its liveness pass took most of the wall time.
@@ -355,7 +416,7 @@ and the pipe model 5,131,320 states in 414 s, both with 8 threads and packed
 states. The message model lost three quarters of its states when CompAck was
 sent with the install and evictions were limited to one a run (section 2.5).
 The pipe model lost four fifths when runs with a load or an eviction were
-limited to one snoop (section 3.4). The release-group rule itself changed
+limited to one snoop (section 3.5). The release-group rule itself changed
 little, and the old budgets searched 4,996,930 states with it.
 
 The switch runs below were made before the release-group rule and the cuts,
@@ -381,6 +442,35 @@ D1_RECHECKS_ENTRY          P-5    group overflow                                
 RELEASED_LINE_HELD         P-6    parked snoop answered past the bound            776,859
 PARK_LIMITED               M-4    deadlock in test 5 (run with test 5 only)       1,745,532
 =========================  =====  ==============================================  =========
+
+The credit reservation of section 3.4 has no switch. It was checked by a
+deliberate model fault, applied by hand to a copy of the pipe model in which
+the reservation counts nothing, so that plain traffic may use every credit
+and no drain waits for one. The run and its result are listed below.
+
+===================================  ====================================  =========  =========
+Model fault                          First failure                         States     CPU
+===================================  ====================================  =========  =========
+Reservation counts nothing           parked snoop answered past the        2,779,917  205 s
+                                     bound (start state 0)
+===================================  ====================================  =========  =========
+
+The copy was built with the flags of ``make model`` on one thread. In its
+trace a SnpShared answer and then a CompAck take both RSP credits, and the
+home keeps them. A store drains out of order and makes an entry, its older
+store is written, and a SnpShared of the entry's line parks in the cycle
+before the release. The released answer reaches the agent 6 cycles after
+the write and finds no credit, so the bound invariant fails at 9 cycles.
+
+Rules R-1 and R-2 of section 5.1 were found on the way, by runs with the
+flags of ``make model``. With the reservation as first stated, for parked
+requests only and checked by the drain that completes the last older store
+of a parked request, the bound failed after 1,716,491 states in the case of
+R-1. With R-1 added, it failed after 2,068,547 states when an out-of-order
+drain made its entry in d1 after the releasing drain had gone into d0, and
+after 1,846,789 states when a drain that makes an entry was picked while the
+entry's only older store was already in the store pipe. Both are the case of
+R-2.
 
 5 Rules found and decisions
 ===========================
@@ -448,7 +538,9 @@ rule that fixes it. Both models pass with every rule of the list in place.
        state check in the same cycle, so no entry was made and the snoop was
        never answered.
      - A snoop parks on a drain in d1, or recirculates behind one, only when
-       the drain passes its state check.
+       the drain passes its state check. In the RTL no drain fails that
+       check, which the SB proof shows (test plan, section 7.2.4), so the
+       case does not arise there.
      - ``murphi_snoop_parks_on_cancelled_drain``
    * - P-4
      - A store committed in the cycle a snoop in m2 cleared the hints of its
@@ -475,6 +567,26 @@ rule that fixes it. Both models pass with every rule of the list in place.
      - A drain in d0 also waits while a released snoop of its line is in m0.
        A released snoop then never recirculates.
      - ``murphi_released_snoop_recirculation``
+   * - R-1
+     - With credits reserved only for parked snoops, a drain of the last
+       older store of an entry went into d0 while no snoop was parked, and a
+       CompAck took the last RSP credit in that cycle. A SnpShared then
+       parked in the entry as the drain wrote, and its answer waited for a
+       credit that the home held past the bound.
+     - An entry of the next group with nothing parked reserves one dirty
+       answer once every older store is written or in the store pipe, and a
+       drain that completes the last older store of any entry waits for the
+       reservation.
+     - none written
+   * - R-2
+     - An out-of-order drain went into d0 after the drain of its only older
+       store, so its entry's release was already coming when the entry was
+       made in d1, and a CompAck took the last credit before it. A snoop
+       parked in the new entry and its answer waited past the bound.
+     - A request that makes an entry whose older stores are all written or in
+       the store pipe waits for the reservation counted with that entry, and
+       the entry counts from the d0 of its drain.
+     - none written
 
 5.2 Decisions
 -------------

@@ -13,6 +13,9 @@ const
   RRB_GROUP           : 2;
   ANSWER_BOUND        : 8;
   TIMER_MAX           : ANSWER_BOUND + 1;
+  RSP_CREDITS         : 2;
+  DAT_CREDITS         : 2;
+  NEED_MAX            : SNOOP_COUNT + LINE_COUNT + 3;
 
   -- Rule switches (false brings back the failure each one fixes)
   HINT_WRITE_SEES_CLEAR   : true;
@@ -35,12 +38,14 @@ type
   GroupCount  : 0..RRB_GROUP;
   GroupLimit  : 1..RRB_GROUP;
   Timer       : 0..TIMER_MAX;
+  RspCount    : 0..RSP_CREDITS;
+  DatCount    : 0..DAT_CREDITS;
 
   CacheState  : enum {CacheI, CacheS, CacheE, CacheM};
   MaintKind   : enum {MaintNone, MaintSnoop, MaintFill, MaintVictim, MaintProbe};
   StoreState  : enum {StUnused, StWaiting, StDraining, StWritten, StDone};
-  SnoopState  : enum {SnUnused, SnQueued, SnPipe, SnParked, SnReleased, SnDone};
-  MshrState   : enum {MshrIdle, MshrWaiting, MshrFill, MshrPipe};
+  SnoopState  : enum {SnUnused, SnQueued, SnPipe, SnParked, SnReleased, SnAnswer, SnDone};
+  MshrState   : enum {MshrIdle, MshrWaiting, MshrFill, MshrPipe, MshrAck};
 
   MaintOp : record
     kind      : MaintKind;
@@ -72,6 +77,8 @@ type
     line      : Line;
     timing    : boolean;
     timer     : Timer;
+    held      : boolean;
+    dirty     : boolean;
   end;
 
   -- One entry per line at most, so entries are indexed by line
@@ -104,6 +111,11 @@ var
   groupLimit  : GroupLimit;
   snoopLimit  : SnoopCount;
   sideLimit   : SideCount;
+
+  -- RSP-out and DAT-out credits in hand, and a WriteBack waiting for DAT out
+  rspCredit   : RspCount;
+  datCredit   : DatCount;
+  wbPending   : boolean;
 
   -- pipe stages
   m0          : MaintOp;
@@ -285,6 +297,11 @@ begin
       return true;
     end;
   end;
+  for n: SnoopId do
+    if snoop[n].state = SnAnswer & snoop[n].held then
+      return true;
+    end;
+  end;
   return m3.kind = MaintSnoop & m3.released;
 end;
 
@@ -335,10 +352,203 @@ begin
          !(BOUNDARY_HOLDS_OLDER & OlderThanOpenBoundary(s)) & EntryRoom(l, s - 1);
 end;
 
-function Pickable(s: StoreId): boolean;
+-- ============================================================================
+-- Credit reservation for parked answers
+-- ============================================================================
+
+-- No closed group has an unreleased entry, so a new entry is in the next
+-- group
+function OpenGroupNext(): boolean;
+begin
+  for x: Line do
+    if rrb[x].valid & !rrb[x].inOpen & !rrb[x].released then
+      return false;
+    end;
+  end;
+  return true;
+end;
+
+-- Entries of a closed group are released before any entry of the open one
+function InNextGroup(l: Line): boolean;
+begin
+  return !rrb[l].inOpen | OpenGroupNext();
+end;
+
+-- Every store up to the pointer is written or in the store pipe, counting
+-- store extra as taken (STORE_COUNT for none)
+function WaitsNoneUpTo(pointer: StoreId; extra: StoreCount): boolean;
+begin
+  for t: StoreId do
+    if t <= pointer & t != extra & store[t].state = StWaiting then
+      return false;
+    end;
+  end;
+  return true;
+end;
+
+function ReleaseComing(l: Line; extra: StoreCount): boolean;
+begin
+  return WaitsNoneUpTo(rrb[l].pointer, extra);
+end;
+
+-- An out-of-order drain in d0 or d1 makes its entry in d1, in the open group.
+-- A snoop may park on it from then, so it counts as an entry already.
+function NewEntryComing(op: DrainOp; extra: StoreCount): boolean;
+begin
+  if !op.valid then
+    return false;
+  end;
+  if !op.bypass | op.store = 0 then
+    return false;
+  end;
+  if rrb[store[op.store].line].valid | !OpenGroupNext() then
+    return false;
+  end;
+  return WaitsNoneUpTo(op.store - 1, extra);
+end;
+
+-- A parked or released snoop whose answer is still to use RSP out
+function Reserved(n: SnoopId): boolean;
+begin
+  if !snoop[n].held | snoop[n].state = SnDone then
+    return false;
+  end;
+  if snoop[n].state = SnParked then
+    return InNextGroup(snoop[n].line);
+  end;
+  return true;
+end;
+
+-- An entry of the next group without a parked snoop whose release is
+-- coming. A snoop may still park in it up to its release.
+function MayPark(l: Line; extra: StoreCount): boolean;
+begin
+  return rrb[l].valid & !rrb[l].parked & !rrb[l].released & InNextGroup(l) &
+         ReleaseComing(l, extra);
+end;
+
+-- Dirty once its m2 has read an M line, or while the line is in M or has a
+-- store that may still make it M
+function AnswerDirty(n: SnoopId): boolean;
+var
+  l : Line;
+begin
+  if snoop[n].dirty then
+    return true;
+  end;
+  if snoop[n].state = SnAnswer then
+    return false;
+  end;
+  l := snoop[n].line;
+  for w: Way do
+    if cacheState[w] = CacheM & cacheTag[w] = l then
+      return true;
+    end;
+  end;
+  for s: StoreId do
+    if StoreIncomplete(s) & store[s].line = l then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+-- Answers reserved on RSP out, and on DAT out in pairs of beats, one pair a
+-- dirty line. A snoop that may still park is counted as dirty.
+function NeedRsp(extra: StoreCount; plus: 0..1): 0..NEED_MAX;
+var
+  count : 0..NEED_MAX;
+begin
+  count := plus;
+  for n: SnoopId do
+    if Reserved(n) then
+      count := count + 1;
+    end;
+  end;
+  for l: Line do
+    if MayPark(l, extra) then
+      count := count + 1;
+    end;
+  end;
+  if NewEntryComing(d0, extra) then
+    count := count + 1;
+  end;
+  if NewEntryComing(d1, extra) then
+    count := count + 1;
+  end;
+  return count;
+end;
+
+function NeedDat(extra: StoreCount; plus: 0..1): 0..NEED_MAX;
+var
+  count : 0..NEED_MAX;
+begin
+  count := plus;
+  for n: SnoopId do
+    if Reserved(n) & AnswerDirty(n) then
+      count := count + 1;
+    end;
+  end;
+  for l: Line do
+    if MayPark(l, extra) then
+      count := count + 1;
+    end;
+  end;
+  if NewEntryComing(d0, extra) then
+    count := count + 1;
+  end;
+  if NewEntryComing(d1, extra) then
+    count := count + 1;
+  end;
+  return count;
+end;
+
+-- A new entry for a request with this pointer may take a parked snoop just
+-- before its release
+function NewEntryNeeds(l: Line; pointer: StoreId; extra: StoreCount): 0..1;
+begin
+  if !rrb[l].valid & OpenGroupNext() & WaitsNoneUpTo(pointer, extra) then
+    return 1;
+  end;
+  return 0;
+end;
+
+-- Picked out of order, s makes an entry that may take a parked snoop
+function PickNeeds(s: StoreId): 0..1;
+begin
+  if s = 0 | InOrderReady(s) then
+    return 0;
+  end;
+  return NewEntryNeeds(store[s].line, s - 1, s);
+end;
+
+-- Writing s may complete the last older store of an RRB entry
+function ReleasesEntry(s: StoreId): boolean;
+begin
+  for l: Line do
+    if rrb[l].valid & !rrb[l].released & s <= rrb[l].pointer then
+      if ReleaseComing(l, s) then
+        return true;
+      end;
+    end;
+  end;
+  return NewEntryComing(d0, s) & s < d0.store | NewEntryComing(d1, s) & s < d1.store;
+end;
+
+function ReservationHeld(s: StoreId): boolean;
+begin
+  return rspCredit >= NeedRsp(s, PickNeeds(s)) & datCredit >= NeedDat(s, PickNeeds(s));
+end;
+
+function PickableByRules(s: StoreId): boolean;
 begin
   return store[s].state = StWaiting & store[s].hint &
          (InOrderReady(s) | BypassReady(s));
+end;
+
+function Pickable(s: StoreId): boolean;
+begin
+  return PickableByRules(s) & (!ReleasesEntry(s) & PickNeeds(s) = 0 | ReservationHeld(s));
 end;
 
 function SnoopOutstanding(l: Line): boolean;
@@ -371,7 +581,7 @@ begin
     end;
   end;
   return m0.kind = MaintNone & m1.kind = MaintNone & m2.kind = MaintNone &
-         m3.kind = MaintNone & !d0.valid & !d1.valid & !d2.valid;
+         m3.kind = MaintNone & !d0.valid & !d1.valid & !d2.valid & !wbPending;
 end;
 
 -- ============================================================================
@@ -446,7 +656,7 @@ begin
     return storesUsed < STORE_COUNT;
   case InSnoop:
     return snoopsUsed < snoopLimit & !SnoopOutstanding(l) &
-           mshr[l] != MshrFill & mshr[l] != MshrPipe;
+           mshr[l] != MshrFill & mshr[l] != MshrPipe & mshr[l] != MshrAck;
   case InFill:
     return mshr[l] = MshrWaiting & !SnoopOutstanding(l);
   case InLoad:
@@ -553,10 +763,29 @@ begin
   for x: StoreId do
     pickable[x] := Pickable(x);
     anyPickable := anyPickable | pickable[x];
+    cover "releasing drain waits for the reservation" PickableByRules(x) & !pickable[x];
   end;
   for c: InputChoice do
     inputOk[c] := InputAllowed(InKind(c), InLine(c), InUnique(c));
   end;
+end;
+
+procedure SendAnswer(n: SnoopId);
+begin
+  if snoop[n].timing then
+    assert "parked snoop answered past the bound" snoop[n].timer <= ANSWER_BOUND;
+  end;
+  rspCredit := rspCredit - 1;
+  if snoop[n].dirty then
+    datCredit := datCredit - 1;
+  end;
+  snoop[n].state := SnDone;
+  undefine snoop[n].unique;
+  undefine snoop[n].line;
+  snoop[n].timing := false;
+  undefine snoop[n].timer;
+  snoop[n].held := false;
+  snoop[n].dirty := false;
 end;
 
 -- ============================================================================
@@ -590,6 +819,10 @@ var
   releases   : SnoopCount;
   snapState  : array [Way] of CacheState;
   snapTag    : array [Way] of Line;
+  needRsp    : 0..NEED_MAX;
+  needDat    : 0..NEED_MAX;
+  rspSent    : boolean;
+  datSent    : boolean;
 begin
   -- d0: SB pick by ownership hint
   if pick < STORE_COUNT then
@@ -651,23 +884,60 @@ begin
   end;
   assert "one completion releases more requests than a group holds" releases <= groupLimit;
 
-  -- m3: response leaves
+  -- m3: response handed to the agent, CompAck due
   if oldM3.kind = MaintSnoop then
     n := oldM3.snoop;
     assert "snoop answered twice" snoop[n].state = SnPipe;
-    if snoop[n].timing then
-      assert "parked snoop answered past the bound" snoop[n].timer <= ANSWER_BOUND;
-    end;
-    snoop[n].state := SnDone;
-    undefine snoop[n].unique;
-    undefine snoop[n].line;
-    snoop[n].timing := false;
-    undefine snoop[n].timer;
+    snoop[n].state := SnAnswer;
   end;
   if oldM3.kind = MaintFill then
-    mshr[oldM3.line] := MshrIdle;
+    mshr[oldM3.line] := MshrAck;
   end;
   ClearMaint(m3);
+
+  -- RSP out and DAT out. Plain answers, CompAcks and WriteBacks use only the
+  -- credits above the reservation of the next group's answers.
+  needRsp := NeedRsp(STORE_COUNT, 0);
+  needDat := NeedDat(STORE_COUNT, 0);
+  rspSent := false;
+  datSent := false;
+  for x: SnoopId do
+    if !rspSent & snoop[x].state = SnAnswer & snoop[x].held then
+      if rspCredit >= 1 & (!snoop[x].dirty | datCredit >= 1) then
+        datSent := snoop[x].dirty;
+        rspSent := true;
+        SendAnswer(x);
+      end;
+    end;
+  end;
+  for x: SnoopId do
+    if !rspSent & snoop[x].state = SnAnswer & !snoop[x].held then
+      if rspCredit > needRsp & (!snoop[x].dirty | datCredit > needDat) then
+        datSent := snoop[x].dirty;
+        rspSent := true;
+        SendAnswer(x);
+      else
+        cover "plain answer held back" needRsp > 0 & rspCredit >= 1;
+      end;
+    end;
+  end;
+  for x: Line do
+    if !rspSent & mshr[x] = MshrAck then
+      if rspCredit > needRsp then
+        rspCredit := rspCredit - 1;
+        mshr[x] := MshrIdle;
+        rspSent := true;
+      else
+        cover "CompAck held back" needRsp > 0 & rspCredit >= 1;
+      end;
+    end;
+  end;
+  if !datSent & wbPending then
+    if datCredit > needDat then
+      datCredit := datCredit - 1;
+      wbPending := false;
+    end;
+  end;
 
   -- m2: state update and data access
   switch oldM2.kind
@@ -685,6 +955,7 @@ begin
       end;
       if cacheState[w] = CacheM then
         CheckDataOut(l);
+        snoop[n].dirty := true;
       end;
       if snoop[n].unique then
         LineGone(l);
@@ -707,6 +978,8 @@ begin
     if cacheState[w] != CacheI & cacheTag[w] = l then
       if cacheState[w] = CacheM then
         CheckDataOut(l);
+        assert "second WriteBack" !wbPending;
+        wbPending := true;
       end;
       LineGone(l);
       cacheState[w] := CacheI;
@@ -776,7 +1049,14 @@ begin
       rrb[l].parked := true;
       rrb[l].homeSnoop := n;
       snoop[n].state := SnParked;
+      snoop[n].held := true;
       advanceM1 := false;
+      -- parked after the write of its last older store, before the release
+      if WrittenUpTo(rrb[l].pointer) then
+        cover "snoop parks after the releasing write" true;
+        snoop[n].timing := true;
+        snoop[n].timer := 1;
+      end;
     elsif oldD1.valid & drainLine = l & (drainWrite | !PARK_ON_WRITING_DRAIN) then
       if oldD1.bypass then
         assert "snoop counts a cancelled drain as a store entry" drainWrite;
@@ -784,6 +1064,7 @@ begin
         parkOnD1 := true;
         parkSnoop := n;
         snoop[n].state := SnParked;
+        snoop[n].held := true;
         advanceM1 := false;
       else
         cover "snoop recirculates on an in-order drain" true;
@@ -1037,6 +1318,8 @@ begin
     snoop[n].unique := inUnique;
     snoop[n].line := l;
     snoop[n].timing := false;
+    snoop[n].held := false;
+    snoop[n].dirty := false;
     snoopsUsed := snoopsUsed + 1;
 
   case InLoad:
@@ -1046,6 +1329,8 @@ begin
     if (exists x: Way do snapState[x] != CacheI & snapTag[x] = l end) &
        (exists x: StoreId do StoreIncomplete(x) end) &
        AboveIncomplete(l, storesUsed) & EntryRoom(l, storesUsed - 1) &
+       rspCredit >= NeedRsp(STORE_COUNT, NewEntryNeeds(l, storesUsed - 1, STORE_COUNT)) &
+       datCredit >= NeedDat(STORE_COUNT, NewEntryNeeds(l, storesUsed - 1, STORE_COUNT)) &
        (!LOAD_ENTRY_INTERLOCK | !(SnoopHolds(oldM1, l) | SnoopHolds(oldM2, l) |
                                   VictimHolds(oldM1, l) | VictimHolds(oldM2, l))) then
       if !Present(l) then
@@ -1104,7 +1389,12 @@ begin
     undefine snoop[n].line;
     snoop[n].timing := false;
     undefine snoop[n].timer;
+    snoop[n].held := false;
+    snoop[n].dirty := false;
   end;
+  rspCredit := RSP_CREDITS;
+  datCredit := DAT_CREDITS;
+  wbPending := false;
   for l: Line do
     FreeEntry(l);
     mshr[l] := MshrIdle;
@@ -1155,6 +1445,23 @@ ruleset x: Line do
   end;
 end;
 
+-- The home returns each credit after any delay and never waits on the unit
+rule "home returns an RSP-out credit"
+  rspCredit < RSP_CREDITS
+==>
+begin
+  rspCredit := rspCredit + 1;
+  UpdateGuards();
+end;
+
+rule "home returns a pair of DAT-out credits"
+  datCredit < DAT_CREDITS
+==>
+begin
+  datCredit := datCredit + 1;
+  UpdateGuards();
+end;
+
 ruleset pick: StoreCount; c: InputChoice do
   rule "clock"
     ((pick < STORE_COUNT & !d0.valid & pickable[pick]) |
@@ -1170,6 +1477,11 @@ end;
 -- ============================================================================
 -- Properties
 -- ============================================================================
+
+invariant "parked snoop answered within the bound"
+  forall n: SnoopId do
+    snoop[n].timing -> snoop[n].timer <= ANSWER_BOUND
+  end;
 
 invariant "entries only for lines in the cache"
   forall l: Line do
