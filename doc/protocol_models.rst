@@ -451,16 +451,18 @@ and no drain waits for one. The run and its result are listed below.
 ===================================  ====================================  =========  =========
 Model fault                          First failure                         States     CPU
 ===================================  ====================================  =========  =========
-Reservation counts nothing           parked snoop answered past the        2,779,917  205 s
+Reservation counts nothing           parked snoop answered past the        1,711,130  116 s
                                      bound (start state 0)
 ===================================  ====================================  =========  =========
 
-The copy was built with the flags of ``make model`` on one thread. In its
-trace a SnpShared answer and then a CompAck take both RSP credits, and the
-home keeps them. A store drains out of order and makes an entry, its older
-store is written, and a SnpShared of the entry's line parks in the cycle
-before the release. The released answer reaches the agent 6 cycles after
-the write and finds no credit, so the bound invariant fails at 9 cycles.
+The copy was built and run with the flags of ``make model``. In its trace a
+SnpShared answer takes one RSP credit, and the home keeps it. A store drains
+out of order and makes an entry, and a SnpShared of its line parks there.
+The fill for the older store then arrives, and its CompAck takes the last
+RSP credit as the older store goes into d0. The released answer reaches the
+agent 6 cycles after that store's write and finds no credit, so the bound
+invariant fails at 9 cycles. A run of the same copy on one thread failed
+after 2,779,917 states in a case of rule R-1.
 
 Rules R-1 and R-2 of section 5.1 were found on the way, by runs with the
 flags of ``make model``. With the reservation as first stated, for parked
