@@ -53,6 +53,7 @@ rtl/mshr/grf_mshr_wbb.v
 rtl/mshr/grf_mshr.v
 rtl/coh/grf_coh_credit.v
 rtl/coh/grf_coh_snpq.v
+rtl/coh/grf_coh_resv.v
 rtl/coh/grf_coh_rsp.v
 rtl/coh/grf_coh_vic.v
 rtl/coh/grf_coh.v

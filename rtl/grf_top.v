@@ -516,7 +516,6 @@ module grf_top (
   wire [5:0] dp_park_snp_id_m1;
   wire dp_park_unique_m1;
   wire dp_rel_ready;
-  wire dp_rel_soon;
   wire dp_fill_valid;
   wire [37:0] dp_fill_line;
   wire [2:0] dp_fill_way;
@@ -643,6 +642,7 @@ module grf_top (
   wire [37:0] coh_snp_line;
   wire coh_snp_unique;
   wire coh_snp_res_ready;
+  wire coh_resv_ok;
   wire [5:0] coh_pin_q_set;
   wire [2:0] coh_mshr_q_idx;
   wire coh_vic_valid_m2;
@@ -1008,6 +1008,7 @@ module grf_top (
       .sb_bound_ssn(sb_bound_ssn),
       .rrb_group_full(rrb_group_full),
       .rrb_rel_pending(rrb_rel_pending),
+      .coh_resv_ok(coh_resv_ok),
       .rrb_max_ptr(rrb_max_ptr),
       .rrb_max_ptr_valid(rrb_max_ptr_valid),
       .dp_drn_done_valid_d2(dp_drn_done_valid_d2),
@@ -1225,7 +1226,6 @@ module grf_top (
       .rrb_rel_age(rrb_rel_age),
       .rrb_rel_drn_hit(rrb_rel_drn_hit),
       .dp_rel_ready(dp_rel_ready),
-      .dp_rel_soon(dp_rel_soon),
       .dp_fill_valid(dp_fill_valid),
       .dp_fill_line(dp_fill_line),
       .dp_fill_way(dp_fill_way),
@@ -1493,8 +1493,9 @@ module grf_top (
       .dp_snp_res_rel_m3(dp_snp_res_rel_m3),
       .dp_snp_res_age_m3(dp_snp_res_age_m3),
       .coh_snp_res_ready(coh_snp_res_ready),
-      .dp_rel_soon(dp_rel_soon),
+      .dp_park_valid_m1(dp_park_valid_m1),
       .dp_rel_ready(dp_rel_ready),
+      .coh_resv_ok(coh_resv_ok),
       .dp_vicq_valid_m1(dp_vicq_valid_m1),
       .dp_vicq_set_m1(dp_vicq_set_m1),
       .dp_vicq_mshr_m1(dp_vicq_mshr_m1),

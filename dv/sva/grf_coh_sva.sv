@@ -14,7 +14,8 @@ module grf_coh_sva #(
     parameter int SNPQ_ENTRIES  = 8,
     parameter int SNOOP_HOLD    = 64,
     parameter int COMPACK_BOUND = 128,
-    parameter int READ_TXNS     = 8
+    parameter int READ_TXNS     = 8,
+    parameter int REL_GROUP     = 2
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -49,8 +50,9 @@ module grf_coh_sva #(
     input logic             dp_snp_res_valid_m3,
     input logic             dp_snp_res_rel_m3,
     input logic             coh_snp_res_ready,
-    input logic             dp_rel_soon,
+    input logic             dp_park_valid_m1,
     input logic             dp_rel_ready,
+    input logic             coh_resv_ok,
     input logic             coh_park_lat_valid,
     input logic             dp_vicq_valid_m1,
     input logic [      2:0] dp_vicq_mshr_m1,
@@ -72,7 +74,9 @@ module grf_coh_sva #(
     input logic [      5:0] lsu_rsp_id,
     input logic             rsp_available,
     input logic             dat_available,
-    input logic             ck_urgent
+    input logic             rsp_free,
+    input logic             rel_waiting,
+    input logic             plain_sent
 );
 
   // --------------------------------------------------------------------------
@@ -235,11 +239,12 @@ module grf_coh_sva #(
   // --------------------------------------------------------------------------
 
   // An accepted snoop waits one dp_snp_ready cycle for each snoop ahead of
-  // it and for each cycle it is held. An answer waits one RSP credit cycle
-  // for each of three answers ahead, itself, one chain of urgent CompAcks
-  // (one for each MSHR) and the flit.
+  // it and for each cycle it is held. A plain answer counts the cycles with
+  // an RSP credit above the reservation and no released answer to send. It
+  // waits one such cycle for each of three answers ahead and itself, a
+  // CompAck before each of them, and the flit.
   localparam int HAND_BOUND = SNPQ_ENTRIES + SNOOP_HOLD;
-  localparam int RSP_BOUND = 5 + READ_TXNS;
+  localparam int RSP_BOUND = 9;
 
   logic [63:0] snp_queued;
   logic [63:0] snp_in_pipe;
@@ -279,7 +284,7 @@ module grf_coh_sva #(
           rsp_wait[id]     <= 0;
         end else if (snp_rsp_flit && lsu_rsp_id == id) begin
           snp_answered[id] <= 1'b0;
-        end else if (snp_answered[id] && rsp_available) begin
+        end else if (snp_answered[id] && rsp_free && !rel_waiting) begin
           rsp_wait[id] <= rsp_wait[id] + 1;
         end
       end
@@ -321,35 +326,56 @@ module grf_coh_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) snp_rsp_flit |-> snp_answered[lsu_rsp_id])
   else $error("grf_coh: response flit for snoop id %0d without one answer", lsu_rsp_id);
 
-  // A released response meets one CompAck at most between the pipe and
-  // RSP out, because CompAck urgency does not pass along while it waits
-  logic [63:0] rel_waiting;
-  logic [ 1:0] rel_ck_passed                                      [64];
-  wire         ck_taken = mshr_compack_valid && coh_compack_ready;
+  // --------------------------------------------------------------------------
+  // Reservation for released answers
+  // --------------------------------------------------------------------------
+
+  // Released snoops from the pipe's grant to their flit on RSP out. The unit
+  // must hold a credit for each of them at all times, so none waits.
+  int rel_owed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rel_waiting <= '0;
-      for (int id = 0; id < 64; id++) rel_ck_passed[id] <= '0;
+      rel_owed <= 0;
     end else begin
-      for (int id = 0; id < 64; id++) begin
-        if (snp_answer && dp_snp_res_rel_m3 && dp_snp_res_id_m3 == id) begin
-          rel_waiting[id]   <= 1'b1;
-          rel_ck_passed[id] <= {1'b0, ck_taken};
-        end else if (snp_rsp_flit && lsu_rsp_id == id) begin
-          rel_waiting[id] <= 1'b0;
-        end else if (rel_waiting[id] && ck_taken && rel_ck_passed[id] != 2'd3) begin
-          rel_ck_passed[id] <= rel_ck_passed[id] + 2'd1;
-        end
-      end
+      rel_owed <= rel_owed + int'(dp_rel_ready) - int'(coh_park_lat_valid);
     end
   end
 
-  a_rel_one_compack :
+  initial begin
+    a_group_fits :
+    assert (REL_GROUP <= RSP_CREDITS)
+    else $error("grf_coh: a release group of %0d needs more RSP credits than %0d", REL_GROUP, RSP_CREDITS);
+  end
+
+  a_rel_credit_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_held >= rel_owed)
+  else $error("grf_coh: %0d released answers owed with %0d RSP credits held", rel_owed, rsp_held);
+
+  a_rel_no_credit_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_waiting |-> rsp_available)
+  else $error("grf_coh: released answer waits for an RSP credit");
+
+  a_rel_no_room_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-      snp_rsp_flit && rel_waiting[lsu_rsp_id] |-> rel_ck_passed[lsu_rsp_id] <= 2'd1)
-  else
-    $error("grf_coh: released response for snoop %0d passed by more than one CompAck", lsu_rsp_id);
+      dp_snp_res_valid_m3 && dp_snp_res_rel_m3 |-> coh_snp_res_ready)
+  else $error("grf_coh: released answer for snoop %0d waits for buffer room", dp_snp_res_id_m3);
+
+  // Every answer has room from its admission, so no released answer waits
+  // behind a plain one in the pipe's answer queue
+  a_answer_no_room_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) dp_snp_res_valid_m3 |-> coh_snp_res_ready)
+  else $error("grf_coh: answer for snoop %0d waits for buffer room", dp_snp_res_id_m3);
+
+  a_keep_not_spent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mshr_compack_valid && coh_compack_ready || plain_sent) |-> rsp_free && rsp_held > rel_owed)
+  else $error("grf_coh: reserved RSP credit spent on a CompAck or plain answer");
+
+  a_plain_after_rel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mshr_compack_valid && coh_compack_ready || plain_sent) |-> !rel_waiting)
+  else $error("grf_coh: CompAck or plain answer sent ahead of a released answer");
 
   // Released snoops between the pipe's grant and their answer
   int rel_in_pipe;
@@ -370,12 +396,6 @@ module grf_coh_sva #(
   a_rel_in_pipe_max :
   assert property (@(posedge clk) disable iff (!rst_n) rel_in_pipe <= 4)
   else $error("grf_coh: %0d released snoops in the pipe", rel_in_pipe);
-
-  // A CompAck that is not urgent leaves RSP out to a coming release
-  a_compack_rel_coming :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ck_taken && (dp_rel_soon || dp_rel_ready || rel_in_pipe > 0) |-> ck_urgent)
-  else $error("grf_coh: CompAck for txn %0d sent early while a release was coming", mshr_compack_txn);
 
   a_snp_hand_bound :
   assert property (@(posedge clk) disable iff (!rst_n) !hand_late)
@@ -520,7 +540,8 @@ bind grf_coh grf_coh_sva #(
     .SNPQ_ENTRIES (GRF_SNPQ_ENTRIES),
     .SNOOP_HOLD   (GRF_LR_SNOOP_HOLD),
     .COMPACK_BOUND(GRF_COMPACK_BOUND),
-    .READ_TXNS    (GRF_MSHR_ENTRIES)
+    .READ_TXNS    (GRF_MSHR_ENTRIES),
+    .REL_GROUP    (GRF_RRB_GROUP)
 ) u_grf_coh_sva (
     .resp_count   (u_rsp.resp_count_q),
     .sdat_count   (u_rsp.sdat_count_q),
@@ -529,6 +550,8 @@ bind grf_coh grf_coh_sva #(
     .snpq_count   (u_snpq.count_q),
     .rsp_available(u_rsp.rsp_available),
     .dat_available(u_rsp.dat_available),
-    .ck_urgent    (u_rsp.ck_urgent),
+    .rsp_free     (u_rsp.rsp_free),
+    .rel_waiting  (u_rsp.rel_waiting),
+    .plain_sent   (u_rsp.send_plain),
     .*
 );

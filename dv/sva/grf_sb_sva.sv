@@ -25,6 +25,7 @@ module grf_sb_sva (
     bound_idx,
     rrb_group_full,
     rrb_rel_pending,
+    coh_resv_ok,
     dp_drn_done_valid_d2,
     dp_drn_done_idx_d2,
     dp_drn_done_ok_d2,
@@ -96,6 +97,7 @@ module grf_sb_sva (
   input logic [IDX_W-1:0] bound_idx;
   input logic rrb_group_full;
   input logic rrb_rel_pending;
+  input logic coh_resv_ok;
   input logic dp_drn_done_valid_d2;
   input logic [IDX_W-1:0] dp_drn_done_idx_d2;
   input logic dp_drn_done_ok_d2;
@@ -390,6 +392,18 @@ module grf_sb_sva (
           entry_head[sb_drn_idx_d0] && !rrb_rel_pending && !sb_drn_ooo_d0)
   else $error("grf_sb: boundary drained before it was the oldest store or with releases pending");
 
+  // Only a drain in order can complete the oldest incomplete store and so
+  // satisfy an RRB pointer. It leaves only with the reservation of grf_coh.
+  a_release_drain_resv :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb_drn_valid_d0 && dp_drn_ready_d0 && !sb_drn_ooo_d0 |-> coh_resv_ok)
+  else $error("grf_sb: in-order drain of entry %0d without the answer reservation", sb_drn_idx_d0);
+
+  a_ooo_drain_not_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb_drn_valid_d0 && sb_drn_ooo_d0 |-> !entry_head[sb_drn_idx_d0])
+  else $error("grf_sb: out-of-order drain of entry %0d, the oldest store", sb_drn_idx_d0);
+
   a_boundary_mark :
   assert property (@(posedge clk) disable iff (!rst_n) sb_boundary_valid |-> rrb_group_full && !sb_drn_valid_d0)
   else $error("grf_sb: boundary marked while the group is open");
@@ -562,6 +576,7 @@ bind grf_sb grf_sb_sva u_grf_sb_sva (
     .bound_idx           (u_drain.bound_idx_q),
     .rrb_group_full      (rrb_group_full),
     .rrb_rel_pending     (rrb_rel_pending),
+    .coh_resv_ok         (coh_resv_ok),
     .dp_drn_done_valid_d2(dp_drn_done_valid_d2),
     .dp_drn_done_idx_d2  (dp_drn_done_idx_d2),
     .dp_drn_done_ok_d2   (dp_drn_done_ok_d2),

@@ -74,8 +74,9 @@ module grf_coh (
     dp_snp_res_rel_m3,
     dp_snp_res_age_m3,
     coh_snp_res_ready,
-    dp_rel_soon,
+    dp_park_valid_m1,
     dp_rel_ready,
+    coh_resv_ok,
     dp_vicq_valid_m1,
     dp_vicq_set_m1,
     dp_vicq_mshr_m1,
@@ -191,8 +192,9 @@ module grf_coh (
   input dp_snp_res_rel_m3;
   input [AGE_W-1:0] dp_snp_res_age_m3;
   output coh_snp_res_ready;
-  input dp_rel_soon;
+  input dp_park_valid_m1;
   input dp_rel_ready;
+  output coh_resv_ok;
 
   // victim choice
   input dp_vicq_valid_m1;
@@ -232,7 +234,7 @@ module grf_coh (
 
   wire req_send = mshr_req_valid && coh_req_ready;
 
-  wire req_spare_unused;
+  wire [GRF_CREDIT_W-1:0] req_count_unused;
 
   grf_coh_credit #(
       .CREDITS(GRF_REQ_CREDITS),
@@ -243,7 +245,7 @@ module grf_coh (
       .take     (req_send),
       .give     (home_req_credit),
       .available(coh_req_ready),
-      .spare    (req_spare_unused)
+      .count    (req_count_unused)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -363,6 +365,11 @@ module grf_coh (
   // Snoop queue
   // --------------------------------------------------------------------------
 
+  wire snp_queued;
+  wire snp_admit;
+
+  assign coh_snp_valid = snp_queued && snp_admit;
+
   grf_coh_snpq u_snpq (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -373,7 +380,7 @@ module grf_coh (
       .resv_valid   (atom_resv_valid),
       .resv_line    (atom_resv_line),
       .resv_hold    (atom_resv_hold),
-      .out_valid    (coh_snp_valid),
+      .out_valid    (snp_queued),
       .out_id       (coh_snp_id),
       .out_line     (coh_snp_line),
       .out_unique   (coh_snp_unique),
@@ -393,39 +400,81 @@ module grf_coh (
   // RSP out and DAT out
   // --------------------------------------------------------------------------
 
+  localparam integer RESP_ENTRIES = 4;
+  localparam integer DATA_ENTRIES = 2;
+  localparam integer COUNT_W = 4;
+  localparam integer NEED_W = 6;
+
+  wire [NEED_W-1:0] rsp_keep;
+  wire [GRF_CREDIT_W-1:0] rsp_count;
+  wire [COUNT_W-1:0] plain_resp_count;
+  wire [COUNT_W-1:0] plain_data_count;
+  wire [COUNT_W-1:0] rel_resp_count;
+  wire [COUNT_W-1:0] rel_data_count;
+
+  wire res_taken = dp_snp_res_valid_m3 && coh_snp_res_ready;
+
+  grf_coh_resv #(
+      .RESP_ENTRIES(RESP_ENTRIES),
+      .DATA_ENTRIES(DATA_ENTRIES),
+      .COUNT_W     (COUNT_W),
+      .NEED_W      (NEED_W)
+  ) u_resv (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .snp_queued      (snp_queued),
+      .snp_taken       (coh_snp_valid && dp_snp_ready),
+      .park_valid      (dp_park_valid_m1),
+      .rel_taken       (dp_rel_ready),
+      .plain_accepted  (res_taken && !dp_snp_res_rel_m3),
+      .rel_accepted    (res_taken && dp_snp_res_rel_m3),
+      .rsp_count       (rsp_count),
+      .plain_resp_count(plain_resp_count),
+      .plain_data_count(plain_data_count),
+      .rel_resp_count  (rel_resp_count),
+      .rel_data_count  (rel_data_count),
+      .snp_admit       (snp_admit),
+      .rsp_keep        (rsp_keep),
+      .resv_ok         (coh_resv_ok)
+  );
+
   grf_coh_rsp u_rsp (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .snp_res_valid (dp_snp_res_valid_m3),
-      .snp_res_id    (dp_snp_res_id_m3),
-      .snp_res_resp  (dp_snp_res_resp_m3),
-      .snp_res_data  (dp_snp_res_data_m3),
-      .snp_res_rel   (dp_snp_res_rel_m3),
-      .snp_res_age   (dp_snp_res_age_m3),
-      .snp_res_ready (coh_snp_res_ready),
-      .rel_soon      (dp_rel_soon),
-      .rel_taken     (dp_rel_ready),
-      .compack_valid (mshr_compack_valid),
-      .compack_txn   (mshr_compack_txn),
-      .compack_ready (coh_compack_ready),
-      .wbdat_valid   (mshr_wbdat_valid),
-      .wbdat_txn     (mshr_wbdat_txn),
-      .wbdat_beat    (mshr_wbdat_beat),
-      .wbdat_data    (mshr_wbdat_data),
-      .wbdat_ready   (coh_wbdat_ready),
-      .rsp_credit    (home_rsp_credit),
-      .dat_credit    (home_dat_credit),
-      .rsp_valid     (lsu_rsp_valid),
-      .rsp_opcode    (lsu_rsp_opcode),
-      .rsp_resp      (lsu_rsp_resp),
-      .rsp_id        (lsu_rsp_id),
-      .dat_valid     (lsu_dat_valid),
-      .dat_kind      (lsu_dat_kind),
-      .dat_id        (lsu_dat_id),
-      .dat_beat      (lsu_dat_beat),
-      .dat_data      (lsu_dat_data),
-      .park_lat_valid(coh_park_lat_valid),
-      .park_lat      (coh_park_lat)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .snp_res_valid   (dp_snp_res_valid_m3),
+      .snp_res_id      (dp_snp_res_id_m3),
+      .snp_res_resp    (dp_snp_res_resp_m3),
+      .snp_res_data    (dp_snp_res_data_m3),
+      .snp_res_rel     (dp_snp_res_rel_m3),
+      .snp_res_age     (dp_snp_res_age_m3),
+      .snp_res_ready   (coh_snp_res_ready),
+      .compack_valid   (mshr_compack_valid),
+      .compack_txn     (mshr_compack_txn),
+      .compack_ready   (coh_compack_ready),
+      .wbdat_valid     (mshr_wbdat_valid),
+      .wbdat_txn       (mshr_wbdat_txn),
+      .wbdat_beat      (mshr_wbdat_beat),
+      .wbdat_data      (mshr_wbdat_data),
+      .wbdat_ready     (coh_wbdat_ready),
+      .rsp_credit      (home_rsp_credit),
+      .dat_credit      (home_dat_credit),
+      .rsp_keep        (rsp_keep),
+      .rsp_count       (rsp_count),
+      .plain_resp_count(plain_resp_count),
+      .plain_data_count(plain_data_count),
+      .rel_resp_count  (rel_resp_count),
+      .rel_data_count  (rel_data_count),
+      .rsp_valid       (lsu_rsp_valid),
+      .rsp_opcode      (lsu_rsp_opcode),
+      .rsp_resp        (lsu_rsp_resp),
+      .rsp_id          (lsu_rsp_id),
+      .dat_valid       (lsu_dat_valid),
+      .dat_kind        (lsu_dat_kind),
+      .dat_id          (lsu_dat_id),
+      .dat_beat        (lsu_dat_beat),
+      .dat_data        (lsu_dat_data),
+      .park_lat_valid  (coh_park_lat_valid),
+      .park_lat        (coh_park_lat)
   );
 
   // --------------------------------------------------------------------------

@@ -11,7 +11,7 @@ module grf_coh_credit #(
     take,
     give,
     available,
-    spare
+    count
 );
 
   input clk;
@@ -19,7 +19,7 @@ module grf_coh_credit #(
   input take;
   input give;
   output available;
-  output spare;
+  output [WIDTH-1:0] count;
 
   localparam [WIDTH-1:0] RESET_COUNT = CREDITS[WIDTH-1:0];
 
@@ -36,6 +36,6 @@ module grf_coh_credit #(
   end
 
   assign available = (count_q != {WIDTH{1'b0}});
-  assign spare     = (count_q > {{(WIDTH - 1) {1'b0}}, 1'b1});
+  assign count     = count_q;
 
 endmodule

@@ -12,8 +12,6 @@ module grf_coh_rsp (
     snp_res_rel,
     snp_res_age,
     snp_res_ready,
-    rel_soon,
-    rel_taken,
     compack_valid,
     compack_txn,
     compack_ready,
@@ -24,6 +22,12 @@ module grf_coh_rsp (
     wbdat_ready,
     rsp_credit,
     dat_credit,
+    rsp_keep,
+    rsp_count,
+    plain_resp_count,
+    plain_data_count,
+    rel_resp_count,
+    rel_data_count,
     rsp_valid,
     rsp_opcode,
     rsp_resp,
@@ -44,18 +48,16 @@ module grf_coh_rsp (
   localparam integer RESP_IDX_W = 2;
   localparam integer DATA_ENTRIES = 2;
   localparam integer DATA_IDX_W = 1;
+  localparam integer REL_ENTRIES = GRF_RRB_GROUP;
+  localparam integer REL_IDX_W = (GRF_RRB_GROUP > 2) ? 2 : 1;
+  localparam integer COUNT_W = 4;
+  localparam integer NEED_W = 6;
   localparam integer AGE_W = 5;
   localparam integer LAT_W = 8;
 
-  localparam integer CK_WAIT_W = 3;
-  localparam integer CHAIN_W = 3;
-  localparam integer PASS_W = 2;
-
   localparam [LAT_W-1:0] LAT_MAX = {LAT_W{1'b1}};
-  localparam [CK_WAIT_W-1:0] CK_PATIENCE = 3'd4;
-  localparam integer CHAIN_LAST_INT = GRF_MSHR_ENTRIES - 1;
-  localparam [CHAIN_W-1:0] CHAIN_LAST = CHAIN_LAST_INT[CHAIN_W-1:0];
-  localparam [PASS_W-1:0] REL_PASS_MAX = GRF_RRB_GROUP[PASS_W-1:0];
+  localparam integer REL_LAST_INT = REL_ENTRIES - 1;
+  localparam [REL_IDX_W-1:0] REL_LAST = REL_LAST_INT[REL_IDX_W-1:0];
 
   input clk;
   input rst_n;
@@ -66,8 +68,6 @@ module grf_coh_rsp (
   input snp_res_rel;
   input [AGE_W-1:0] snp_res_age;
   output snp_res_ready;
-  input rel_soon;
-  input rel_taken;
   input compack_valid;
   input [GRF_TXN_W-1:0] compack_txn;
   output compack_ready;
@@ -78,6 +78,12 @@ module grf_coh_rsp (
   output wbdat_ready;
   input rsp_credit;
   input dat_credit;
+  input [NEED_W-1:0] rsp_keep;
+  output [GRF_CREDIT_W-1:0] rsp_count;
+  output [COUNT_W-1:0] plain_resp_count;
+  output [COUNT_W-1:0] plain_data_count;
+  output [COUNT_W-1:0] rel_resp_count;
+  output [COUNT_W-1:0] rel_data_count;
   output reg rsp_valid;
   output reg rsp_opcode;
   output reg [2:0] rsp_resp;
@@ -90,6 +96,20 @@ module grf_coh_rsp (
   output reg park_lat_valid;
   output reg [LAT_W-1:0] park_lat;
 
+  function has_data;
+    input [2:0] code;
+    begin
+      has_data = (code == GRF_SNPRESP_I_D) || (code == GRF_SNPRESP_S_D);
+    end
+  endfunction
+
+  function [REL_IDX_W-1:0] rel_next;
+    input [REL_IDX_W-1:0] index;
+    begin
+      rel_next = (index == REL_LAST) ? {REL_IDX_W{1'b0}} : index + 1'b1;
+    end
+  endfunction
+
   // --------------------------------------------------------------------------
   // Credits
   // --------------------------------------------------------------------------
@@ -97,8 +117,8 @@ module grf_coh_rsp (
   wire rsp_send;
   wire dat_send;
   wire rsp_available;
-  wire rsp_spare;
   wire dat_available;
+  wire [GRF_CREDIT_W-1:0] dat_count_unused;
 
   grf_coh_credit #(
       .CREDITS(GRF_RSP_CREDITS),
@@ -109,10 +129,8 @@ module grf_coh_rsp (
       .take     (rsp_send),
       .give     (rsp_credit),
       .available(rsp_available),
-      .spare    (rsp_spare)
+      .count    (rsp_count)
   );
-
-  wire dat_spare_unused;
 
   grf_coh_credit #(
       .CREDITS(GRF_DAT_CREDITS),
@@ -123,22 +141,23 @@ module grf_coh_rsp (
       .take     (dat_send),
       .give     (dat_credit),
       .available(dat_available),
-      .spare    (dat_spare_unused)
+      .count    (dat_count_unused)
   );
 
+  // Credits above the reservation, for CompAcks and plain answers
+  wire rsp_free = {{(NEED_W - GRF_CREDIT_W) {1'b0}}, rsp_count} > rsp_keep;
+
   // --------------------------------------------------------------------------
-  // Snoop responses waiting for RSP out
+  // Answer queues
   // --------------------------------------------------------------------------
 
+  // Plain answers
   reg [GRF_SNP_ID_W-1:0] resp_id_q[0:RESP_ENTRIES-1];
   reg [2:0] resp_code_q[0:RESP_ENTRIES-1];
-  reg resp_rel_q[0:RESP_ENTRIES-1];
-  reg [LAT_W-1:0] resp_lat_q[0:RESP_ENTRIES-1];
   reg [RESP_IDX_W-1:0] resp_head_q;
   reg [RESP_IDX_W-1:0] resp_tail_q;
   reg [RESP_IDX_W:0] resp_count_q;
 
-  // snoop data lines, in response order
   reg [GRF_LINE_W-1:0] sdat_data_q[0:DATA_ENTRIES-1];
   reg [GRF_SNP_ID_W-1:0] sdat_id_q[0:DATA_ENTRIES-1];
   reg [DATA_IDX_W-1:0] sdat_head_q;
@@ -147,69 +166,83 @@ module grf_coh_rsp (
   reg [DATA_IDX_W:0] sdat_sendable_q;
   reg sdat_beat_q;
 
+  // Released answers, one release group
+  reg [GRF_SNP_ID_W-1:0] rel_id_q[0:REL_ENTRIES-1];
+  reg [2:0] rel_code_q[0:REL_ENTRIES-1];
+  reg [LAT_W-1:0] rel_lat_q[0:REL_ENTRIES-1];
+  reg [REL_IDX_W-1:0] rel_head_q;
+  reg [REL_IDX_W-1:0] rel_tail_q;
+  reg [REL_IDX_W:0] rel_count_q;
+
+  reg [GRF_LINE_W-1:0] rdat_data_q[0:REL_ENTRIES-1];
+  reg [GRF_SNP_ID_W-1:0] rdat_id_q[0:REL_ENTRIES-1];
+  reg [REL_IDX_W-1:0] rdat_head_q;
+  reg [REL_IDX_W-1:0] rdat_tail_q;
+  reg [REL_IDX_W:0] rdat_count_q;
+  reg [REL_IDX_W:0] rdat_sendable_q;
+  reg rdat_beat_q;
+
   integer k;
 
   wire resp_empty = (resp_count_q == {(RESP_IDX_W + 1) {1'b0}});
   wire resp_full = (resp_count_q == RESP_ENTRIES[RESP_IDX_W:0]);
   wire sdat_full = (sdat_count_q == DATA_ENTRIES[DATA_IDX_W:0]);
-  wire in_has_data = (snp_res_resp == GRF_SNPRESP_I_D) || (snp_res_resp == GRF_SNPRESP_S_D);
+  wire rel_empty = (rel_count_q == {(REL_IDX_W + 1) {1'b0}});
+  wire rel_full = (rel_count_q == REL_ENTRIES[REL_IDX_W:0]);
+  wire rdat_full = (rdat_count_q == REL_ENTRIES[REL_IDX_W:0]);
+  wire in_has_data = has_data(snp_res_resp);
 
-  assign snp_res_ready = !resp_full && !sdat_full;
+  // Both are always ready while the reservation holds
+  wire plain_room = !resp_full && !sdat_full;
+  wire rel_room = !rel_full && !rdat_full;
 
-  wire accept = snp_res_valid && snp_res_ready;
+  assign snp_res_ready = snp_res_rel ? rel_room : plain_room;
+
+  wire accept_plain = snp_res_valid && !snp_res_rel && plain_room;
+  wire accept_rel = snp_res_valid && snp_res_rel && rel_room;
+
+  assign plain_resp_count = {{(COUNT_W - RESP_IDX_W - 1) {1'b0}}, resp_count_q};
+  assign plain_data_count = {{(COUNT_W - DATA_IDX_W - 1) {1'b0}}, sdat_count_q};
+  assign rel_resp_count   = {{(COUNT_W - REL_IDX_W - 1) {1'b0}}, rel_count_q};
+  assign rel_data_count   = {{(COUNT_W - REL_IDX_W - 1) {1'b0}}, rdat_count_q};
 
   // --------------------------------------------------------------------------
-  // RSP-out selection: queued snoop response, then a fresh one, then CompAck
+  // RSP-out selection
   // --------------------------------------------------------------------------
 
-  // A CompAck that has lost CK_PATIENCE cycles in a row goes ahead of the
-  // snoop responses, so that a stream of snoops cannot hold it back. The
-  // urgency passes to the CompAck loaded right behind it, up to
-  // GRF_MSHR_ENTRIES CompAcks in a row, so that CompAcks queued in the MSHR
-  // do not each wait their own CK_PATIENCE cycles. It does not pass while a
-  // released snoop is in the pipe or waits in the queue, so that a release
-  // group meets one urgent CompAck at most. A released parked snoop at the
-  // head still goes first, because its answer time is bounded. At most one
-  // release group is waiting at a time, so an urgent CompAck lets at most
-  // one group's worth of released responses pass and then goes regardless.
-  // The cap never acts while the RRB keeps its group rule, and it bounds the
-  // CompAck inside this unit.
-  //
-  // A CompAck that is not yet urgent leaves the last credit to the snoop
-  // responses, and takes no credit at all while a release is coming
-  // (rel_soon) or a released snoop is in the pipe. Otherwise CompAcks and
-  // plain answers can hold every credit when the released answers reach
-  // RSP out, which then wait for the home.
-  reg [CK_WAIT_W-1:0] ck_wait_q;
-  reg [CHAIN_W-1:0] ck_chain_q;
-  reg [PASS_W-1:0] rel_passed_q;
-  reg [RESP_IDX_W:0] rel_count_q;
-  reg [RESP_IDX_W:0] rel_pipe_q;
+  // A released answer goes first and always finds a credit. CompAcks and
+  // plain answers share the credits above the reservation and take turns
+  // when both wait.
+  reg ck_turn_q;
 
-  wire rel_in_pipe = (rel_pipe_q != {(RESP_IDX_W + 1) {1'b0}}) || rel_taken;
-  wire rel_coming = rel_soon || rel_in_pipe;
-  wire ck_urgent = compack_valid && (ck_wait_q == CK_PATIENCE);
-  wire rel_queued = (rel_count_q != {(RESP_IDX_W + 1) {1'b0}}) || (accept && snp_res_rel);
-  wire ck_carry = ck_urgent && (ck_chain_q != CHAIN_LAST) && !rel_queued && !rel_in_pipe;
-  wire rel_waiting = resp_empty ? (accept && snp_res_rel) : resp_rel_q[resp_head_q];
-  wire rel_first = rel_waiting && (rel_passed_q != REL_PASS_MAX);
-  wire snoop_turn = !ck_urgent || rel_first;
-  wire ck_spare = rsp_spare && !rel_coming;
-  wire ck_turn = (ck_urgent && !rel_first) || (resp_empty && !accept && (ck_urgent || ck_spare));
+  wire rel_waiting = !rel_empty || accept_rel;
+  wire plain_waiting = !resp_empty || accept_plain;
+  wire plain_slot = rsp_free && !rel_waiting;
 
-  wire send_queued = rsp_available && snoop_turn && !resp_empty;
-  wire send_bypass = rsp_available && snoop_turn && resp_empty && accept;
-  wire send_compack = rsp_available && ck_turn && compack_valid;
+  wire send_rel_queued = rsp_available && !rel_empty;
+  wire send_rel_bypass = rsp_available && rel_empty && accept_rel;
+  wire ck_first = !plain_waiting || ck_turn_q;
 
-  assign compack_ready = rsp_available && ck_turn;
-  assign rsp_send      = send_queued || send_bypass || send_compack;
+  assign compack_ready = plain_slot && ck_first;
 
-  wire [2:0] head_code = resp_code_q[resp_head_q];
-  wire sent_data = (send_queued && (head_code == GRF_SNPRESP_I_D || head_code == GRF_SNPRESP_S_D)) ||
-                   (send_bypass && in_has_data);
-  wire push_resp = accept && !send_bypass;
+  wire send_compack = compack_ready && compack_valid;
+  wire send_plain = plain_slot && plain_waiting && !send_compack;
+  wire send_plain_queued = send_plain && !resp_empty;
+  wire send_plain_bypass = send_plain && resp_empty;
+
+  assign rsp_send = send_rel_queued || send_rel_bypass || send_compack || send_plain;
+
+  wire [2:0] resp_head_code = resp_code_q[resp_head_q];
+  wire [2:0] rel_head_code = rel_code_q[rel_head_q];
+  wire plain_sent_data = (send_plain_queued && has_data(resp_head_code)) ||
+                         (send_plain_bypass && in_has_data);
+  wire rel_sent_data = (send_rel_queued && has_data(rel_head_code)) ||
+                       (send_rel_bypass && in_has_data);
+  wire push_plain = accept_plain && !send_plain_bypass;
+  wire push_rel = accept_rel && !send_rel_bypass;
 
   wire [LAT_W-1:0] in_lat = {{(LAT_W - AGE_W) {1'b0}}, snp_res_age} + 1'b1;
+  wire [LAT_W-1:0] rel_head_lat = rel_lat_q[rel_head_q];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,78 +252,95 @@ module grf_coh_rsp (
       rsp_id         <= {GRF_SNP_ID_W{1'b0}};
       park_lat_valid <= 1'b0;
       park_lat       <= {LAT_W{1'b0}};
-      ck_wait_q      <= {CK_WAIT_W{1'b0}};
-      ck_chain_q     <= {CHAIN_W{1'b0}};
-      rel_passed_q   <= {PASS_W{1'b0}};
-      rel_count_q    <= {(RESP_IDX_W + 1) {1'b0}};
-      rel_pipe_q     <= {(RESP_IDX_W + 1) {1'b0}};
-      resp_head_q    <= {RESP_IDX_W{1'b0}};
-      resp_tail_q    <= {RESP_IDX_W{1'b0}};
-      resp_count_q   <= {(RESP_IDX_W + 1) {1'b0}};
-      for (k = 0; k < RESP_ENTRIES; k = k + 1) begin
-        resp_id_q[k]   <= {GRF_SNP_ID_W{1'b0}};
-        resp_code_q[k] <= GRF_SNPRESP_I;
-        resp_rel_q[k]  <= 1'b0;
-        resp_lat_q[k]  <= {LAT_W{1'b0}};
-      end
+      ck_turn_q      <= 1'b0;
     end else begin
       rsp_valid      <= rsp_send;
-      park_lat_valid <= 1'b0;
-      if (!compack_valid) begin
-        ck_wait_q  <= {CK_WAIT_W{1'b0}};
-        ck_chain_q <= {CHAIN_W{1'b0}};
-      end else if (send_compack) begin
-        ck_wait_q  <= ck_carry ? CK_PATIENCE : {CK_WAIT_W{1'b0}};
-        ck_chain_q <= ck_carry ? ck_chain_q + 1'b1 : {CHAIN_W{1'b0}};
-      end else if (rsp_available && !ck_urgent) begin
-        ck_wait_q <= ck_wait_q + 1'b1;
+      park_lat_valid <= send_rel_queued || send_rel_bypass;
+
+      if (send_compack) begin
+        ck_turn_q <= 1'b0;
+      end else if (send_plain && compack_valid) begin
+        ck_turn_q <= 1'b1;
       end
-      if (!ck_urgent || send_compack) begin
-        rel_passed_q <= {PASS_W{1'b0}};
-      end else if (send_queued || send_bypass) begin
-        rel_passed_q <= rel_passed_q + 1'b1;
-      end
-      if (send_queued) begin
+
+      if (send_rel_queued) begin
         rsp_opcode <= GRF_RSP_SNPRESP;
-        rsp_resp <= head_code;
-        rsp_id <= resp_id_q[resp_head_q];
-        park_lat_valid <= resp_rel_q[resp_head_q];
-        park_lat <= (resp_lat_q[resp_head_q] == LAT_MAX) ? LAT_MAX : resp_lat_q[resp_head_q] + 1'b1;
-      end else if (send_bypass) begin
-        rsp_opcode     <= GRF_RSP_SNPRESP;
-        rsp_resp       <= snp_res_resp;
-        rsp_id         <= snp_res_id;
-        park_lat_valid <= snp_res_rel;
-        park_lat       <= in_lat;
+        rsp_resp   <= rel_head_code;
+        rsp_id     <= rel_id_q[rel_head_q];
+        park_lat   <= (rel_head_lat == LAT_MAX) ? LAT_MAX : rel_head_lat + 1'b1;
+      end else if (send_rel_bypass) begin
+        rsp_opcode <= GRF_RSP_SNPRESP;
+        rsp_resp   <= snp_res_resp;
+        rsp_id     <= snp_res_id;
+        park_lat   <= in_lat;
       end else if (send_compack) begin
         rsp_opcode <= GRF_RSP_COMPACK;
         rsp_resp   <= GRF_SNPRESP_I;
         rsp_id     <= {{(GRF_SNP_ID_W - GRF_TXN_W) {1'b0}}, compack_txn};
+      end else if (send_plain_queued) begin
+        rsp_opcode <= GRF_RSP_SNPRESP;
+        rsp_resp   <= resp_head_code;
+        rsp_id     <= resp_id_q[resp_head_q];
+      end else if (send_plain_bypass) begin
+        rsp_opcode <= GRF_RSP_SNPRESP;
+        rsp_resp   <= snp_res_resp;
+        rsp_id     <= snp_res_id;
       end
+    end
+  end
 
-      // waiting responses age by one cycle
+  // Plain answer queue
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resp_head_q  <= {RESP_IDX_W{1'b0}};
+      resp_tail_q  <= {RESP_IDX_W{1'b0}};
+      resp_count_q <= {(RESP_IDX_W + 1) {1'b0}};
       for (k = 0; k < RESP_ENTRIES; k = k + 1) begin
-        if (resp_lat_q[k] != LAT_MAX) begin
-          resp_lat_q[k] <= resp_lat_q[k] + 1'b1;
-        end
+        resp_id_q[k]   <= {GRF_SNP_ID_W{1'b0}};
+        resp_code_q[k] <= GRF_SNPRESP_I;
       end
-
-      if (push_resp) begin
+    end else begin
+      if (push_plain) begin
         resp_id_q[resp_tail_q]   <= snp_res_id;
         resp_code_q[resp_tail_q] <= snp_res_resp;
-        resp_rel_q[resp_tail_q]  <= snp_res_rel;
-        resp_lat_q[resp_tail_q]  <= in_lat;
         resp_tail_q              <= resp_tail_q + 1'b1;
       end
-      if (send_queued) begin
+      if (send_plain_queued) begin
         resp_head_q <= resp_head_q + 1'b1;
       end
-      resp_count_q <= resp_count_q + {{RESP_IDX_W{1'b0}}, push_resp} -
-          {{RESP_IDX_W{1'b0}}, send_queued};
-      rel_count_q <= rel_count_q + {{RESP_IDX_W{1'b0}}, push_resp && snp_res_rel} -
-          {{RESP_IDX_W{1'b0}}, send_queued && resp_rel_q[resp_head_q]};
-      rel_pipe_q <= rel_pipe_q + {{RESP_IDX_W{1'b0}}, rel_taken} -
-          {{RESP_IDX_W{1'b0}}, accept && snp_res_rel};
+      resp_count_q <= resp_count_q + {{RESP_IDX_W{1'b0}}, push_plain} -
+          {{RESP_IDX_W{1'b0}}, send_plain_queued};
+    end
+  end
+
+  // Released answer queue; an answer waits here a cycle at most
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_head_q  <= {REL_IDX_W{1'b0}};
+      rel_tail_q  <= {REL_IDX_W{1'b0}};
+      rel_count_q <= {(REL_IDX_W + 1) {1'b0}};
+      for (k = 0; k < REL_ENTRIES; k = k + 1) begin
+        rel_id_q[k]   <= {GRF_SNP_ID_W{1'b0}};
+        rel_code_q[k] <= GRF_SNPRESP_I;
+        rel_lat_q[k]  <= {LAT_W{1'b0}};
+      end
+    end else begin
+      for (k = 0; k < REL_ENTRIES; k = k + 1) begin
+        if (rel_lat_q[k] != LAT_MAX) begin
+          rel_lat_q[k] <= rel_lat_q[k] + 1'b1;
+        end
+      end
+      if (push_rel) begin
+        rel_id_q[rel_tail_q]   <= snp_res_id;
+        rel_code_q[rel_tail_q] <= snp_res_resp;
+        rel_lat_q[rel_tail_q]  <= in_lat;
+        rel_tail_q             <= rel_next(rel_tail_q);
+      end
+      if (send_rel_queued) begin
+        rel_head_q <= rel_next(rel_head_q);
+      end
+      rel_count_q <= rel_count_q + {{REL_IDX_W{1'b0}}, push_rel} -
+          {{REL_IDX_W{1'b0}}, send_rel_queued};
     end
   end
 
@@ -298,19 +348,25 @@ module grf_coh_rsp (
   // DAT-out selection
   // --------------------------------------------------------------------------
 
-  // A line's second beat follows its first when it can; otherwise snoop data
-  // and write-back data take turns.
+  // Released data goes first. Otherwise a line's second beat follows its
+  // first when it can, and plain snoop data and write-back data take turns.
   reg  last_wb_q;
+  wire rel_ready = (rdat_sendable_q != {(REL_IDX_W + 1) {1'b0}});
   wire snp_ready = (sdat_sendable_q != {(DATA_IDX_W + 1) {1'b0}});
-  wire snp_wins = snp_ready && (sdat_beat_q || !wbdat_valid || (!wbdat_beat && last_wb_q));
-  wire wb_wins = wbdat_valid && !snp_wins;
+  wire rel_wins = rel_ready;
+  wire snp_wins = !rel_wins && snp_ready &&
+                  (sdat_beat_q || !wbdat_valid || (!wbdat_beat && last_wb_q));
+  wire wb_wins = !rel_wins && !snp_wins && wbdat_valid;
 
   assign wbdat_ready = dat_available && wb_wins;
-  assign dat_send    = dat_available && (snp_wins || wb_wins);
+  assign dat_send    = dat_available && (rel_wins || snp_wins || wb_wins);
 
+  wire rel_beat_sent = dat_available && rel_wins;
+  wire rel_line_sent = rel_beat_sent && rdat_beat_q;
   wire snp_beat_sent = dat_available && snp_wins;
   wire snp_line_sent = snp_beat_sent && sdat_beat_q;
-  wire push_sdat = accept && in_has_data;
+  wire push_sdat = accept_plain && in_has_data;
+  wire push_rdat = accept_rel && in_has_data;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -324,12 +380,25 @@ module grf_coh_rsp (
       sdat_count_q    <= {(DATA_IDX_W + 1) {1'b0}};
       sdat_sendable_q <= {(DATA_IDX_W + 1) {1'b0}};
       sdat_beat_q     <= 1'b0;
+      rdat_head_q     <= {REL_IDX_W{1'b0}};
+      rdat_tail_q     <= {REL_IDX_W{1'b0}};
+      rdat_count_q    <= {(REL_IDX_W + 1) {1'b0}};
+      rdat_sendable_q <= {(REL_IDX_W + 1) {1'b0}};
+      rdat_beat_q     <= 1'b0;
       for (k = 0; k < DATA_ENTRIES; k = k + 1) begin
         sdat_id_q[k] <= {GRF_SNP_ID_W{1'b0}};
       end
+      for (k = 0; k < REL_ENTRIES; k = k + 1) begin
+        rdat_id_q[k] <= {GRF_SNP_ID_W{1'b0}};
+      end
     end else begin
       dat_valid <= dat_send;
-      if (snp_beat_sent) begin
+      if (rel_beat_sent) begin
+        dat_kind    <= GRF_DAT_SNP;
+        dat_id      <= rdat_id_q[rdat_head_q];
+        dat_beat    <= rdat_beat_q;
+        rdat_beat_q <= !rdat_beat_q;
+      end else if (snp_beat_sent) begin
         dat_kind    <= GRF_DAT_SNP;
         dat_id      <= sdat_id_q[sdat_head_q];
         dat_beat    <= sdat_beat_q;
@@ -342,6 +411,7 @@ module grf_coh_rsp (
         last_wb_q <= 1'b1;
       end
 
+      // plain snoop data
       if (push_sdat) begin
         sdat_id_q[sdat_tail_q] <= snp_res_id;
         sdat_tail_q            <= sdat_tail_q + 1'b1;
@@ -351,8 +421,21 @@ module grf_coh_rsp (
       end
       sdat_count_q <= sdat_count_q + {{DATA_IDX_W{1'b0}}, push_sdat} -
           {{DATA_IDX_W{1'b0}}, snp_line_sent};
-      sdat_sendable_q <= sdat_sendable_q + {{DATA_IDX_W{1'b0}}, sent_data} -
+      sdat_sendable_q <= sdat_sendable_q + {{DATA_IDX_W{1'b0}}, plain_sent_data} -
           {{DATA_IDX_W{1'b0}}, snp_line_sent};
+
+      // released snoop data
+      if (push_rdat) begin
+        rdat_id_q[rdat_tail_q] <= snp_res_id;
+        rdat_tail_q            <= rel_next(rdat_tail_q);
+      end
+      if (rel_line_sent) begin
+        rdat_head_q <= rel_next(rdat_head_q);
+      end
+      rdat_count_q <= rdat_count_q + {{REL_IDX_W{1'b0}}, push_rdat} -
+          {{REL_IDX_W{1'b0}}, rel_line_sent};
+      rdat_sendable_q <= rdat_sendable_q + {{REL_IDX_W{1'b0}}, rel_sent_data} -
+          {{REL_IDX_W{1'b0}}, rel_line_sent};
     end
   end
 
@@ -364,7 +447,12 @@ module grf_coh_rsp (
     if (push_sdat) begin
       sdat_data_q[sdat_tail_q] <= snp_res_data;
     end
-    if (snp_beat_sent) begin
+    if (push_rdat) begin
+      rdat_data_q[rdat_tail_q] <= snp_res_data;
+    end
+    if (rel_beat_sent) begin
+      dat_data <= rdat_data_q[rdat_head_q][rdat_beat_q*GRF_BEAT_W+:GRF_BEAT_W];
+    end else if (snp_beat_sent) begin
       dat_data <= sdat_data_q[sdat_head_q][sdat_beat_q*GRF_BEAT_W+:GRF_BEAT_W];
     end else if (wbdat_ready) begin
       dat_data <= wbdat_data;

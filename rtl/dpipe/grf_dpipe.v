@@ -91,7 +91,6 @@ module grf_dpipe (
     rrb_rel_age,
     rrb_rel_drn_hit,
     dp_rel_ready,
-    dp_rel_soon,
     dp_fill_valid,
     dp_fill_line,
     dp_fill_way,
@@ -310,7 +309,6 @@ module grf_dpipe (
   input [3:0] rrb_rel_age;
   input rrb_rel_drn_hit;
   output dp_rel_ready;
-  output dp_rel_soon;
 
   // Broadcasts
   output dp_fill_valid;
@@ -818,7 +816,6 @@ module grf_dpipe (
       .rrb_rel_unique       (rrb_rel_unique),
       .rrb_rel_age          (rrb_rel_age),
       .dp_rel_ready         (dp_rel_ready),
-      .dp_rel_soon          (dp_rel_soon),
       .mshr_mpf_valid       (mshr_mpf_valid),
       .mshr_mpf_idx         (mshr_mpf_idx),
       .mshr_mpf_line        (mshr_mpf_line),

@@ -11,7 +11,6 @@ module grf_dpipe_mp (
     rrb_rel_unique,
     rrb_rel_age,
     dp_rel_ready,
-    dp_rel_soon,
     mshr_mpf_valid,
     mshr_mpf_idx,
     mshr_mpf_line,
@@ -195,7 +194,6 @@ module grf_dpipe_mp (
   input rrb_rel_unique;
   input [3:0] rrb_rel_age;
   output dp_rel_ready;
-  output dp_rel_soon;
 
   // Fill writes
   input mshr_mpf_valid;
@@ -539,7 +537,6 @@ module grf_dpipe_mp (
   );
 
   assign dp_rel_ready = gnt_rel;
-  assign dp_rel_soon  = rel_soon;
   assign dp_mpf_ready = gnt_fill;
   assign dp_snp_ready = gnt_snp;
   assign dp_mp_ready  = gnt_amo;

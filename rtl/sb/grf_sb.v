@@ -50,6 +50,7 @@ module grf_sb (
     sb_bound_ssn,
     rrb_group_full,
     rrb_rel_pending,
+    coh_resv_ok,
     rrb_max_ptr,
     rrb_max_ptr_valid,
     dp_drn_done_valid_d2,
@@ -165,6 +166,7 @@ module grf_sb (
   output [SSN_W-1:0] sb_bound_ssn;
   input rrb_group_full;
   input rrb_rel_pending;
+  input coh_resv_ok;
   input [SSN_W-1:0] rrb_max_ptr;
   input rrb_max_ptr_valid;
   input dp_drn_done_valid_d2;
@@ -413,6 +415,7 @@ module grf_sb (
       .sb_bound_ssn        (sb_bound_ssn),
       .rrb_group_full      (rrb_group_full),
       .rrb_rel_pending     (rrb_rel_pending),
+      .coh_resv_ok         (coh_resv_ok),
       .rrb_max_ptr         (rrb_max_ptr),
       .rrb_max_ptr_valid   (rrb_max_ptr_valid),
       .dp_drn_done_valid_d2(dp_drn_done_valid_d2),

@@ -42,6 +42,7 @@ module grf_sb_drain (
     sb_bound_ssn,
     rrb_group_full,
     rrb_rel_pending,
+    coh_resv_ok,
     rrb_max_ptr,
     rrb_max_ptr_valid,
     dp_drn_done_valid_d2,
@@ -115,6 +116,7 @@ module grf_sb_drain (
   output [SSN_W-1:0] sb_bound_ssn;
   input rrb_group_full;
   input rrb_rel_pending;
+  input coh_resv_ok;
   input [SSN_W-1:0] rrb_max_ptr;
   input rrb_max_ptr_valid;
   input dp_drn_done_valid_d2;
@@ -256,7 +258,13 @@ module grf_sb_drain (
   // An in-order drain behind older drains still in the pipe is withheld in a
   // cycle that reports a cancellation, since it could otherwise pass the
   // cancelled store. The store pipe cancels one that is already in d1.
-  wire offer_plain = sel_valid_q & ~blocked &
+  //
+  // Only a drain that completes the oldest incomplete store can satisfy an
+  // RRB pointer, and such a drain is never out of order. It waits for the
+  // reservation of grf_coh, so that the answers it releases find their RSP
+  // credits and buffer room, and a home that returns credits slowly delays
+  // the store instead of the answer.
+  wire offer_plain = sel_valid_q & ~blocked & coh_resv_ok &
                      (relaxed ? sel_relaxed : sel_in_order & ~(cancel_seen & ~sel_first));
   wire offer_reorder_want = sel_valid_q & ~blocked & ~relaxed & ~sel_in_order & sel_reorder;
   wire mark_boundary = offer_reorder_want & rrb_group_full;
