@@ -169,6 +169,57 @@ of every other source, one per cycle, so with two of them the second response
 leaves within the 8 cycles. The largest parked-answer latency kept by the
 block (PARK_WORST) must stay at most 8 in every test.
 
+3.6 Answer reservation
+----------------------
+
+The 8 cycles leave no time to wait for the home, so a released answer must
+find an RSP-out credit and room in grf_coh when it leaves the maintenance
+pipe. The unit reserves both before the store that releases it is written:
+
+1. Every snoop that can still become a released answer of the next release
+   group holds an RSP-out credit. These are the snoops in the RRB home slots,
+   those in the maintenance pipe and the one offered by the snoop queue,
+   counted up to GRF_RRB_GROUP, and in addition every released snoop between
+   its grant into the pipe and its flit on RSP out. CompAcks and plain snoop
+   answers use only the credits above this reservation.
+2. Released answers have their own response and data buffers of
+   GRF_RRB_GROUP entries each, which the reservation of rule 1 also counts,
+   and they leave RSP out and DAT out ahead of every other flit.
+3. A snoop leaves the snoop queue only when its answer has room either way,
+   in the plain buffers if it is answered at once and under rule 1 if it
+   parks. grf_coh therefore takes every answer from the pipe in the cycle it
+   arrives, and no released answer waits behind a plain one.
+4. A store write satisfies a pointer only when it completes the oldest
+   incomplete store, and an out-of-order drain never does. A drain in order
+   is issued only while the unit holds the credits and the buffer room
+   reserved under rules 1 and 2 (``coh_resv_ok``).
+
+Rule 1 counts every snoop that may park, the snoop on offer included, so a
+snoop that parks between the releasing drain and its write is covered as
+well. The count is capped at GRF_RRB_GROUP because a write releases one group
+only, and by rule 3 of section 3.5 the next group is released only after the
+answers of the one before have reached grf_coh. A home that returns credits
+slowly therefore holds back the releasing store, never the answer, and the
+bound of section 3.4 holds for every credit return time.
+
+No wait cycle is added that could close a cycle of waits. A drain held by
+rule 4, a snoop held by rule 3, and a CompAck or plain answer held by rule 1
+each wait only for credits to come back from the home, or for released
+answers and data that already hold their credits and leave first. The home
+returns every credit without waiting on this unit, and the reservation never
+exceeds the credits the unit owns (at most GRF_RRB_GROUP answers owed and
+GRF_RRB_GROUP reserved, four with the default group of two). While no release
+is in flight, at most GRF_RRB_GROUP credits are reserved, so CompAcks, plain
+answers and the snoop queue keep moving while requests are parked.
+Write-backs and plain snoop data are never held for a released answer,
+because the 8 cycles end at the RSP-out flit and the released data has its
+own buffer, so DAT-out credits are not reserved.
+
+A store-type op that completes without an SB drain (a fence that reaches
+the oldest position, an AMO, LR or SC, or a device store) is not held by
+rule 4. Its releases are still covered by rules 1 to 3 unless more than
+GRF_RRB_GROUP snoops are parked at once.
+
 4 Deadlock and forward progress
 ===============================
 
@@ -208,7 +259,8 @@ below close the remaining cycles.
    never evicted unparked, so the write-back buffer never waits on a parked
    request.
 7. Parked snoops leave the snoop queue, so the queue keeps draining and its
-   credits keep returning.
+   credits keep returning. A snoop waits in the queue only for room for its
+   answer (section 3.6), which the home's credit returns make.
 8. A fill's CompAck is sent after the operation that caused the miss has used
    the line, or after 16 cycles. Fills are served and CompAcks sent oldest
    first, so no fill waits for a younger one.

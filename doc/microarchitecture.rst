@@ -123,9 +123,8 @@ m4      AMO new value written.
 While a snoop is parked, no fill or AMO starts in a cycle in which a drain is
 in d1 or in the cycle after its write, unless its class is starving, so that a
 released snoop enters m0 two cycles after the releasing write. In grf_coh a
-released snoop's response goes ahead of an urgent CompAck. A CompAck that is
-not urgent leaves the last RSP credit to snoop responses, and takes no RSP
-credit while a release is coming or a released snoop is in the pipe.
+released snoop's response goes ahead of every other flit, on credits and
+buffer room reserved before the release (section 4.12).
 
 The banks that an operation holds in m2 are registered at the end of m1. The
 banks of the next cycle, which drains and the bank clock gates look at in d0,
@@ -479,6 +478,8 @@ rrb_rel_drn_hit         1                 a released snoop of the line of SB ent
 sb_boundary_valid       1                 the SB made a release-group boundary (pulse)
 sb_bound_valid          1                 a boundary is open (from a flop)
 sb_bound_ssn            SSN_W             SSN of the youngest open boundary (from a flop)
+coh_resv_ok             1                 grf_coh holds the credits and buffer room reserved
+                                          for the next release group (from a flop)
 dp_drn_done_valid_d2    1                 drain finished
 dp_drn_done_idx_d2      SB_IDX_W          SB entry
 dp_drn_done_ok_d2       1                 written; otherwise cancelled
@@ -518,6 +519,14 @@ entries that are released and still hold a parked snoop, gives
 instead of comparing ``rrb_rel_line``. A drain therefore waits while any
 released snoop of its line is still to be handed out, which includes the
 one offered to m0, and its hold comes from flops.
+
+The SB offers a drain in order, in every mode, only while ``coh_resv_ok``
+is high (memory model specification, section 3.6, rule 4). Only such a
+drain can complete the oldest incomplete store and so satisfy an RRB
+pointer. grf_coh registers ``coh_resv_ok`` from its credit count and its
+reservation, so the drain select sees a flop. The flag is a cycle old when
+used, which is safe because a credit spent in that cycle was above the
+reservation or went to an answer that the reservation already counted.
 
 While ``rrb_group_full`` is high the SB offers no out-of-order drain. The next
 drain that may pass an older incomplete store under the address rule, and
@@ -782,21 +791,37 @@ dp_snp_res_resp_m3      3                 GRF_SNPRESP_*
 dp_snp_res_data_m3      512               data for _I_D and _S_D
 dp_snp_res_rel_m3       1                 it was a released parked snoop
 dp_snp_res_age_m3       5                 cycles since its releasing store was written
-coh_snp_res_ready       1                 response and data buffer space
-dp_rel_soon             1                 a drain in d1 or d2 may release a parked snoop
+coh_snp_res_ready       1                 response and data buffer space (always high)
+dp_park_valid_m1        1                 a snoop parked (section 4.7)
 dp_rel_ready            1                 a released snoop enters m0 (section 4.7)
 ======================  ================  ==================================================
 
-``coh_snp_valid`` is held until ``dp_snp_ready``, with one exception. When an
-LR starts its reservation hold (``atom_resv_hold``), a waiting snoop to the
-reserved line is withdrawn and offered again within GRF_LR_SNOOP_HOLD cycles,
-and a snoop to another line may be offered in its place.
+grf_coh raises ``coh_snp_valid`` only when the snoop's answer has room
+either way, in the plain buffers if it is answered at once and in the
+reservation for released answers if it parks (memory model specification,
+section 3.6). Once raised, ``coh_snp_valid`` is held until ``dp_snp_ready``,
+with one exception. When an LR starts its reservation hold
+(``atom_resv_hold``), a waiting snoop to the reserved line is withdrawn and
+offered again within GRF_LR_SNOOP_HOLD cycles, and a snoop to another line
+may be offered in its place. Because every answer has room from the cycle
+its snoop is taken, ``coh_snp_res_ready`` is high whenever an answer is
+offered, and the pipe's answer queue never holds a released answer behind a
+plain one.
 
-``dp_rel_soon`` is high while a snoop is parked and a drain is in d1 or d2.
-It is the signal that holds fills and AMOs out of m0 for the release
-(section 2.3). grf_coh counts the released snoops between ``dp_rel_ready``
-and their answer on ``dp_snp_res_valid_m3``. Note that ``dp_rel_ready`` is
-the m0 grant itself and reaches ``coh_compack_ready`` in the same cycle.
+grf_coh counts the snoops that can become released answers of the next
+group: those taken into the pipe and not yet parked or answered, those
+parked (``dp_park_valid_m1``) and not yet handed back (``dp_rel_ready``), and
+the one on offer. Up to GRF_RRB_GROUP of them, and every released snoop from
+``dp_rel_ready`` to its flit, hold RSP-out credits that CompAcks and plain
+answers may not use. The counts are registered, so ``dp_rel_ready`` no
+longer reaches ``coh_compack_ready``. Released answers use their own
+response and data buffers of GRF_RRB_GROUP entries and leave RSP out and DAT
+out ahead of every other flit. CompAcks and plain answers take turns on the
+credits above the reservation, and write-back beats take turns with plain
+snoop data as before.
+
+The maintenance pipe still holds fills and AMOs out of m0 while a snoop is
+parked and a drain is in d1 or d2 (section 2.3), from a signal of its own.
 
 4.13 Victim choice (grf_dpipe, grf_coh, grf_rrb, grf_mshr)
 ----------------------------------------------------------
@@ -860,19 +885,26 @@ keep it when all eight MSHRs wait for fills at once:
    turn, only while no fill with both beats waits.
 2. CompAcks leave grf_mshr in the same age order.
 3. A fill parks only while no other read holds fill data (section 4.13).
-4. In grf_coh the urgency of a CompAck passes to the CompAck loaded right
-   behind it, up to GRF_MSHR_ENTRIES CompAcks in a row, so a queue of
-   CompAcks waits the four urgency cycles once. The urgency does not pass
-   from ``dp_rel_ready`` taking a released snoop until its answer has left
-   on RSP out, so a release group meets one urgent CompAck at most. A
-   CompAck that is not urgent takes no RSP credit while ``dp_rel_soon`` is
-   high or a released snoop is in the pipe, but still counts its credit
-   cycles and becomes urgent after four of them.
+4. In grf_coh a CompAck waits only for released answers, which go first,
+   and for one plain answer, with which it takes turns. It uses the RSP
+   credits above the reservation for released answers (section 4.12).
 
 The maintenance pipe must also keep the fill class raised after a grant made
 while it was starving, for as long as the next offer is ready. Without that,
 a refused fill class gets one pass per 16 lost cycles (a parked snoop while
 drains stream), and eight fills need more than 128 cycles in the pipe alone.
+
+The reservation holds up to GRF_RRB_GROUP RSP credits back from CompAcks
+while snoops are parked or in the pipe, and one more for each released answer
+not yet sent. The tables below count the turn on RSP out over the cycles in
+which the unit holds an RSP credit above the reservation and a DAT credit.
+In the count of the interface specification, section 5.3, a cycle in which
+the unit holds only reserved credits counts as well. How many such cycles
+there are depends on how fast the home returns credits while a snoop is
+parked, so the bound of 128 cannot be derived in that count for every home.
+It holds in the count used here, and the tests measure it in the count of
+the interface specification with homes that return credits within 8 and 24
+cycles.
 
 The bound is derived for two cases, and every fill is in one of them. In the
 first, the fill parks. It was the only read with fill data when it parked, so
@@ -897,12 +929,11 @@ Pass of a younger fill                 2       idle cycles after a pass taken as
 Install pass                           4       m0 to the final write in m3
 Use window                             16      GRF_COMPACK_TIMEOUT, ACK phase and CompAck
                                                register included
-Turn on RSP out                        10      a younger CompAck already in the CompAck register
-                                               that becomes urgent after four credit cycles and
-                                               passes no urgency because a released snoop is
-                                               between the pipe and RSP out, four more credit
-                                               cycles for this one, the flit register
-Total                                  128
+Turn on RSP out                        7       one release group of two answers, a younger
+                                               CompAck already in the CompAck register and a
+                                               plain answer before it, a plain answer before this
+                                               one, this one, the flit register
+Total                                  125
 =====================================  ======  ===================================================
 
 In the second case the fill does not park, and up to seven older fills are in
@@ -927,33 +958,24 @@ Released snoops                        12      six more release groups of two, o
 Returning snoops                       2       one after each snoop taken from the queue
 Install pass                           4       m0 to the final write in m3
 Use window                             16      as above
-Turn on RSP out                        25      four credit cycles to become urgent, seven older
-                                               CompAcks and this one, three release groups that
-                                               each stop the chain once, from the release to the
-                                               last answer, for four more credit cycles (one
-                                               group every eight cycles), the flit register
-Total                                  127
+Turn on RSP out                        23      seven older CompAcks and this one, a plain answer
+                                               before each of them, three release groups of two
+                                               answers (one group every eight cycles), the flit
+                                               register
+Total                                  125
 =====================================  ======  ===================================================
 
-A non-urgent CompAck leaves the last RSP credit to snoop answers, and every
-credit to a release from the drain's d1 until the released answers have
-left. Otherwise CompAcks and plain answers sent around the write can hold all
-four credits when the released answers reach RSP out, and the second answer
-then waits for the home. An urgent CompAck goes ahead of every answer except
-one release group. Released answers come at most one group at a time,
-because a release boundary drains only after the requests released before it
-have reached grf_coh. The boundary is written two cycles after it drains and
-the next group reaches m0 two cycles after that write, so release groups
-enter the pipe, and reach RSP out, at least eight cycles apart. The chain
-now stops from the release rather than from the queue, and because the
-groups stay that far apart each group still stops it once, so both tables
-keep their totals. A snoop answer that is not a released one can wait
-behind one chain of urgent CompAcks (up to GRF_MSHR_ENTRIES flits).
+Released answers come at most one group at a time, because a release
+boundary drains only after the requests released before it have reached
+grf_coh. The boundary is written two cycles after it drains and the next
+group reaches m0 two cycles after that write, so release groups enter the
+pipe, and reach RSP out, at least eight cycles apart. A plain snoop answer
+waits for at most one CompAck before it, and for the released answers.
 
-The worst case is the first, 128 cycles, for a fill that parks for the full
-limit while the seven other MSHRs receive their fills. Both cases meet the
-bound with no margin to spare, so a change to any term above needs the
-tables redone. The directed test
+The worst case is 125 cycles in both cases, for a fill that parks for the
+full limit while the seven other MSHRs receive their fills, or for the
+youngest of eight fills. The margin is three cycles, so a change to any
+term above needs the tables redone. The directed test
 top-compack8 builds it: a load whose victim way is pinned by an RRB entry with
 an unsatisfied pointer parks, the other seven reads are answered during the
 park, and the home streams snoop answers that hold RSP out.

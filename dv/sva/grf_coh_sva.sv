@@ -53,6 +53,7 @@ module grf_coh_sva #(
     input logic             dp_park_valid_m1,
     input logic             dp_rel_ready,
     input logic             coh_resv_ok,
+    input logic             snp_admit,
     input logic             coh_park_lat_valid,
     input logic             dp_vicq_valid_m1,
     input logic [      2:0] dp_vicq_mshr_m1,
@@ -238,8 +239,8 @@ module grf_coh_sva #(
   // Snoop ids, each handed out once and answered once
   // --------------------------------------------------------------------------
 
-  // An accepted snoop waits one dp_snp_ready cycle for each snoop ahead of
-  // it and for each cycle it is held. A plain answer counts the cycles with
+  // An accepted snoop waits one dp_snp_ready cycle with room for its answer
+  // for each snoop ahead of it and for each cycle it is held. A plain answer counts the cycles with
   // an RSP credit above the reservation and no released answer to send. It
   // waits one such cycle for each of three answers ahead and itself, a
   // CompAck before each of them, and the flit.
@@ -274,7 +275,7 @@ module grf_coh_sva #(
           hand_wait[id]  <= 0;
         end else if (snp_handed && coh_snp_id == id) begin
           snp_queued[id] <= 1'b0;
-        end else if (snp_queued[id] && dp_snp_ready) begin
+        end else if (snp_queued[id] && dp_snp_ready && snp_admit) begin
           hand_wait[id] <= hand_wait[id] + 1;
         end
         if (snp_handed && coh_snp_id == id) snp_in_pipe[id] <= 1'b1;

@@ -367,6 +367,7 @@ module grf_coh (
 
   wire snp_queued;
   wire snp_admit;
+  wire snp_taken = coh_snp_valid && dp_snp_ready;
 
   assign coh_snp_valid = snp_queued && snp_admit;
 
@@ -384,7 +385,7 @@ module grf_coh (
       .out_id       (coh_snp_id),
       .out_line     (coh_snp_line),
       .out_unique   (coh_snp_unique),
-      .out_ready    (dp_snp_ready),
+      .out_ready    (dp_snp_ready && snp_admit),
       .credit_return(lsu_snp_credit)
   );
 
@@ -423,7 +424,7 @@ module grf_coh (
       .clk             (clk),
       .rst_n           (rst_n),
       .snp_queued      (snp_queued),
-      .snp_taken       (coh_snp_valid && dp_snp_ready),
+      .snp_taken       (snp_taken),
       .park_valid      (dp_park_valid_m1),
       .rel_taken       (dp_rel_ready),
       .plain_accepted  (res_taken && !dp_snp_res_rel_m3),

@@ -19,6 +19,7 @@ module tb_grf_coh;
   localparam int READ_TXNS = 8;
   localparam int COMPACK_BOUND = 128;
   localparam int USE_WINDOW = 16;
+  localparam int REL_GROUP = 2;
 
   localparam logic [2:0] R_I = 3'd0;
   localparam logic [2:0] R_S = 3'd1;
@@ -106,8 +107,9 @@ module tb_grf_coh;
   logic         dp_snp_res_rel_m3;
   logic [  4:0] dp_snp_res_age_m3;
   logic         coh_snp_res_ready;
-  logic         dp_rel_soon;
+  logic         dp_park_valid_m1;
   logic         dp_rel_ready;
+  logic         coh_resv_ok;
   logic         dp_vicq_valid_m1;
   logic [  5:0] dp_vicq_set_m1;
   logic [  2:0] dp_vicq_mshr_m1;
@@ -234,10 +236,11 @@ module tb_grf_coh;
   int            held_cycles  [$];
 
   // responses
-  res_t          res_expect   [$];  // accepted snoop responses, in order
+  res_t          res_expect   [$];  // accepted snoop responses, each class in order
   logic   [ 3:0] ck_expect    [$];  // accepted CompAcks
   res_t          rsp_seen     [$];  // responses sent with data still owed
-  dbeat_t        snp_beats    [$];  // snoop data beats owed, in order
+  dbeat_t        snp_beats    [$];  // plain snoop data beats owed, in order
+  dbeat_t        rel_beats    [$];  // released snoop data beats owed, in order
   dbeat_t        wb_beats     [$];  // write-back beats owed, in order
   int n_rsp, n_ck, n_snp_beats, n_wb_beats, n_park_lat, n_held, n_cap;
 
@@ -388,16 +391,22 @@ module tb_grf_coh;
   // dpipe, grf_mshr and grf_atom stand-ins
   // --------------------------------------------------------------------------
 
+  // A parked snoop is reported to grf_coh, then released with at most one
+  // group, only while grf_coh holds the reservation and every earlier
+  // release has been answered, as the SB and the RRB do.
   typedef struct {
     snp_t snp;
     int   due;
     bit   parked;
+    bit   park_told;
+    bit   released;
     bit   granted;
   } pipe_t;
 
   pipe_t         pipe        [$];
   bit            res_hold;
   int            rel_granted;
+  int            rel_open;
   res_t          res_cur;
   int            wb_txn_beat;
   logic  [  3:0] wb_txn;
@@ -436,6 +445,7 @@ module tb_grf_coh;
     ck_expect.delete();
     rsp_seen.delete();
     snp_beats.delete();
+    rel_beats.delete();
     wb_beats.delete();
     req_expect.delete();
     wback_due = 0;
@@ -451,6 +461,7 @@ module tb_grf_coh;
     pipe.delete();
     res_hold = 0;
     rel_granted = 0;
+    rel_open = 0;
     wb_txn_beat = 0;
     resv_left = 0;
     snp_sent_last = 0;
@@ -505,10 +516,17 @@ module tb_grf_coh;
       end else begin
         res_t r;
         int   park_latency;
-        if (res_expect.size() == 0) begin
+        int pick;
+        pick = -1;
+        // released answers may pass plain ones; each class keeps its order
+        foreach (res_expect[e]) begin
+          if (pick < 0 && res_expect[e].rel == coh_park_lat_valid) pick = e;
+        end
+        if (pick < 0) begin
           fail("snoop response with none accepted");
         end else begin
-          r = res_expect.pop_front();
+          r = res_expect[pick];
+          res_expect.delete(pick);
           if (lsu_rsp_id != r.id || lsu_rsp_resp != r.resp) begin
             fail($sformatf(
                  "snoop response id %h resp %0d, expected id %h resp %0d",
@@ -534,7 +552,8 @@ module tb_grf_coh;
               b.id   = r.id;
               b.beat = beat[0];
               b.data = r.data[beat*256+:256];
-              snp_beats.push_back(b);
+              if (r.rel) rel_beats.push_back(b);
+              else snp_beats.push_back(b);
             end
           end
           foreach (snp_line_busy[e]) begin
@@ -556,7 +575,8 @@ module tb_grf_coh;
       progress++;
       checks++;
       if (lsu_dat_kind) begin
-        if (snp_beats.size() == 0) fail("snoop data beat before its response");
+        if (rel_beats.size() != 0 && rel_beats[0].id == lsu_dat_id) b = rel_beats.pop_front();
+        else if (snp_beats.size() == 0) fail("snoop data beat before its response");
         else begin
           b = snp_beats.pop_front();
           if (lsu_dat_id != b.id || lsu_dat_beat != b.beat || lsu_dat_data != b.data)
@@ -641,8 +661,8 @@ module tb_grf_coh;
     // snoop queue order and the reservation hold
     k = expected_snoop();
     checks++;
-    if (coh_snp_valid != (k >= 0))
-      fail($sformatf("snoop offer valid %b, expected %b", coh_snp_valid, k >= 0));
+    if (coh_snp_valid != (k >= 0 && u_dut.snp_admit))
+      fail($sformatf("snoop offer valid %b, expected %b", coh_snp_valid, k >= 0 && u_dut.snp_admit));
     else if (k >= 0 && (coh_snp_id != q[k].id || coh_snp_line != q[k].line || coh_snp_unique != q[k].unique_snp))
       fail($sformatf("snoop offer id %h, expected %h", coh_snp_id, q[k].id));
     for (int e = 0; e < q.size(); e++) begin
@@ -659,6 +679,8 @@ module tb_grf_coh;
       pipe_t p;
       p.snp    = q[k];
       p.parked = chance(park_rate);
+      p.park_told = 0;
+      p.released = 0;
       p.granted = 0;
       p.due    = cycle + 2 + (p.parked ? ($urandom % 30) : 0);
       pipe.push_back(p);
@@ -688,7 +710,10 @@ module tb_grf_coh;
       r.accept = cycle;
       res_expect.push_back(r);
       res_hold = 0;
-      if (r.rel) rel_granted--;
+      if (r.rel) begin
+        rel_granted--;
+        rel_open--;
+      end
       progress++;
     end
 
@@ -769,7 +794,7 @@ module tb_grf_coh;
     mshr_fill_ready     = 0;
     dp_snp_ready        = 0;
     dp_snp_res_valid_m3 = 0;
-    dp_rel_soon         = 0;
+    dp_park_valid_m1    = 0;
     dp_rel_ready        = 0;
     dp_vicq_valid_m1    = 0;
   endtask
@@ -866,14 +891,31 @@ module tb_grf_coh;
       // maintenance pipe takes snoops and answers them later
       dp_snp_ready = chance(ready_rate);
 
-      // parked snoops are announced, then granted back into the pipe, at
-      // most four of them unanswered as the pipe keeps room for
+      // parked snoops are reported one a cycle, released a group at a time
+      // once due, and granted back into the pipe one a cycle
       foreach (pipe[e]) begin
-        if (pipe[e].parked && !pipe[e].granted && pipe[e].due <= cycle + 4) dp_rel_soon = 1;
+        if (pipe[e].parked && !pipe[e].park_told) begin
+          pipe[e].park_told = 1;
+          dp_park_valid_m1  = 1;
+          break;
+        end
+      end
+      if (rel_open == 0 && coh_resv_ok) begin
+        int group;
+        group = 0;
+        foreach (pipe[e]) begin
+          if (group < REL_GROUP && pipe[e].parked && pipe[e].park_told && !dp_park_valid_m1 &&
+              !pipe[e].released && pipe[e].due <= cycle) begin
+            pipe[e].released = 1;
+            group++;
+          end
+        end
+        rel_open = group;
       end
       foreach (pipe[e]) begin
-        if (pipe[e].parked && !pipe[e].granted && pipe[e].due <= cycle + 2 && rel_granted < 4) begin
+        if (pipe[e].released && !pipe[e].granted) begin
           pipe[e].granted = 1;
+          pipe[e].due     = cycle + 3;
           dp_rel_ready    = 1;
           rel_granted++;
           break;
@@ -959,7 +1001,8 @@ module tb_grf_coh;
     ready_rate = 100;
     credit_rate = 100;
     while ((q.size() != 0 || pipe.size() != 0 || res_hold || res_expect.size() != 0 ||
-            ck_expect.size() != 0 || snp_beats.size() != 0 || wb_beats.size() != 0 ||
+            ck_expect.size() != 0 || snp_beats.size() != 0 || rel_beats.size() != 0 ||
+            wb_beats.size() != 0 ||
             req_expect.size() != 0 || fill_expect.size() != 0 || ck_pending.size() != 0 ||
             mshr_req_valid ||
             mshr_compack_valid || mshr_wbdat_valid || req_unreturned != 0 || rsp_unreturned != 0 ||
@@ -1006,8 +1049,17 @@ module tb_grf_coh;
     drain();
   endtask
 
+  // The home sends a snoop only with a credit. It waits a while for the
+  // unit's queue to make room, and otherwise leaves the snoop out.
   task automatic force_snoop(logic [37:0] line);
+    int waited;
     @(negedge clk);
+    waited = 0;
+    while (snp_credits == 0 && waited < 40) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (snp_credits == 0) return;
     #0.1;
     home_snp_valid  = 1;
     home_snp_opcode = 1;
@@ -1061,15 +1113,15 @@ module tb_grf_coh;
     compack_behind_stream(0, 8, "plain snoop responses");
   endtask
 
-  // Released parked snoops go ahead of an urgent CompAck, but only one
-  // release group of them.
+  // Released parked snoops go ahead of a CompAck, one release group at a
+  // time.
   task automatic test_compack_released();
     $display("[%0d] test: CompAck among back-to-back released snoop responses", cycle);
     compack_behind_stream(100, 10, "released snoop responses");
   endtask
 
   // Eight CompAcks queued in the MSHR behind a stream of plain snoop
-  // responses: once the first is urgent the others follow it back to back.
+  // responses take turns with them.
   task automatic test_compack_queue();
     int start;
     int taken_before;
@@ -1093,7 +1145,11 @@ module tb_grf_coh;
     tick(2);
     while (n_ck_taken < taken_before + READ_TXNS && cycle < start + 300) tick();
     waited = cycle - start;
-    if (waited > 8 + READ_TXNS)
+    // Credits come back one a cycle from none. The first CompAck waits for
+    // one above the credits kept for snoops that may park (REL_GROUP + 1),
+    // then CompAcks and plain answers take turns, one flit a cycle, and the
+    // count starts two cycles early and ends on the flit register.
+    if (waited > 2 * READ_TXNS + REL_GROUP + 4)
       fail($sformatf("eight CompAcks took %0d cycles behind snoop responses", waited));
     $display("[%0d] eight CompAcks left after %0d cycles behind snoop responses", cycle, waited);
     drain();
