@@ -39,7 +39,7 @@ module grf_coh_formal (
     dp_snp_res_resp_m3,
     dp_snp_res_rel_m3,
     dp_snp_res_age_m3,
-    dp_rel_soon,
+    dp_park_valid_m1,
     dp_rel_ready,
     track_pick
 );
@@ -62,16 +62,16 @@ module grf_coh_formal (
   localparam [CREDIT_W-1:0] RSPIN_CREDITS = GRF_RSPIN_CREDITS[CREDIT_W-1:0];
   localparam [CREDIT_W-1:0] DATIN_CREDITS = GRF_DATIN_CREDITS[CREDIT_W-1:0];
 
-  // A queued snoop is handed out within this many cycles of dp_snp_ready,
-  // one for each snoop ahead of it and one for each cycle it is held.
+  // A queued snoop is handed out within this many cycles of dp_snp_ready
+  // with room for its answer, one for each snoop ahead of it and one for
+  // each cycle it is held.
   localparam [WAIT_W-1:0] HAND_BOUND = GRF_SNPQ_ENTRIES + GRF_LR_SNOOP_HOLD;
 
-  // An answer leaves within this many cycles with an RSP credit, for the
-  // three queued ahead of it, itself, one chain of urgent CompAcks and the
-  // flit cycle.
-  localparam [WAIT_W-1:0] RSP_BOUND = 5 + GRF_MSHR_ENTRIES;
+  // An answer leaves within this many cycles with an RSP credit above the
+  // reservation, for the three queued ahead of it and itself, a CompAck
+  // before each of them, and the flit cycle.
+  localparam [WAIT_W-1:0] RSP_BOUND = 9;
   localparam [2:0] REL_PIPE_MAX = 3'd4;
-  localparam [2:0] CK_PATIENCE = 3'd4;
 
   localparam [2:0] TRACK_IDLE = 3'd0;
   localparam [2:0] TRACK_QUEUED = 3'd1;
@@ -117,7 +117,7 @@ module grf_coh_formal (
   input [2:0] dp_snp_res_resp_m3;
   input dp_snp_res_rel_m3;
   input [AGE_W-1:0] dp_snp_res_age_m3;
-  input dp_rel_soon;
+  input dp_park_valid_m1;
   input dp_rel_ready;
   input track_pick;
 
@@ -153,6 +153,7 @@ module grf_coh_formal (
   wire coh_fill_error;
   wire [GRF_BEAT_W-1:0] coh_fill_data;
   wire coh_snp_valid;
+  wire coh_resv_ok;
   wire [ID_W-1:0] coh_snp_id;
   wire [LINE_W-1:0] coh_snp_line;
   wire coh_snp_unique;
@@ -243,8 +244,9 @@ module grf_coh_formal (
       .dp_snp_res_rel_m3    (dp_snp_res_rel_m3),
       .dp_snp_res_age_m3    (dp_snp_res_age_m3),
       .coh_snp_res_ready    (coh_snp_res_ready),
-      .dp_rel_soon          (dp_rel_soon),
+      .dp_park_valid_m1     (dp_park_valid_m1),
       .dp_rel_ready         (dp_rel_ready),
+      .coh_resv_ok          (coh_resv_ok),
       .dp_vicq_valid_m1     (1'b0),
       .dp_vicq_set_m1       ({GRF_SET_W{1'b0}}),
       .dp_vicq_mshr_m1      ({GRF_MSHR_IDX_W{1'b0}}),
@@ -418,6 +420,10 @@ module grf_coh_formal (
     if (dp_snp_res_valid_m3) assume (id_in_pipe[dp_snp_res_id_m3]);
     if (dp_snp_res_valid_m3 && dp_snp_res_rel_m3) assume (rel_in_pipe != 3'd0);
     if (dp_rel_ready) assume (rel_in_pipe < REL_PIPE_MAX);
+
+    // Without the RRB nothing parks, so no snoop is released
+    assume (!dp_park_valid_m1);
+    assume (!dp_rel_ready);
   end
 
   // --------------------------------------------------------------------------
@@ -453,8 +459,8 @@ module grf_coh_formal (
   wire [1:0] sdat_count = dut.u_rsp.sdat_count_q;
   wire [1:0] sdat_sendable = dut.u_rsp.sdat_sendable_q;
   wire sdat_beat = dut.u_rsp.sdat_beat_q;
-  wire [2:0] ck_wait = dut.u_rsp.ck_wait_q;
-  wire [2:0] ck_chain = dut.u_rsp.ck_chain_q;
+  wire ck_turn = dut.u_rsp.ck_turn_q;
+  wire [3:0] flight = dut.u_resv.flight_q;
 
   reg [3:0] snpq_track_count;
   reg [GRF_SNPQ_IDX_W-1:0] snpq_track_pos;
@@ -542,10 +548,20 @@ module grf_coh_formal (
   wire [IDS-1:0] rsp_flit_id = rsp_snoop ? one << lsu_rsp_id : {IDS{1'b0}};
   wire [IDS-1:0] beat_id = dat_snoop ? one << lsu_dat_id : {IDS{1'b0}};
 
-  // Cycles the urgent CompAcks can still take ahead of the tracked answer
-  wire [3:0] chain_left = GRF_MSHR_ENTRIES[3:0] - {1'b0, ck_chain};
-  wire [3:0] urgent_ahead = ({1'b0, ck_wait} + resp_track_pos + 1'b1 > CK_PATIENCE) ? chain_left : 4'd0;
-  wire [WAIT_W-1:0] rsp_cost = track_wait + resp_track_pos + 1'b1 + urgent_ahead;
+  // Free credit cycles still due to the tracked answer: each answer ahead
+  // and the tracked one can be preceded by one CompAck
+  wire [WAIT_W-1:0] rsp_cost = track_wait + {resp_track_pos, 1'b0} + 1'b1 + ck_turn;
+
+  // Snoops in the pipe, all of them plain here
+  reg [3:0] pipe_count;
+  integer id_scan;
+
+  always @(*) begin
+    pipe_count = 4'd0;
+    for (id_scan = 0; id_scan < IDS; id_scan = id_scan + 1) begin
+      pipe_count = pipe_count + id_in_pipe[id_scan];
+    end
+  end
   wire [WAIT_W-1:0] hand_cost = track_wait + snpq_track_pos;
 
   always @(posedge clk) begin
@@ -559,10 +575,19 @@ module grf_coh_formal (
       assert (sdat_tail == sdat_head + sdat_count[0]);
       assert (sdat_sendable <= sdat_count);
       if (sdat_beat) assert (sdat_sendable != 2'd0);
-      assert (ck_wait <= CK_PATIENCE);
-      if (ck_wait != CK_PATIENCE) assert (ck_chain == 3'd0);
-      assert (rel_in_pipe <= REL_PIPE_MAX);
-      assert (dut.u_rsp.rel_pipe_q == rel_in_pipe);
+      assert (rel_in_pipe == 3'd0);
+      assert (dut.u_rsp.rel_count_q == 2'd0 && dut.u_rsp.rdat_count_q == 2'd0);
+      assert (dut.u_rsp.rdat_sendable_q == 2'd0 && !dut.u_rsp.rdat_beat_q);
+
+      // Every snoop in the pipe has room for its answer
+      assert (dut.u_resv.home_q == 0 && dut.u_resv.handed_q == 4'd0);
+      assert (flight == pipe_count);
+      assert ({1'b0, resp_count} + flight <= 4'd4);
+      assert ({2'b00, sdat_count} + flight <= 4'd2);
+      if (dut.u_resv.offer_q) begin
+        assert ({1'b0, resp_count} + flight + 1'b1 <= 4'd4);
+        assert ({2'b00, sdat_count} + flight + 1'b1 <= 4'd2);
+      end
       for (position = 0; position < GRF_SNPQ_ENTRIES; position = position + 1) begin
         if (snpq_valid[position]) assert (dut.u_snpq.held_q[position] <= HOLD_CAP);
       end
@@ -674,6 +699,9 @@ module grf_coh_formal (
       assert (dut.fill_count_q == datin_used - lsu_datin_credit);
       assert (rspin_used == lsu_rspin_credit);
 
+      // Every answer is taken in the cycle it arrives
+      if (dp_snp_res_valid_m3) assert (coh_snp_res_ready);
+
       // Every handed snoop was sent by the home and is handed only once
       if (handed) begin
         assert (id_out[coh_snp_id]);
@@ -701,7 +729,7 @@ module grf_coh_formal (
             assert (coh_snp_unique == track_unique);
             track_state <= TRACK_PIPE;
           end
-          if (dp_snp_ready) track_wait <= track_wait + 1'b1;
+          if (dp_snp_ready && dut.snp_admit) track_wait <= track_wait + 1'b1;
           assert (track_wait < HAND_BOUND);
         end
 
@@ -723,7 +751,7 @@ module grf_coh_formal (
             assert (lsu_rsp_resp == track_resp);
             track_state <= rsp_data ? TRACK_BEAT0 : TRACK_FINISHED;
             track_wait  <= {WAIT_W{1'b0}};
-          end else if (dut.u_rsp.rsp_available) begin
+          end else if (dut.u_rsp.rsp_free && !dut.u_rsp.rel_waiting) begin
             track_wait <= track_wait + 1'b1;
           end
           assert (track_wait < RSP_BOUND);
@@ -749,9 +777,8 @@ module grf_coh_formal (
       cover (track_state == TRACK_QUEUED && track_handed && snpq_track_held != 7'd0);
       cover (track_state == TRACK_ANSWERED && track_rsp && track_wait == RSP_BOUND - 1'b1);
       cover (dut.u_snpq.count_q == GRF_SNPQ_ENTRIES && handed);
-      cover (dut.u_rsp.ck_urgent && !dut.u_rsp.resp_empty);
-      cover (mshr_compack_valid && dut.u_rsp.rsp_spare && dut.u_rsp.resp_empty && dut.u_rsp.rel_coming &&
-             !dut.u_rsp.ck_urgent);
+      cover (mshr_compack_valid && ck_turn && !dut.u_rsp.resp_empty);
+      cover (mshr_compack_valid && !dut.u_rsp.rsp_free && dut.u_rsp.rsp_available);
     end
   end
 

@@ -25,6 +25,7 @@ module grf_sb_formal (
     rrb_sb_grant_d0,
     rrb_group_full,
     rrb_rel_pending,
+    coh_resv_ok,
     rrb_max_ptr,
     rrb_max_ptr_valid,
     dp_drn_done_ok_d2,
@@ -91,6 +92,7 @@ module grf_sb_formal (
   input rrb_sb_grant_d0;
   input rrb_group_full;
   input rrb_rel_pending;
+  input coh_resv_ok;
   input [SSN_W-1:0] rrb_max_ptr;
   input rrb_max_ptr_valid;
   input dp_drn_done_ok_d2;
@@ -209,6 +211,7 @@ module grf_sb_formal (
       .sb_bound_ssn        (sb_bound_ssn),
       .rrb_group_full      (rrb_group_full),
       .rrb_rel_pending     (rrb_rel_pending),
+      .coh_resv_ok         (coh_resv_ok),
       .rrb_max_ptr         (rrb_max_ptr),
       .rrb_max_ptr_valid   (rrb_max_ptr_valid),
       .dp_drn_done_valid_d2(dp_drn_done_valid_d2),
@@ -792,6 +795,11 @@ module grf_sb_formal (
         assert (older_than_drain == {ENTRIES{1'b0}});
       end
       if (offered && sb_drn_ooo_d0 && sb_bound_valid) assert (ssn_before(sb_bound_ssn, drain_ssn));
+
+      // Only a drain in order can complete the oldest store and release a
+      // parked request, and it is offered only with the answer reservation
+      if (sb_drn_valid_d0 && !sb_drn_ooo_d0) assert (coh_resv_ok);
+      if (sb_drn_valid_d0 && sb_drn_ooo_d0) assert ((older_than_drain & ~entry_inflight) != {ENTRIES{1'b0}});
 
       // The youngest open boundary is a live boundary entry, and the oldest
       // incomplete store is never younger than it until it is written or

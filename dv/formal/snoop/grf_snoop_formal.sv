@@ -118,7 +118,7 @@ module grf_snoop_formal (
 
   // Maintenance pipe outputs
   wire dp_rel_ready;
-  wire dp_rel_soon;
+  wire coh_resv_ok;
   wire dp_mpf_ready;
   wire dp_snp_ready;
   wire dp_mp_ready;
@@ -399,8 +399,9 @@ module grf_snoop_formal (
       .dp_snp_res_rel_m3    (dp_snp_res_rel_m3),
       .dp_snp_res_age_m3    (dp_snp_res_age_m3),
       .coh_snp_res_ready    (coh_snp_res_ready),
-      .dp_rel_soon          (dp_rel_soon),
+      .dp_park_valid_m1     (dp_park_valid_m1),
       .dp_rel_ready         (dp_rel_ready),
+      .coh_resv_ok          (coh_resv_ok),
       .dp_vicq_valid_m1     (dp_vicq_valid_m1),
       .dp_vicq_set_m1       (dp_vicq_set_m1),
       .dp_vicq_mshr_m1      (dp_vicq_mshr_m1),
@@ -440,7 +441,6 @@ module grf_snoop_formal (
       .rrb_rel_unique       (rrb_rel_unique),
       .rrb_rel_age          (rrb_rel_age),
       .dp_rel_ready         (dp_rel_ready),
-      .dp_rel_soon          (dp_rel_soon),
       .mshr_mpf_valid       (1'b0),
       .mshr_mpf_idx         ({GRF_MSHR_IDX_W{1'b0}}),
       .mshr_mpf_line        ({LINE_W{1'b0}}),
@@ -781,6 +781,10 @@ module grf_snoop_formal (
 
     // No drain before both match rows are written
     if (drain_valid) assume (&sb_written);
+
+    // The SB offers a drain in order only with the answer reservation, and
+    // every drain of this model may complete the oldest store
+    if (drain_valid) assume (coh_resv_ok);
 
     // A load makes no entry for a line under a snoop in m1 or m2
     if (lq_rrb_valid) begin

@@ -117,6 +117,7 @@ module tb_grf_sb;
   logic [SSN_W-1:0] bound_seen_ssn;
   logic rrb_group_full;
   logic rrb_rel_pending;
+  logic coh_resv_ok;
   logic [SSN_W-1:0] rrb_max_ptr;
   logic rrb_max_ptr_valid;
   logic dp_drn_done_valid_d2;
@@ -208,6 +209,7 @@ module tb_grf_sb;
       .sb_bound_ssn        (sb_bound_ssn),
       .rrb_group_full      (rrb_group_full),
       .rrb_rel_pending     (rrb_rel_pending),
+      .coh_resv_ok         (coh_resv_ok),
       .rrb_max_ptr         (rrb_max_ptr),
       .rrb_max_ptr_valid   (rrb_max_ptr_valid),
       .dp_drn_done_valid_d2(dp_drn_done_valid_d2),
@@ -276,6 +278,7 @@ module tb_grf_sb;
   int p_snoop = 4;
   int p_hint = 80;  // commit carries the hint
   int p_refuse = 10;  // RRB refuses
+  int p_resv = 85;  // grf_coh holds the answer reservation
   int p_parked = 50;  // RRB entry holds a parked snoop
   int p_fwd = 50;
   int p_load_entry = 0;  // RRB entry made by a load
@@ -578,6 +581,7 @@ module tb_grf_sb;
     dp_drn_ready_d0 <= 0;
     rrb_group_full <= 0;
     rrb_rel_pending <= 0;
+    coh_resv_ok <= 0;
     rrb_max_ptr <= 0;
     rrb_max_ptr_valid <= 0;
     dp_drn_done_valid_d2 <= 0;

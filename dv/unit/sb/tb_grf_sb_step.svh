@@ -291,6 +291,8 @@ task automatic step();
         fail("drain of a line snooped in m2");
       if (dp_lost_valid && dp_lost_line == sb_drn_line_d0) fail("drain of a line lost this cycle");
       check_order(slot, sb_drn_ooo_d0 || sb_rrb_valid_d0, sb_drn_chain_d0);
+      if (sb_drn_valid_d0 && !sb_drn_ooo_d0 && !coh_resv_ok)
+        fail($sformatf("drain of slot %0d in order without the answer reservation", slot));
     end
   end
   if (sb_rrb_valid_d0) begin
@@ -964,6 +966,7 @@ task automatic drive_next(bit fire);
   rrb_max_ptr <= ptr;
   rrb_max_ptr_valid <= ptr_valid;
   refuse_q <= chance(p_refuse);
+  coh_resv_ok <= chance(p_resv);
   for (int index = 0; index < RRB_SIZE; index++) begin
     g_valid[index]  <= r_valid[index];
     g_line[index]   <= r_line[index];
