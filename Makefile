@@ -164,8 +164,7 @@ TESTS          += $(filter $(TB_VLT_TESTS),$(TB_VLT_IN_TEST))
 # Tests that fail for a reason listed in doc/known_issues.rst. In the
 # Verilator build, top-fig-lock-vlt runs the program of top-fig-lock, which
 # misses its target.
-KNOWN_FAILING ?= top-fig-lock top-fig-lock-vlt top-rrb-p3 top-rrb-p3-vlt top-compack8-vlt top-compack8-starved \
-                 top-compack8-starved-vlt
+KNOWN_FAILING ?= top-fig-lock top-fig-lock-vlt top-rrb-p3 top-rrb-p3-vlt
 
 test:
 	@KNOWN_FAILING="$(KNOWN_FAILING)" TEST_JOBS=$(TEST_JOBS) MAKE="$(MAKE)" bash dv/run_tests.sh $(BUILD)/test $(TESTS)

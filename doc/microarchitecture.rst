@@ -799,7 +799,8 @@ dp_rel_ready            1                 a released snoop enters m0 (section 4.
 grf_coh raises ``coh_snp_valid`` only when the snoop's answer has room
 either way, in the plain buffers if it is answered at once and in the
 reservation for released answers if it parks (memory model specification,
-section 3.6). Once raised, ``coh_snp_valid`` is held until ``dp_snp_ready``,
+section 3.6). The check is registered on bounds of the next cycle's counts,
+so ``coh_snp_valid`` comes from flops. Once raised, ``coh_snp_valid`` is held until ``dp_snp_ready``,
 with one exception. When an LR starts its reservation hold
 (``atom_resv_hold``), a waiting snoop to the reserved line is withdrawn and
 offered again within GRF_LR_SNOOP_HOLD cycles, and a snoop to another line

@@ -408,6 +408,7 @@ module grf_coh (
 
   wire [NEED_W-1:0] rsp_keep;
   wire [GRF_CREDIT_W-1:0] rsp_count;
+  wire lsu_rsp_send;
   wire [COUNT_W-1:0] plain_resp_count;
   wire [COUNT_W-1:0] plain_data_count;
   wire [COUNT_W-1:0] rel_resp_count;
@@ -430,6 +431,7 @@ module grf_coh (
       .plain_accepted  (res_taken && !dp_snp_res_rel_m3),
       .rel_accepted    (res_taken && dp_snp_res_rel_m3),
       .rsp_count       (rsp_count),
+      .rsp_send        (lsu_rsp_send),
       .plain_resp_count(plain_resp_count),
       .plain_data_count(plain_data_count),
       .rel_resp_count  (rel_resp_count),
@@ -461,6 +463,7 @@ module grf_coh (
       .dat_credit      (home_dat_credit),
       .rsp_keep        (rsp_keep),
       .rsp_count       (rsp_count),
+      .rsp_send        (lsu_rsp_send),
       .plain_resp_count(plain_resp_count),
       .plain_data_count(plain_data_count),
       .rel_resp_count  (rel_resp_count),

@@ -17,6 +17,7 @@ module grf_coh_resv #(
     plain_accepted,
     rel_accepted,
     rsp_count,
+    rsp_send,
     plain_resp_count,
     plain_data_count,
     rel_resp_count,
@@ -45,6 +46,7 @@ module grf_coh_resv #(
   input plain_accepted;
   input rel_accepted;
   input [GRF_CREDIT_W-1:0] rsp_count;
+  input rsp_send;
   input [COUNT_W-1:0] plain_resp_count;
   input [COUNT_W-1:0] plain_data_count;
   input [COUNT_W-1:0] rel_resp_count;
@@ -64,6 +66,7 @@ module grf_coh_resv #(
   reg [FLIGHT_W-1:0] flight_q;
   reg [FLIGHT_W-1:0] handed_q;
   reg offer_q;
+  reg fresh_ok_q;
   reg resv_ok_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -104,15 +107,34 @@ module grf_coh_resv #(
   // Admission of a snoop into the pipe
   // --------------------------------------------------------------------------
 
-  // A snoop is offered only when its answer has room in grf_coh either way:
-  // as a plain answer, or parked and later released. Once offered it stays
-  // offered, so that coh_snp_valid is held until taken.
-  wire [NEED_W-1:0] owed_with_new = handed + rel_resp + next_with_new;
-  wire fresh_ok = (credits >= owed_with_new) && (owed_with_new <= GROUP) &&
-                  (rel_data + handed + next_with_new <= GROUP) &&
-                  (plain_resp + flight + ONE <= RESP_MAX) && (plain_data + flight + ONE <= DATA_MAX);
+  // A snoop is offered only when its answer has room either way: as a plain
+  // answer, or parked and later released. Once offered it stays offered, so
+  // that coh_snp_valid is held until taken.
+  //
+  // The check for a new offer is registered, so that coh_snp_valid comes
+  // from flops. It is made on bounds of next cycle's counts: a snoop taken
+  // now, a released snoop handed now and a credit spent now are counted,
+  // and credits returned now are not.
+  wire [NEED_W-1:0] taken = {{(NEED_W - 1) {1'b0}}, snp_taken};
+  wire [NEED_W-1:0] handed_now = {{(NEED_W - 1) {1'b0}}, rel_taken};
+  wire [NEED_W-1:0] spent = {{(NEED_W - 1) {1'b0}}, rsp_send};
+  wire [NEED_W-1:0] may_park_next = home + flight + taken + ONE;
+  wire [NEED_W-1:0] next_group_new = (may_park_next > GROUP) ? GROUP : may_park_next;
+  wire [NEED_W-1:0] owed_new = handed + handed_now + rel_resp + next_group_new;
+  wire fresh_ok_next = (credits >= owed_new + spent) && (owed_new <= GROUP) &&
+                       (rel_data + handed + handed_now + next_group_new <= GROUP) &&
+                       (plain_resp + flight + taken + ONE <= RESP_MAX) &&
+                       (plain_data + flight + taken + ONE <= DATA_MAX);
 
-  assign snp_admit = offer_q || fresh_ok;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_ok_q <= 1'b0;
+    end else begin
+      fresh_ok_q <= fresh_ok_next;
+    end
+  end
+
+  assign snp_admit = offer_q || fresh_ok_q;
 
   wire offered = snp_queued && snp_admit;
 

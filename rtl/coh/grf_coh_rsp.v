@@ -24,6 +24,7 @@ module grf_coh_rsp (
     dat_credit,
     rsp_keep,
     rsp_count,
+    rsp_send,
     plain_resp_count,
     plain_data_count,
     rel_resp_count,
@@ -80,6 +81,7 @@ module grf_coh_rsp (
   input dat_credit;
   input [NEED_W-1:0] rsp_keep;
   output [GRF_CREDIT_W-1:0] rsp_count;
+  output rsp_send;
   output [COUNT_W-1:0] plain_resp_count;
   output [COUNT_W-1:0] plain_data_count;
   output [COUNT_W-1:0] rel_resp_count;
@@ -114,7 +116,6 @@ module grf_coh_rsp (
   // Credits
   // --------------------------------------------------------------------------
 
-  wire rsp_send;
   wire dat_send;
   wire rsp_available;
   wire dat_available;

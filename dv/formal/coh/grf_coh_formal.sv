@@ -553,11 +553,11 @@ module grf_coh_formal (
   wire [WAIT_W-1:0] rsp_cost = track_wait + {resp_track_pos, 1'b0} + 1'b1 + ck_turn;
 
   // Snoops in the pipe, all of them plain here
-  reg [3:0] pipe_count;
+  reg [ID_W:0] pipe_count;
   integer id_scan;
 
   always @(*) begin
-    pipe_count = 4'd0;
+    pipe_count = {(ID_W + 1) {1'b0}};
     for (id_scan = 0; id_scan < IDS; id_scan = id_scan + 1) begin
       pipe_count = pipe_count + id_in_pipe[id_scan];
     end
@@ -581,10 +581,10 @@ module grf_coh_formal (
 
       // Every snoop in the pipe has room for its answer
       assert (dut.u_resv.home_q == 0 && dut.u_resv.handed_q == 4'd0);
-      assert (flight == pipe_count);
+      assert ({{(ID_W - 3) {1'b0}}, flight} == pipe_count);
       assert ({1'b0, resp_count} + flight <= 4'd4);
       assert ({2'b00, sdat_count} + flight <= 4'd2);
-      if (dut.u_resv.offer_q) begin
+      if (dut.u_resv.offer_q || dut.u_resv.fresh_ok_q) begin
         assert ({1'b0, resp_count} + flight + 1'b1 <= 4'd4);
         assert ({2'b00, sdat_count} + flight + 1'b1 <= 4'd2);
       end
