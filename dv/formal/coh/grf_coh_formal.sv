@@ -582,11 +582,11 @@ module grf_coh_formal (
       // Every snoop in the pipe has room for its answer
       assert (dut.u_resv.home_q == 0 && dut.u_resv.handed_q == 4'd0);
       assert ({{(ID_W - 3) {1'b0}}, flight} == pipe_count);
-      assert ({1'b0, resp_count} + flight <= 4'd4);
-      assert ({2'b00, sdat_count} + flight <= 4'd2);
+      assert ({3'b000, resp_count} + {2'b00, flight} <= 6'd4);
+      assert ({4'b0000, sdat_count} + {2'b00, flight} <= 6'd2);
       if (dut.u_resv.offer_q || dut.u_resv.fresh_ok_q) begin
-        assert ({1'b0, resp_count} + flight + 1'b1 <= 4'd4);
-        assert ({2'b00, sdat_count} + flight + 1'b1 <= 4'd2);
+        assert ({3'b000, resp_count} + {2'b00, flight} + 6'd1 <= 6'd4);
+        assert ({4'b0000, sdat_count} + {2'b00, flight} + 6'd1 <= 6'd2);
       end
       for (position = 0; position < GRF_SNPQ_ENTRIES; position = position + 1) begin
         if (snpq_valid[position]) assert (dut.u_snpq.held_q[position] <= HOLD_CAP);
