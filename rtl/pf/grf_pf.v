@@ -110,7 +110,25 @@ module grf_pf (
     end
   end
 
-  wire [TQ_W-1:0] tq_head_entry = tq_entry_q[tq_head_q];
+  // Head entry
+  // The table reads a registered copy of the head entry, so that its page
+  // compare starts at a flop and not behind the queue's read mux. The copy is
+  // loaded from the next entry on a pop, or from the first event written into
+  // an empty queue.
+  reg [TQ_W-1:0] tq_head_entry_q;
+  wire [TQ_PW-1:0] tq_head_next = tq_head_q + 1'b1;
+  wire tq_last = (tq_count_q == {{(TQ_CW - 1) {1'b0}}, 1'b1});
+  wire tq_empty_next = ~tq_any | (tq_pop & tq_last);
+
+  always @(posedge clk) begin
+    if (tq_pop & ~tq_last) begin
+      tq_head_entry_q <= tq_entry_q[tq_head_next];
+    end else if (tq_empty_next & push0) begin
+      tq_head_entry_q <= event0;
+    end else if (tq_empty_next & push1) begin
+      tq_head_entry_q <= event1;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Clock gate of the stream table
@@ -172,8 +190,8 @@ module grf_pf (
       .clk         (clk_table),
       .rst_n       (rst_n),
       .train_valid (tq_pop),
-      .train_line  (tq_head_entry[LW-1:0]),
-      .train_miss  (tq_head_entry[LW]),
+      .train_line  (tq_head_entry_q[LW-1:0]),
+      .train_miss  (tq_head_entry_q[LW]),
       .degree      (degree),
       .issue_valid (engine_fire),
       .issue_idx   (engine_idx_q),

@@ -85,36 +85,23 @@ module grf_pf_table (
   // --------------------------------------------------------------------------
 
   reg [N-1:0] hit;
+  reg [N-1:0] victim;
   reg [SIW-1:0] hit_idx;
-  reg [SIW-1:0] victim_idx;
-  reg [OFF_W-1:0] hit_last;
   reg [STRIDE_W-1:0] hit_stride;
-  reg [1:0] hit_conf;
-  reg [RUN_W-1:0] hit_run;
-  reg [SIW-1:0] hit_age;
 
   integer entry;
+  integer other;
   always @(*) begin
     hit        = {N{1'b0}};
+    victim     = {N{1'b0}};
     hit_idx    = {SIW{1'b0}};
-    victim_idx = {SIW{1'b0}};
-    hit_last   = {OFF_W{1'b0}};
     hit_stride = {STRIDE_W{1'b0}};
-    hit_conf   = 2'd0;
-    hit_run    = {RUN_W{1'b0}};
-    hit_age    = {SIW{1'b0}};
     for (entry = 0; entry < N; entry = entry + 1) begin
-      hit[entry] = valid_q[entry] & (page_q[entry] == page);
+      hit[entry]    = valid_q[entry] & (page_q[entry] == page);
+      victim[entry] = (age_q[entry] == N[SIW-1:0] - 1'b1);
       if (hit[entry]) begin
         hit_idx    = hit_idx | entry[SIW-1:0];
-        hit_last   = hit_last | last_q[entry];
         hit_stride = hit_stride | stride_q[entry];
-        hit_conf   = hit_conf | conf_q[entry];
-        hit_run    = hit_run | run_q[entry];
-        hit_age    = hit_age | age_q[entry];
-      end
-      if (age_q[entry] == N[SIW-1:0] - 1'b1) begin
-        victim_idx = victim_idx | entry[SIW-1:0];
       end
     end
   end
@@ -122,35 +109,20 @@ module grf_pf_table (
   wire any_hit = |hit;
   wire allocate = train_valid & ~any_hit & train_miss;
   wire train_hit = train_valid & any_hit;
-  wire [SIW-1:0] touch_idx = any_hit ? hit_idx : victim_idx;
-  wire [SIW-1:0] touch_age = any_hit ? hit_age : N[SIW-1:0] - 1'b1;
-  wire touch = train_hit | allocate;
 
-  // --------------------------------------------------------------------------
-  // Stride and confidence
-  // --------------------------------------------------------------------------
-
-  wire [STRIDE_W-1:0] delta = {1'b0, off} - {1'b0, hit_last};
-  wire moved = (delta != {STRIDE_W{1'b0}});
-  wire match = (delta == hit_stride);
-  wire update = train_hit & moved;
-
-  reg [STRIDE_W-1:0] new_stride;
-  reg [1:0] new_conf;
-  reg [RUN_W-1:0] new_run;
+  // Recency order
+  // younger[e][k] is set where entry e was used more recently than entry k.
+  // It is formed from the stored ages alone, so that a hit ages the entries
+  // behind the page compare through one AND-OR.
+  reg [N-1:0] younger[0:N-1];
+  reg [N-1:0] age_step;
 
   always @(*) begin
-    new_stride = hit_stride;
-    new_conf   = hit_conf;
-    new_run    = {RUN_W{1'b0}};
-    if (match) begin
-      new_conf = (hit_conf == CONF_MAX) ? CONF_MAX : hit_conf + 1'b1;
-      new_run  = (hit_run == {RUN_W{1'b0}}) ? {RUN_W{1'b0}} : hit_run - 1'b1;
-    end else if (hit_conf == 2'd0) begin
-      new_stride = delta;
-      new_conf   = 2'd1;
-    end else begin
-      new_conf = hit_conf - 1'b1;
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      for (other = 0; other < N; other = other + 1) begin
+        younger[entry][other] = (age_q[entry] < age_q[other]);
+      end
+      age_step[entry] = allocate | (train_hit & (|(hit & younger[entry])));
     end
   end
 
@@ -172,6 +144,9 @@ module grf_pf_table (
   reg [OFF_W-1:0] off_other_entry[0:N-1];
   reg [DEG_W-1:0] count_match_entry[0:N-1];
   reg [DEG_W-1:0] count_other_entry[0:N-1];
+  reg [STRIDE_W-1:0] stride_next_entry[0:N-1];
+  reg [1:0] conf_next_entry[0:N-1];
+  reg [RUN_W-1:0] run_next_entry[0:N-1];
 
   reg [STRIDE_W-1:0] expect_line;
   reg [1:0] conf_match;
@@ -199,6 +174,18 @@ module grf_pf_table (
       conf_other = (conf_q[lane] == 2'd0) ? 2'd1 : conf_q[lane] - 1'b1;
       run_match = (run_q[lane] == {RUN_W{1'b0}}) ? {RUN_W{1'b0}} : run_q[lane] - 1'b1;
       want_match = want_for(conf_match, degree);
+
+      // Fields after a training hit that moved
+      if (match_entry[lane]) begin
+        stride_next_entry[lane] = stride_q[lane];
+        conf_next_entry[lane]   = conf_match;
+        run_next_entry[lane]    = run_match;
+      end else begin
+        stride_next_entry[lane] = (conf_q[lane] == 2'd0) ? ({1'b0, off} - {1'b0, last_q[lane]}) :
+            stride_q[lane];
+        conf_next_entry[lane] = conf_other;
+        run_next_entry[lane]  = {RUN_W{1'b0}};
+      end
       want_other = want_for(conf_other, degree);
 
       // First line not yet asked for
@@ -277,8 +264,9 @@ module grf_pf_table (
   assign start_count = match_fast ? count_match : count_other;
 
   // A changed stride or a reused entry ends the engine's run on that stream
-  assign engine_kill = engine_valid & ((update_fast & ~match_fast & (engine_idx == hit_idx)) |
-      (allocate & (engine_idx == victim_idx)));
+  wire [N-1:0] engine_entry = {{(N - 1) {1'b0}}, 1'b1} << engine_idx;
+  assign engine_kill = engine_valid & ((update_fast & ~match_fast & (|(hit & engine_entry))) |
+      (allocate & (|(victim & engine_entry))));
 
   assign predict_hit = update_fast & (|(hit & match_entry & confident_entry));
   assign predict_miss = update_fast & ~match_fast;
@@ -299,14 +287,12 @@ module grf_pf_table (
         age_q[entry] <= entry[SIW-1:0];
       end
     end else begin
-      if (allocate) valid_q[victim_idx] <= 1'b1;
       for (entry = 0; entry < N; entry = entry + 1) begin
-        if (touch) begin
-          if (entry[SIW-1:0] == touch_idx) begin
-            age_q[entry] <= {SIW{1'b0}};
-          end else if (age_q[entry] < touch_age) begin
-            age_q[entry] <= age_q[entry] + 1'b1;
-          end
+        if (allocate & victim[entry]) valid_q[entry] <= 1'b1;
+        if ((allocate & victim[entry]) | (train_hit & hit[entry])) begin
+          age_q[entry] <= {SIW{1'b0}};
+        end else if (age_step[entry]) begin
+          age_q[entry] <= age_q[entry] + 1'b1;
         end
       end
     end
@@ -314,17 +300,17 @@ module grf_pf_table (
 
   always @(posedge clk) begin
     for (entry = 0; entry < N; entry = entry + 1) begin
-      if (allocate & (victim_idx == entry[SIW-1:0])) begin
+      if (allocate & victim[entry]) begin
         page_q[entry]   <= page;
         last_q[entry]   <= off;
         stride_q[entry] <= {STRIDE_W{1'b0}};
         conf_q[entry]   <= 2'd0;
         run_q[entry]    <= {RUN_W{1'b0}};
-      end else if (update & (hit_idx == entry[SIW-1:0])) begin
+      end else if (train_valid & hit[entry] & moved_entry[entry]) begin
         last_q[entry]   <= off;
-        stride_q[entry] <= new_stride;
-        conf_q[entry]   <= new_conf;
-        run_q[entry]    <= new_run;
+        stride_q[entry] <= stride_next_entry[entry];
+        conf_q[entry]   <= conf_next_entry[entry];
+        run_q[entry]    <= run_next_entry[entry];
       end else if (issue_valid & (issue_idx == entry[SIW-1:0])) begin
         run_q[entry] <= run_q[entry] + 1'b1;
       end
