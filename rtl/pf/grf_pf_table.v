@@ -184,9 +184,9 @@ module grf_pf_table (
         stride_next_entry[lane] = (conf_q[lane] == 2'd0) ? ({1'b0, off} - {1'b0, last_q[lane]}) :
             stride_q[lane];
         conf_next_entry[lane] = conf_other;
-        run_next_entry[lane]  = {RUN_W{1'b0}};
+        run_next_entry[lane] = {RUN_W{1'b0}};
       end
-      want_other = want_for(conf_other, degree);
+      want_other   = want_for(conf_other, degree);
 
       // First line not yet asked for
       stride_entry = {{(POS_W - STRIDE_W) {stride_q[lane][STRIDE_W-1]}}, stride_q[lane]};
