@@ -727,6 +727,11 @@ a request on any port opens in its own cycle and which closes after
 GRF_IDLE_GATE_CYCLES cycles without a request, so the answer latency does not
 change. ``mshr_clk_gated`` reports the gate in POWER_STAT.
 
+The allocator reads the four lowest free MSHRs and the number of free MSHRs
+from registers. These are formed a cycle ahead for every allocation count and
+for the CompAck that may free an MSHR, and picked at the clock edge, so an MSHR
+freed in cycle t can be allocated in cycle t + 1 as before.
+
 4.11 Fills, victims and write-backs
 -----------------------------------
 

@@ -51,6 +51,8 @@ module grf_mshr_sva #(
     input logic [       ENTRIES-1:0] entry_busy,
     input logic [ENTRIES*LINE_W-1:0] entry_line,
     input logic [       ENTRIES-1:0] entry_alloc,
+    input logic [       ENTRIES-1:0] free_nth            [4],
+    input logic [       ENTRIES-1:0] free_least,
     input logic [               3:0] alloc_ok,
     input logic [       4*IDX_W-1:0] alloc_idx,
     input logic [               2:0] wb_fifo_count,
@@ -183,6 +185,28 @@ module grf_mshr_sva #(
   a_alloc_free_entry :
   assert property (@(posedge clk) disable iff (!rst_n) (entry_alloc & entry_busy) == '0)
   else $error("grf_mshr: allocation of a busy MSHR");
+
+  // The free list kept in flops against the busy bits
+  logic free_list_wrong;
+
+  always_comb begin
+    int below;
+    below = 0;
+    free_list_wrong = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int k = 0; k < 4; k++) begin
+        if (free_nth[k][i] != (!entry_busy[i] && below == k)) free_list_wrong = 1'b1;
+      end
+      if (!entry_busy[i]) below++;
+    end
+    for (int j = 0; j < ENTRIES; j++) begin
+      if (free_least[j] != (below > j)) free_list_wrong = 1'b1;
+    end
+  end
+
+  a_free_list :
+  assert property (@(posedge clk) disable iff (!rst_n) !free_list_wrong)
+  else $error("grf_mshr: registered free list does not match the busy MSHRs");
 
   a_reserve_kept :
   assert property (@(posedge clk) disable iff (!rst_n) !reserve_broken)
@@ -361,6 +385,8 @@ bind grf_mshr grf_mshr_sva #(
     .wb_hit_slot(u_wbb.hit_slot),
     .wb_beat_sel(u_wbb.beat_sel_q),
     .wb_head_slot(u_wbb.head_slot),
+    .free_nth(u_alloc.free_nth_q),
+    .free_least(u_alloc.free_least_q),
     .*
 );
 

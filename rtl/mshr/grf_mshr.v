@@ -272,7 +272,12 @@ module grf_mshr (
   wire [2:0] alloc_count;
   wire [PORTS-1:0] wb_hazard;
 
+  // The CompAck in flight frees its entry when it is taken
+  reg [GRF_MSHR_ENTRIES-1:0] release_offer;
+
   grf_mshr_alloc u_alloc (
+      .clk             (clk),
+      .rst_n           (rst_n),
       .req_valid       (dp_mreq_valid),
       .req_line        (dp_mreq_line),
       .req_kind        (dp_mreq_kind),
@@ -282,6 +287,8 @@ module grf_mshr (
       .entry_open      (entry_open),
       .entry_line      (entry_line),
       .wb_hazard       (wb_hazard),
+      .release_offer   (release_offer),
+      .release_accept  (coh_compack_ready),
       .rsp_ok          (alloc_ok),
       .rsp_idx         (alloc_idx),
       .rsp_hazard      (alloc_hazard),
@@ -359,6 +366,11 @@ module grf_mshr (
   wire fill_beat = coh_fill_valid && fill_ready_q && !coh_fill_txn[GRF_TXN_W-1];
   wire mpf_taken = mpf_valid_q && dp_mpf_ready;
   wire ck_accept = ck_valid_q && coh_compack_ready;
+
+  always @(*) begin
+    release_offer = {GRF_MSHR_ENTRIES{1'b0}};
+    release_offer[ck_idx_q] = ck_valid_q && entry_ack_frees[ck_idx_q];
+  end
 
   genvar e;
   generate

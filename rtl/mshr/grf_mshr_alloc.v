@@ -3,6 +3,8 @@
 // ============================================================================
 
 module grf_mshr_alloc (
+    clk,
+    rst_n,
     req_valid,
     req_line,
     req_kind,
@@ -12,6 +14,8 @@ module grf_mshr_alloc (
     entry_open,
     entry_line,
     wb_hazard,
+    release_offer,
+    release_accept,
     rsp_ok,
     rsp_idx,
     rsp_hazard,
@@ -41,6 +45,8 @@ module grf_mshr_alloc (
   localparam [ROOM_W-1:0] NEED_DEMAND = 2;
   localparam [ROOM_W-1:0] NEED_PREFETCH = GRF_PF_RESERVED_MSHRS[ROOM_W-1:0] + 1'b1;
 
+  input clk;
+  input rst_n;
   input [PORTS-1:0] req_valid;
   input [PORTS*GRF_LINE_ADDR_W-1:0] req_line;
   input [PORTS*2-1:0] req_kind;
@@ -50,6 +56,8 @@ module grf_mshr_alloc (
   input [GRF_MSHR_ENTRIES-1:0] entry_open;
   input [GRF_MSHR_ENTRIES*GRF_LINE_ADDR_W-1:0] entry_line;
   input [PORTS-1:0] wb_hazard;
+  input [GRF_MSHR_ENTRIES-1:0] release_offer;
+  input release_accept;
   output reg [PORTS-1:0] rsp_ok;
   output reg [PORTS*GRF_MSHR_IDX_W-1:0] rsp_idx;
   output reg [PORTS-1:0] rsp_hazard;
@@ -181,22 +189,90 @@ module grf_mshr_alloc (
   // Free entries in index order
   // --------------------------------------------------------------------------
 
-  // free_nth[k] is the k-th lowest free MSHR, one-hot. Ports that allocate
-  // take them in port order.
-  reg [GRF_MSHR_ENTRIES-1:0] free_nth   [0:PORTS-1];
-  reg [         COUNT_W-1:0] free_below;
-  reg [          ROOM_W-1:0] free_count;
+  // free_nth_q[k] is the k-th lowest free MSHR, one-hot, and bit j of
+  // free_least_q is set while more than j MSHRs are free. Both are flops, so
+  // that allocation starts without a count of the busy bits. The ports take
+  // the lowest free entries, and at most one entry is released a cycle, so
+  // the next free list is formed for every allocation count and for either
+  // outcome of the release, and picked by the two at the end.
+  localparam integer VARIANTS = 2 * (PORTS + 1);
+
+  reg [GRF_MSHR_ENTRIES-1:0] free_nth_q[0:PORTS-1];
+  reg [GRF_MSHR_ENTRIES-1:0] free_least_q;
+
+  function [PORTS*GRF_MSHR_ENTRIES-1:0] nth_free;
+    input [GRF_MSHR_ENTRIES-1:0] free;
+    integer b;
+    integer n;
+    reg [COUNT_W-1:0] below;
+    begin
+      nth_free = {(PORTS * GRF_MSHR_ENTRIES) {1'b0}};
+      below    = {COUNT_W{1'b0}};
+      for (b = 0; b < GRF_MSHR_ENTRIES; b = b + 1) begin
+        for (n = 0; n < PORTS; n = n + 1) begin
+          nth_free[n*GRF_MSHR_ENTRIES+b] = free[b] && (below == n[COUNT_W-1:0]);
+        end
+        below = below + {{(COUNT_W - 1) {1'b0}}, free[b]};
+      end
+    end
+  endfunction
+
+  function [GRF_MSHR_ENTRIES-1:0] least_free;
+    input [GRF_MSHR_ENTRIES-1:0] free;
+    integer b;
+    reg [COUNT_W-1:0] total;
+    begin
+      least_free = {GRF_MSHR_ENTRIES{1'b0}};
+      total      = {COUNT_W{1'b0}};
+      for (b = 0; b < GRF_MSHR_ENTRIES; b = b + 1) begin
+        total = total + {{(COUNT_W - 1) {1'b0}}, free[b]};
+      end
+      for (b = 0; b < GRF_MSHR_ENTRIES; b = b + 1) begin
+        least_free[b] = (total > b[COUNT_W-1:0]);
+      end
+    end
+  endfunction
+
+  // Next free list for every outcome
+  reg [      GRF_MSHR_ENTRIES-1:0] taken;
+  reg [      GRF_MSHR_ENTRIES-1:0] free_left;
+  reg [PORTS*GRF_MSHR_ENTRIES-1:0] nth_after  [0:VARIANTS-1];
+  reg [      GRF_MSHR_ENTRIES-1:0] least_after[0:VARIANTS-1];
 
   always @(*) begin
-    free_below = {COUNT_W{1'b0}};
-    for (i = 0; i < GRF_MSHR_ENTRIES; i = i + 1) begin
-      for (k = 0; k < PORTS; k = k + 1) begin
-        free_nth[k][i] = !entry_busy[i] && (free_below == k[COUNT_W-1:0]);
+    taken = {GRF_MSHR_ENTRIES{1'b0}};
+    for (m = 0; m <= PORTS; m = m + 1) begin
+      if (m > 0) begin
+        taken = taken | free_nth_q[m-1];
       end
-      free_below = free_below + {{(COUNT_W - 1) {1'b0}}, !entry_busy[i]};
+      free_left          = ~entry_busy & ~taken;
+      nth_after[2*m]     = nth_free(free_left);
+      least_after[2*m]   = least_free(free_left);
+      nth_after[2*m+1]   = nth_free(free_left | release_offer);
+      least_after[2*m+1] = least_free(free_left | release_offer);
     end
-    free_count = {1'b0, free_below};
   end
+
+  wire [3:0] variant = {alloc_count, 1'b0} + {3'd0, release_accept};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (k = 0; k < PORTS; k = k + 1) begin
+        free_nth_q[k] <= {{(GRF_MSHR_ENTRIES - 1) {1'b0}}, 1'b1} << k;
+      end
+      free_least_q <= {GRF_MSHR_ENTRIES{1'b1}};
+    end else begin
+      for (k = 0; k < PORTS; k = k + 1) begin
+        free_nth_q[k] <= nth_after[variant][k*GRF_MSHR_ENTRIES+:GRF_MSHR_ENTRIES];
+      end
+      free_least_q <= least_after[variant];
+    end
+  end
+
+  // At least j free MSHRs, for any j
+  wire [(1 << ROOM_W)-1:0] free_at_least = {
+    {((1 << ROOM_W) - GRF_MSHR_ENTRIES - 1) {1'b0}}, free_least_q, 1'b1
+  };
 
   // --------------------------------------------------------------------------
   // Allocation for every pattern of earlier allocations
@@ -222,7 +298,7 @@ module grf_mshr_alloc (
         need = NEED_DEMAND;
       end
       for (k = 0; k < PORTS; k = k + 1) begin
-        room[p][k] = free_count >= need + k[ROOM_W-1:0];
+        room[p][k] = free_at_least[need+k[ROOM_W-1:0]];
       end
       may_alloc[p] = req_valid[p] && !hit_busy[p] && !wb_hazard[p];
       for (m = 0; m < PATTERNS; m = m + 1) begin
@@ -235,7 +311,7 @@ module grf_mshr_alloc (
     for (m = 0; m < PATTERNS; m = m + 1) begin
       free_after[m] = {GRF_MSHR_ENTRIES{1'b0}};
       if (ones(m) < PORTS) begin
-        free_after[m] = free_nth[ones(m)];
+        free_after[m] = free_nth_q[ones(m)];
       end
     end
   end
