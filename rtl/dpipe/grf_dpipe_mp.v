@@ -424,7 +424,8 @@ module grf_dpipe_mp (
   reg [GRF_WAY_W-1:0] mp_way_m1;
   reg [GRF_SNP_ID_W-1:0] mp_id_m1;
   reg mp_unique_m1;
-  reg [AGE_W-1:0] mp_age_m1;
+  reg [AGE_W-1:0] mp_age_raw_m1;
+  reg mp_age_step_m1;
   reg [GRF_MSHR_IDX_W-1:0] mp_mshr_m1;
   reg [GRF_BEATS-1:0] mp_beats_m1;
   reg mp_first_m1;
@@ -576,8 +577,7 @@ module grf_dpipe_mp (
         ({GRF_SNP_ID_W{!gnt_retry && !gnt_rel}} & coh_snp_id);
     mp_unique_m0 = (gnt_retry && hold_unique) || (gnt_rel && rrb_rel_unique) ||
         (!gnt_retry && !gnt_rel && coh_snp_unique);
-    mp_age_m0 = ({AGE_W{gnt_retry}} & age_step(hold_age)) |
-        ({AGE_W{gnt_rel}} & age_step({1'b0, rrb_rel_age}));
+    mp_age_m0 = ({AGE_W{gnt_retry}} & hold_age) | ({AGE_W{gnt_rel}} & {1'b0, rrb_rel_age});
     mp_op_m0 = ({3{gnt_retry}} & hold_op) | ({3{gnt_rel}} & OP_REL) | ({3{gnt_fill}} & OP_FILL) |
         ({3{gnt_snp}} & OP_SNP) | ({3{gnt_amo}} & OP_AMO) | ({3{gnt_pf}} & OP_PF) |
         ({3{gnt_prb}} & OP_PRB);
@@ -640,7 +640,8 @@ module grf_dpipe_mp (
     mp_way_m1 <= of_way;
     mp_id_m1 <= mp_id_m0;
     mp_unique_m1 <= mp_unique_m0;
-    mp_age_m1 <= mp_age_m0;
+    mp_age_raw_m1 <= mp_age_m0;
+    mp_age_step_m1 <= gnt_retry | gnt_rel;
     mp_mshr_m1 <= mshr_mpf_idx;
     mp_beats_m1 <= of_cont ? (mshr_mpf_beat_mask & ~of_written) : mshr_mpf_beat_mask;
     mp_first_m1 <= !of_cont;
@@ -657,6 +658,8 @@ module grf_dpipe_mp (
     mp_op_m1 <= mp_op_m0;
   end
 
+  // The age of m0 is stepped here, off the path from the release pick
+  wire [AGE_W-1:0] mp_age_m1 = mp_age_step_m1 ? age_step(mp_age_raw_m1) : mp_age_raw_m1;
   wire [GRF_SET_W-1:0] mp_set_m1 = mp_line_m1[GRF_SET_W-1:0];
   wire [GRF_TAG_W-1:0] mp_tag_m1 = mp_line_m1[GRF_LINE_ADDR_W-1:GRF_SET_W];
   reg [GRF_WAYS*2-1:0] mp_mesi_row_m1;
