@@ -96,27 +96,30 @@ module grf_rrb_rel (
   // Released snoops, oldest release first
   // --------------------------------------------------------------------------
 
-  // The oldest release has the largest age; the age bits are scanned from
-  // the top, and equal ages go to the lowest entry.
+  // The oldest release has the largest age, and equal ages go to the lowest
+  // entry. Every pair of entries is compared on its stored ages, so that the
+  // pick is one AND across the pairs rather than a scan of the age bits.
   wire [ENTRIES-1:0] home_wait = entry_valid & entry_rel & entry_home;
-  reg [ENTRIES-1:0] home_oldest;
-  reg [ENTRIES-1:0] age_bit;
-  integer age_index;
+  reg [ENTRIES-1:0] home_pick;
+  reg [WAIT_W-1:0] own_age;
+  reg [WAIT_W-1:0] other_age;
+  reg ahead;
   integer scan;
+  integer other;
 
   always @(*) begin
-    home_oldest = home_wait;
-    for (age_index = WAIT_W - 1; age_index >= 0; age_index = age_index - 1) begin
-      for (scan = 0; scan < ENTRIES; scan = scan + 1) begin
-        age_bit[scan] = entry_age[scan*WAIT_W+age_index];
-      end
-      if (|(home_oldest & age_bit)) begin
-        home_oldest = home_oldest & age_bit;
+    for (scan = 0; scan < ENTRIES; scan = scan + 1) begin
+      own_age = entry_age[scan*WAIT_W+:WAIT_W];
+      home_pick[scan] = home_wait[scan];
+      for (other = 0; other < ENTRIES; other = other + 1) begin
+        other_age = entry_age[other*WAIT_W+:WAIT_W];
+        ahead = (other > scan) ? (own_age >= other_age) : (own_age > other_age);
+        if (other != scan && home_wait[other] && !ahead) begin
+          home_pick[scan] = 1'b0;
+        end
       end
     end
   end
-
-  wire [ENTRIES-1:0] home_pick = home_oldest & (~home_oldest + 1'b1);
 
   reg  [ WAIT_W-1:0] pick_age;
 
