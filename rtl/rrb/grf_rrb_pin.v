@@ -175,29 +175,41 @@ module grf_rrb_pin (
 
   reg grant_valid_q;
   reg [SSN_W-1:0] grant_ptr_q;
-  reg merged_valid_q;
-  reg [SSN_W-1:0] merged_ptr_q;
+  reg [SSN_W-1:0] max_ptr_q;
 
   wire merge_grant = grant_valid_q && (!top_valid[0] || ssn_before(top_ptr[0+:SSN_W], grant_ptr_q));
 
+  // Output pointer
+  // The youngest of the merged tree and the pointers granted is chosen a
+  // cycle ahead and kept in max_ptr_q, so that the units reading rrb_max_ptr
+  // start from a flop. Each candidate of the merged pointer is compared with
+  // each granted pointer beside the selects.
+  wire [SSN_W-1:0] grant_next = grant_take_b ? grant_b_ptr : grant_a_ptr;
+  wire [SSN_W-1:0] merged_next = merge_grant ? grant_ptr_q : top_ptr[0+:SSN_W];
+  wire grant_valid_next = |grant_ptr_valid;
+  wire merged_valid_next = top_valid[0] || grant_valid_q;
+
+  wire held_before_a = ssn_before(grant_ptr_q, grant_a_ptr);
+  wire held_before_b = ssn_before(grant_ptr_q, grant_b_ptr);
+  wire tree_before_a = ssn_before(top_ptr[0+:SSN_W], grant_a_ptr);
+  wire tree_before_b = ssn_before(top_ptr[0+:SSN_W], grant_b_ptr);
+  wire merged_before_grant = merge_grant ? (grant_take_b ? held_before_b : held_before_a) :
+      (grant_take_b ? tree_before_b : tree_before_a);
+  wire youngest_next = grant_valid_next && (!merged_valid_next || merged_before_grant);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grant_valid_q  <= 1'b0;
-      grant_ptr_q    <= {SSN_W{1'b0}};
-      merged_valid_q <= 1'b0;
-      merged_ptr_q   <= {SSN_W{1'b0}};
+      grant_valid_q <= 1'b0;
+      grant_ptr_q   <= {SSN_W{1'b0}};
+      max_ptr_q     <= {SSN_W{1'b0}};
     end else begin
-      grant_valid_q  <= |grant_ptr_valid;
-      grant_ptr_q    <= grant_take_b ? grant_b_ptr : grant_a_ptr;
-      merged_valid_q <= top_valid[0] || grant_valid_q;
-      merged_ptr_q   <= merge_grant ? grant_ptr_q : top_ptr[0+:SSN_W];
+      grant_valid_q <= grant_valid_next;
+      grant_ptr_q   <= grant_next;
+      max_ptr_q     <= youngest_next ? grant_next : merged_next;
     end
   end
 
-  // Output: the merged tree and the pointers granted in the last cycle
-  wire youngest_grant = grant_valid_q && (!merged_valid_q || ssn_before(merged_ptr_q, grant_ptr_q));
-
-  assign rrb_max_ptr = youngest_grant ? grant_ptr_q : merged_ptr_q;
+  assign rrb_max_ptr = max_ptr_q;
   assign rrb_max_ptr_valid = |entry_valid;
 
 endmodule
