@@ -83,7 +83,7 @@ set port_budgets {
   {rrb_repl_rel_mshr       out  0.85  0.02  reg}
   {rrb_empty               out  0.50  0.02  logic}
   {rrb_full                out  0.50  0.02  unread}
-  {rrb_max_ptr             out  0.50  0.02  logic}
+  {rrb_max_ptr             out  0.85  0.02  reg}
   {rrb_max_ptr_valid       out  0.50  0.02  logic}
   {rrb_group_full          out  0.50  0.02  logic}
   {rrb_rel_pending         out  0.50  0.02  logic}

@@ -64,7 +64,7 @@ set port_budgets {
   {sb_bound_ssn          out  0.85  0.02  reg}
   {rrb_group_full        in   0.50  0.02  u_rrb.logic}
   {rrb_rel_pending       in   0.50  0.02  u_rrb.logic}
-  {rrb_max_ptr           in   0.50  0.02  u_rrb.logic}
+  {rrb_max_ptr           in   0.15  0.02  u_rrb.reg}
   {rrb_max_ptr_valid     in   0.50  0.02  u_rrb.logic}
   {dp_drn_done_valid_d2  in   0.15  0.02  u_dpipe.reg}
   {dp_drn_done_idx_d2    in   0.15  0.02  u_dpipe.reg}

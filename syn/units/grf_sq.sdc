@@ -87,7 +87,7 @@ set port_budgets {
   {sb_ssn_any                in   0.50  0.02  u_sb.logic}
   {regs_mode_pending         in   0.15  0.02  u_regs.reg}
   {regs_en_clkgate           in   0.15  0.02  u_regs.reg}
-  {rrb_max_ptr               in   0.50  0.02  u_rrb.logic}
+  {rrb_max_ptr               in   0.15  0.02  u_rrb.reg}
   {rrb_max_ptr_valid         in   0.50  0.02  u_rrb.logic}
   {sq_oldest_ssn             out  0.50  0.02  logic}
   {sq_oldest_any             out  0.50  0.02  logic}
