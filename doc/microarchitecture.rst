@@ -610,7 +610,7 @@ rrb_repl_rel_valid       1                  replacement slot released: restart t
 rrb_repl_rel_mshr        MSHR_IDX_W         its MSHR
 rrb_empty                1                  no entry
 rrb_full                 1                  no free entry
-rrb_max_ptr              SSN_W              youngest pointer of any entry
+rrb_max_ptr              SSN_W              youngest pointer of any entry, from a register
 rrb_max_ptr_valid        1                  some entry exists
 rrb_group_full           1                  open release group has GRF_RRB_GROUP entries
 rrb_rel_pending          1                  a released request is not yet answered
