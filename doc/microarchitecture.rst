@@ -619,7 +619,7 @@ rrb_repl_rel_valid       1                  replacement slot released: restart t
 rrb_repl_rel_mshr        MSHR_IDX_W         its MSHR
 rrb_empty                1                  no entry
 rrb_full                 1                  no free entry
-rrb_max_ptr              SSN_W              youngest pointer of any entry
+rrb_max_ptr              SSN_W              youngest pointer of any entry, from a register
 rrb_max_ptr_valid        1                  some entry exists
 rrb_group_full           1                  open release group has GRF_RRB_GROUP entries
 rrb_rel_pending          1                  a released request is not yet answered
@@ -735,6 +735,11 @@ only by an allocation or a merge. They sit behind their own clock gate, which
 a request on any port opens in its own cycle and which closes after
 GRF_IDLE_GATE_CYCLES cycles without a request, so the answer latency does not
 change. ``mshr_clk_gated`` reports the gate in POWER_STAT.
+
+The allocator reads the four lowest free MSHRs and the number of free MSHRs
+from registers. These are formed a cycle ahead for every allocation count and
+for the CompAck that may free an MSHR, and picked at the clock edge, so an MSHR
+freed in cycle t can be allocated in cycle t + 1 as before.
 
 4.11 Fills, victims and write-backs
 -----------------------------------
