@@ -365,3 +365,36 @@ test-top-group-reopen:
 # and a store commit, and a flush over a parked snoop
 test-top-flush-late:
 	$(call tb_run,flush-late,$(TB_SOURCES),48,tso,+test=flush_late)
+
+# ============================================================================
+# Parked answers against credit contention
+# ============================================================================
+
+# top-compack8 and top-compack8-starved at seeds 1 to 10, named
+# top-compack8-sN and top-compack8-starved-sN
+TB_CREDIT_SEEDS := 1 2 3 4 5 6 7 8 9 10
+
+TB_TESTS_CREDIT := $(foreach seed,$(TB_CREDIT_SEEDS),top-compack8-s$(seed) top-compack8-starved-s$(seed)) \
+                   top-release-credits
+
+TB_TESTS += $(TB_TESTS_CREDIT)
+TESTS    += $(TB_TESTS_CREDIT)
+
+.PHONY: $(addprefix test-,$(TB_TESTS_CREDIT))
+
+# Explicit targets, because a pattern such as test-top-compack8-s% would
+# also match the Verilator twins with a shorter stem than test-top-%-vlt.
+define tb_credit_seed
+test-top-compack8-s$(1):
+	$$(call tb_run,compack8-s$(1),$$(TB_SOURCES),$(1),tso,+test=compack8)
+
+test-top-compack8-starved-s$(1):
+	$$(call tb_run,compack8-starved-s$(1),$$(TB_SOURCES),$(1),tso,+test=compack8 +slow_min=8 +slow_max=24)
+endef
+
+$(foreach seed,$(TB_CREDIT_SEEDS),$(eval $(call tb_credit_seed,$(seed))))
+
+# RSP-out and DAT-out credits held back while CompAcks and plain snoop
+# answers take them and a write releases a group of two dirty parked snoops
+test-top-release-credits:
+	$(call tb_run,release-credits,$(TB_SOURCES),50,tso,+test=release_credits)

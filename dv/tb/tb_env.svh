@@ -465,6 +465,10 @@ class tb_env;
              home.error_fills_sent);
     $display("tb: longest CompAck wait after a fill: %0d cycles with RSP and DAT credits",
              home.compack_worst);
+    foreach (home.ports[c]) begin
+      $display("tb: unit %0d longest wait of a snoop that did not park %0d, of a SNP credit %0d, in cycles with RSP and DAT credits",
+               c, home.ports[c].snoop_wait_worst, home.ports[c].snp_stall_worst);
+    end
     foreach (cores[c]) begin
       $display("tb: unit %0d MSHRs busy at most %0d, RRB entries alive at most %0d", c,
                tb_fig_probe_pkg::view[c].mshr_busy_max, tb_fig_probe_pkg::view[c].rrb_live_max);

@@ -83,6 +83,12 @@ class tb_home_snoop;
   tb_line_data_t data;
   bit            waiting_wb;
   bit            complete;
+  bit            responded;      // response flit seen on RSP out
+  longint        rsp_cycle;
+  longint        data_cycle;     // last data beat on DAT out
+  int            credit_cycles;  // cycles since sent with RSP and DAT credits held
+  longint        parks_at_send;
+  bit            late;
 endclass
 
 typedef enum int {
@@ -150,8 +156,14 @@ class tb_home_port;
   tb_home_snoop     snoops[int];
   tb_home_txn       reads[int];
   tb_home_wb        wbs[int];
+  tb_home_snoop     last_answer[tb_line_t];  // last completed snoop of each line
   longint           last_wb_cycle   [tb_line_t];
   int               error_fills     [tb_line_t];
+
+  // RSP-out and DAT-out credits kept back until this cycle
+  longint           credit_hold_until;
+  // Cycles with credits held in which snoops wait and no SNP credit is left
+  int               snp_stall;
 
   // Measurements
   int               compack_waits   [        $];
@@ -159,6 +171,8 @@ class tb_home_port;
   int               reads_in_flight;
   int               reads_max;
   longint           reads_sum;
+  int               snoop_wait_worst;
+  int               snp_stall_worst;
 
   function new(int core, virtual tb_grf_if vif);
     this.core = core;
@@ -175,6 +189,8 @@ class tb_home_port;
     home_credits[1] = GRF_RSPIN_CREDITS;
     home_credits[2] = GRF_DATIN_CREDITS;
     home_returned   = '{default: 1'b0};
+    credit_hold_until = 0;
+    snp_stall       = 0;
     foreach (returns[i]) returns[i].delete();
     req_in.delete();
     rsp_in.delete();
@@ -185,6 +201,7 @@ class tb_home_port;
     snoops.delete();
     reads.delete();
     wbs.delete();
+    last_answer.delete();
     reads_in_flight = 0;
   endfunction
 
@@ -694,6 +711,7 @@ class tb_home;
       entry.sharers[port.core] = 1'b0;
     end
     port.snoops.delete(snoop.id);
+    port.last_answer[snoop.line] = snoop;
     if (snoop.resp == GRF_SNPRESP_I_WB) begin
       bit pending;
       pending = 1'b0;
@@ -885,7 +903,7 @@ class tb_home;
   function void sample (tb_home_port port);
     virtual tb_grf_if vif;
     vif = port.vif;
-    count_compack_credits(port);
+    count_credit_cycles(port);
 
     // Flits sent by the unit use one of its credits
     if (vif.lsu_req_valid) begin
@@ -923,6 +941,11 @@ class tb_home;
         port.reads[flit.id].ack_seen = 1'b1;
         last_compack[port.reads[flit.id].line] = cycle;
       end
+      if (flit.opcode == GRF_RSP_SNPRESP && port.snoops.exists(flit.id) &&
+          port.snoops[flit.id].sent && !port.snoops[flit.id].responded) begin
+        port.snoops[flit.id].responded = 1'b1;
+        port.snoops[flit.id].rsp_cycle = cycle;
+      end
       note(port.core, $sformatf("RSP opcode %0d resp %0d id %0d", flit.opcode, flit.resp, flit.id));
       port.rsp_in.push_back(flit);
     end
@@ -937,6 +960,8 @@ class tb_home;
       flit.id    = vif.lsu_dat_id;
       flit.beat  = vif.lsu_dat_beat;
       flit.data  = vif.lsu_dat_data;
+      if (flit.kind == GRF_DAT_SNP && port.snoops.exists(flit.id))
+        port.snoops[flit.id].data_cycle = cycle;
       note(port.core, $sformatf("DAT kind %0d id %0d beat %0d", flit.kind, flit.id, flit.beat));
       port.dat_in.push_back(flit);
     end
@@ -959,7 +984,11 @@ class tb_home;
   // CompAck bound (interface 5.3): a cycle counts once the second fill beat
   // has reached the unit and only while the unit holds an RSP-out credit and
   // a DAT-out credit. The count is taken before this cycle's flits use them.
-  function void count_compack_credits(tb_home_port port);
+  // Snoops that never parked are held to the same bound from the cycle they
+  // were sent, and so is the return of SNP credits while snoops wait for
+  // one. A parked snoop leaves the snoop queue (memory model, section 4,
+  // rule 7), so neither waits for a release.
+  function void count_credit_cycles(tb_home_port port);
     bit held;
     held = port.unit_credits[TB_CH_RSP] > 0 && port.unit_credits[TB_CH_DAT] > 0;
     foreach (port.reads[id]) begin
@@ -975,6 +1004,40 @@ class tb_home;
              txn.line,
              txn.credit_cycles,
              GRF_COMPACK_BOUND
+             ));
+      end
+    end
+
+    foreach (port.snoops[id]) begin
+      tb_home_snoop snoop;
+      snoop = port.snoops[id];
+      if (!snoop.sent || snoop.responded || cycle <= snoop.sent_cycle || !held) continue;
+      if (tb_rrb_probe_pkg::id_parks[port.core][id] != snoop.parks_at_send) continue;
+      snoop.credit_cycles++;
+      if (snoop.credit_cycles > port.snoop_wait_worst) port.snoop_wait_worst = snoop.credit_cycles;
+      if (snoop.credit_cycles > GRF_COMPACK_BOUND && !snoop.late) begin
+        snoop.late = 1'b1;
+        fail($sformatf(
+             "snoop id %0d of line %h to unit %0d, not parked, unanswered after %0d cycles with credits, bound %0d",
+             id,
+             snoop.line,
+             port.core,
+             snoop.credit_cycles,
+             GRF_COMPACK_BOUND
+             ));
+      end
+    end
+
+    if (port.vif.lsu_snp_credit || port.home_credits[0] > 0 || port.snp_out.size() == 0) begin
+      port.snp_stall = 0;
+    end else if (held) begin
+      port.snp_stall++;
+      if (port.snp_stall > port.snp_stall_worst) port.snp_stall_worst = port.snp_stall;
+      if (port.snp_stall == GRF_COMPACK_BOUND + 1) begin
+        fail($sformatf(
+             "unit %0d returned no SNP credit in %0d cycles with credits while snoops wait",
+             port.core,
+             port.snp_stall
              ));
       end
     end
@@ -1024,12 +1087,14 @@ class tb_home;
       vif.home_req_credit = 1'b1;
       port.unit_credits[TB_CH_REQ]++;
     end
-    if (!starving[TB_CH_RSP] && port.returns[TB_CH_RSP].size() > 0 && port.returns[TB_CH_RSP][0] <= cycle) begin
+    if (!starving[TB_CH_RSP] && cycle >= port.credit_hold_until &&
+        port.returns[TB_CH_RSP].size() > 0 && port.returns[TB_CH_RSP][0] <= cycle) begin
       void'(port.returns[TB_CH_RSP].pop_front());
       vif.home_rsp_credit = 1'b1;
       port.unit_credits[TB_CH_RSP]++;
     end
-    if (!starving[TB_CH_DAT] && port.returns[TB_CH_DAT].size() > 0 && port.returns[TB_CH_DAT][0] <= cycle) begin
+    if (!starving[TB_CH_DAT] && cycle >= port.credit_hold_until &&
+        port.returns[TB_CH_DAT].size() > 0 && port.returns[TB_CH_DAT][0] <= cycle) begin
       void'(port.returns[TB_CH_DAT].pop_front());
       vif.home_dat_credit = 1'b1;
       port.unit_credits[TB_CH_DAT]++;
@@ -1047,6 +1112,7 @@ class tb_home;
       vif.home_snp_addr     = flit.addr;
       flit.snoop.sent       = 1'b1;
       flit.snoop.sent_cycle = cycle;
+      flit.snoop.parks_at_send = tb_rrb_probe_pkg::id_parks[port.core][flit.id];
       note(port.core, $sformatf("SNP opcode %0d id %0d line %h", flit.opcode, flit.id, flit.addr));
       snoops_sent++;
     end

@@ -6,7 +6,8 @@
 // Counts and last values of unit-to-unit signals, kept per unit
 package tb_rrb_probe_pkg;
 
-  localparam int UNITS = 8;
+  localparam int UNITS     = 8;
+  localparam int SNOOP_IDS = 64;
 
   typedef struct {
     longint cycles;
@@ -82,6 +83,7 @@ package tb_rrb_probe_pkg;
   tb_rrb_drain_t finished   [UNITS][$];  // drains written or cancelled, in d2 order
   tb_rrb_answer_t answers   [UNITS][$];  // snoop responses on RSP out
   tb_rrb_victim_t victim_log[UNITS][$];  // victim choices in m2
+  longint        id_parks   [UNITS][SNOOP_IDS];  // snoops parked, by snoop id
 
   // Forgets the event logs of one unit before a measured run
   function automatic void clear_logs(int unit);
@@ -248,6 +250,7 @@ module tb_rrb_probe #(
         parks_m1[unit].push_back('{view[unit].cycles, dp_snp_line_m1, 1'b0});
         parked[unit].push_back('{view[unit].cycles, dp_snp_line_m1, int'(dp_park_snp_id_m1),
                                  dp_snp_unique_m1});
+        id_parks[unit][dp_park_snp_id_m1]++;
       end
       if (rrb_rel_valid && dp_rel_ready) releases[unit].push_back('{view[unit].cycles, rrb_rel_line, 1'b0});
       if (coh_repl_park_valid) view[unit].repl_parks++;

@@ -3,7 +3,7 @@
 // Test sequences selected by +test
 // ============================================================================
 
-class tb_tests extends tb_tests_fig;
+class tb_tests extends tb_tests_credit;
 
   int unsigned       iterations;
   int                litmus_runs;
