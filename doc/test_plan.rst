@@ -123,6 +123,11 @@ CompAck timing                         Home: within GRF_COMPACK_BOUND cycles of 
                                        beat, counting cycles in which the unit holds an RSP-out
                                        and a DAT-out credit, error fills included; a read still
                                        without CompAck past the bound fails at once
+Snoop answer timing                    Home: a snoop that does not park is answered on RSP out
+                                       within GRF_COMPACK_BOUND cycles of being sent, counted as
+                                       for CompAck; parks are taken from ``tb_rrb_probe``
+SNP credit return                      Home: while snoops wait for an SNP credit, the unit returns
+                                       one within GRF_COMPACK_BOUND cycles, counted as for CompAck
 Device order and payload               AXI model: one access at a time, loads at the ROB head,
                                        stores after commit in program order, WSTRB and data
 Port rules                             ``tb_grf_port_check``: quiet in reset, known outputs,
@@ -219,6 +224,11 @@ top-flush-late            2      Flushes applied a cycle after the port: issues,
                                  results in the flush cycle and the next, a second flush, races
                                  with a load completion and a store commit, and a flush over a
                                  parked snoop (section 5.8)
+top-compack8-sN           2      top-compack8 at seed N, for N from 1 to 10
+top-compack8-starved-sN   2      top-compack8-starved at seed N, for N from 1 to 10
+top-release-credits       2      RSP-out and DAT-out credits held back while CompAcks and plain
+                                 snoop answers take them and a write releases a group of two
+                                 dirty parked snoops, eight rounds (section 5.9)
 ========================  =====  ================================================================
 
 Every test above also runs in the Verilator build as ``top-NAME-vlt``, with
@@ -226,9 +236,10 @@ the same seed and plusargs, its own trace folder, and every register and
 unknown value started at random from the seed (``+verilator+rand+reset+2``).
 A Verilator run goes on past a failed assertion, so that the coverage data
 of a failing run is complete, and the test fails when its log holds any
-error. The list follows the tests of the simulator. Only top-random4-vlt and
-top-reset-vlt are part of ``make test``, because the others add more time
-than its share. All of them run in ``make coverage`` (section 6), and each
+error. The list follows the tests of the simulator. Only top-random4-vlt,
+top-reset-vlt, top-release-credits-vlt and the twins of top-compack8-sN and
+top-compack8-starved-sN are part of ``make test``, because the others add more
+time than its share. All of them run in ``make coverage`` (section 6), and each
 can be run alone with its make target. The variable ``TB_VLT_IN_TEST``
 chooses the ones in ``make test``. A test whose sources set any other
 define than ``TB_NCORES`` would need a build of its own, so its Verilator
@@ -382,6 +393,12 @@ gate_PHASE_mshr_gated_with_request  Cycles with an MSHR request while ``mshr_clk
 compack8_compack_worst              Most credit cycles from the second fill beat to the       <= 128
                                     CompAck among the eight fills of top-compack8
 compack8_mshrs_busy_max             Most MSHRs in use at once in the same run                 = 8
+release_credits_answer_worst        Most cycles from the write of A to a released answer on   <= 8
+                                    RSP out in top-release-credits (section 5.9)
+release_credits_data_worst          Most cycles from the write of A to the last data beat of  reported
+                                    a released answer in the same run
+release_credits_rounds_short        Rounds of the same run in which the unit held fewer       >= 1
+                                    credits than the group's answers need before A's write
 rrb_entries_alive_max               Most RRB entries alive at once in top-fig-store           reported
 ==================================  ========================================================  ==========
 
@@ -580,6 +597,33 @@ credit. Those cycles do not count towards the CompAck bound, so the figure is
 lower, but the parked answers of the group wait for them, and PARK_WORST
 exceeds the bound (known issues).
 
+Both tests also run at seeds 1 to 10 as top-compack8-sN and
+top-compack8-starved-sN, with their Verilator twins. PARK_WORST of unit 0 in
+those runs is listed below. Each simulator run took 25 to 46 s on a loaded
+machine (14 s unloaded) and each Verilator run 7 to 15 s.
+
+====  ===========  ===========  ===================  ===================
+Seed  compack8     compack8     compack8-starved     compack8-starved
+      simulator    Verilator    simulator            Verilator
+====  ===========  ===========  ===================  ===================
+1     7            7            27                   27
+2     7            8 (1)        34                   34
+3     7            7            34                   34
+4     7            7            32                   32
+5     8            8            31                   31
+6     9            9            38                   38
+7     7            7            32                   22
+8     11           7            32                   29
+9     15           11           29                   24
+10    10           10           33                   33
+====  ===========  ===========  ===================  ===================
+
+(1) PARK_WORST reads 8, but ``a_parked_answer`` fires on a snoop not answered
+8 cycles after its pointer was satisfied, so the run fails.
+
+The CompAck figure of these runs lies between 44 and 53 in top-compack8 and
+between 21 and 35 in top-compack8-starved, within the bound of 128.
+
 5.7 RRB entries alive
 ---------------------
 
@@ -633,6 +677,43 @@ B's number. Unit 1 stores to Q, and its snoop parks. Unit 0 then flushes from
 B on while B is not retired and commits A in F. The test fails unless the RRB
 clamps the pointer, the snoop stays parked and the run ends once A's fill
 releases it. PARK_WORST is checked at the end as in every test.
+
+5.9 Release against held credits
+---------------------------------
+
+top-release-credits builds the case in which CompAcks and plain snoop answers
+take the RSP-out and DAT-out credits just before a write releases a group, on
+unit 0 in TSO with the RRB and with the prefetcher off. Each of its eight
+rounds uses fresh lines. In plain TSO unit 0 first makes P0, P1, three lines E
+and three lines S dirty. In TSO with the RRB it then runs a store to A, a line
+below every random page, the stores to P0 and P1 and loads of six lines L,
+while the home holds the reads of A and of the L lines. P0 and P1 drain past A
+into one release group, and unit 1 stores to P0 and loads P1, whose snoops
+park on dirty lines.
+
+While the group waits, the home snoops the E lines and lets two L fills go.
+Those answers and CompAcks must leave within 4 x GRF_COMPACK_BOUND cycles
+while the two snoops stay parked. Once every credit is back, the home keeps RSP-out
+and DAT-out credits back for 40 cycles, snoops the S lines, lets the four
+other L fills go and lets A's fill go at an offset of -6, -3, 0, 2, 4, 6, 9
+or 12 cycles, one offset a round. The write of A releases the group, and both
+released answers carry data.
+
+Each released answer must leave RSP out within GRF_PARK_ANSWER_BOUND cycles
+of the write of A, as ``tb_rrb_probe`` sees them, and PARK_WORST is checked at
+the end as in every test. The test also fails unless both snoops parked in
+every round, every E and S snoop was answered, and in at least one round the
+unit held fewer than two RSP-out or four DAT-out credits between the release
+of the traffic and the write of A, so that the credits were taken before the
+release.
+
+On the RTL of release 1.0 the test fails in both builds (about 13 s in the
+simulator). The unit held fewer credits than the group needs before the
+write in seven of the eight rounds, the released answers left 18 to 31
+cycles after the write of A (release_credits_answer_worst 31, PARK_WORST 30),
+and their last data beats up to 36 cycles after it. Only the round in which
+A's write came first (offset -3) met the bound. The snoops that did not park
+waited at most 24 cycles with credits.
 
 6 Coverage
 ==========
