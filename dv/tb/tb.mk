@@ -375,7 +375,7 @@ test-top-flush-late:
 TB_CREDIT_SEEDS := 1 2 3 4 5 6 7 8 9 10
 
 TB_TESTS_CREDIT := $(foreach seed,$(TB_CREDIT_SEEDS),top-compack8-s$(seed) top-compack8-starved-s$(seed)) \
-                   top-release-credits
+                   top-release-credits top-parked-rsp-hold
 
 TB_TESTS += $(TB_TESTS_CREDIT)
 TESTS    += $(TB_TESTS_CREDIT)
@@ -398,3 +398,8 @@ $(foreach seed,$(TB_CREDIT_SEEDS),$(eval $(call tb_credit_seed,$(seed))))
 # answers take them and a write releases a group of two dirty parked snoops
 test-top-release-credits:
 	$(call tb_run,release-credits,$(TB_SOURCES),50,tso,+test=release_credits)
+
+# RSP-out credits held back by the home while a group is parked and
+# CompAcks and plain snoop answers wait for them
+test-top-parked-rsp-hold:
+	$(call tb_run,parked-rsp-hold,$(TB_SOURCES),51,tso,+test=parked_rsp_hold)

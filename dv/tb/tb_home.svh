@@ -160,8 +160,8 @@ class tb_home_port;
   longint           last_wb_cycle   [tb_line_t];
   int               error_fills     [tb_line_t];
 
-  // RSP-out and DAT-out credits kept back until this cycle
-  longint           credit_hold_until;
+  // RSP-out and DAT-out credits kept back until these cycles, by channel
+  longint           hold_until      [        3];
   // Cycles with credits held in which snoops wait and no SNP credit is left
   int               snp_stall;
 
@@ -189,7 +189,7 @@ class tb_home_port;
     home_credits[1] = GRF_RSPIN_CREDITS;
     home_credits[2] = GRF_DATIN_CREDITS;
     home_returned   = '{default: 1'b0};
-    credit_hold_until = 0;
+    hold_until      = '{default: 0};
     snp_stall       = 0;
     foreach (returns[i]) returns[i].delete();
     req_in.delete();
@@ -1087,13 +1087,13 @@ class tb_home;
       vif.home_req_credit = 1'b1;
       port.unit_credits[TB_CH_REQ]++;
     end
-    if (!starving[TB_CH_RSP] && cycle >= port.credit_hold_until &&
+    if (!starving[TB_CH_RSP] && cycle >= port.hold_until[TB_CH_RSP] &&
         port.returns[TB_CH_RSP].size() > 0 && port.returns[TB_CH_RSP][0] <= cycle) begin
       void'(port.returns[TB_CH_RSP].pop_front());
       vif.home_rsp_credit = 1'b1;
       port.unit_credits[TB_CH_RSP]++;
     end
-    if (!starving[TB_CH_DAT] && cycle >= port.credit_hold_until &&
+    if (!starving[TB_CH_DAT] && cycle >= port.hold_until[TB_CH_DAT] &&
         port.returns[TB_CH_DAT].size() > 0 && port.returns[TB_CH_DAT][0] <= cycle) begin
       void'(port.returns[TB_CH_DAT].pop_front());
       vif.home_dat_credit = 1'b1;
