@@ -229,6 +229,9 @@ top-compack8-starved-sN   2      top-compack8-starved at seed N, for N from 1 to
 top-release-credits       2      RSP-out and DAT-out credits held back while CompAcks and plain
                                  snoop answers take them and a write releases a group of two
                                  dirty parked snoops, eight rounds (section 5.9)
+top-parked-rsp-hold       2      RSP-out credits held back for 384 cycles while a group of two
+                                 snoops is parked and CompAcks and plain answers wait for them,
+                                 two rounds (section 5.10)
 ========================  =====  ================================================================
 
 Every test above also runs in the Verilator build as ``top-NAME-vlt``, with
@@ -399,6 +402,10 @@ release_credits_data_worst          Most cycles from the write of A to the last 
                                     a released answer in the same run
 release_credits_rounds_short        Rounds of the same run in which the unit held fewer       >= 1
                                     credits than the group's answers need before A's write
+parked_rsp_hold_answer_worst        Most cycles from the write of A to a released answer on   <= 8
+                                    RSP out in top-parked-rsp-hold (section 5.10)
+parked_rsp_hold_data_worst          Most cycles from the write of A to the last data beat of  reported
+                                    a released answer in the same run
 rrb_entries_alive_max               Most RRB entries alive at once in top-fig-store           reported
 ==================================  ========================================================  ==========
 
@@ -714,6 +721,27 @@ cycles after the write of A (release_credits_answer_worst 31, PARK_WORST 30),
 and their last data beats up to 36 cycles after it. Only the round in which
 A's write came first (offset -3) met the bound. The snoops that did not park
 waited at most 24 cycles with credits.
+
+5.10 RSP-out credits kept back while a group waits
+--------------------------------------------------
+
+top-parked-rsp-hold parks the group of section 5.9 in each of two rounds.
+With the group parked, the home keeps RSP-out credits back for three times
+GRF_COMPACK_BOUND cycles and returns DAT-out credits as usual. It snoops the
+three E lines and the three S lines and lets all six L fills go. The six
+CompAcks and six answers need more RSP-out credits than the unit holds, so
+some of them wait for the end of the hold. The home counts their wait over the
+cycles in which the unit holds an RSP-out and a DAT-out credit, and fails a
+CompAck or a snoop that did not park once the count passes GRF_COMPACK_BOUND
+(section 2). A's fill goes once all of them have left, and each released
+answer must then leave RSP out within GRF_PARK_ANSWER_BOUND cycles of the
+write of A. The test fails unless a CompAck or an answer was still waiting two
+thirds into the hold.
+
+On the RTL of release 1.0 the test passes in the simulator (about 60 s on a
+loaded machine). The unit spends all four RSP-out credits and then holds none
+until the hold ends, so no cycle of the wait counts, and the released answers
+leave 6 and 7 cycles after the write of A. The Verilator twin was not run.
 
 6 Coverage
 ==========
