@@ -741,7 +741,8 @@ thirds into the hold.
 On the RTL of release 1.0 the test passes in the simulator (about 60 s on a
 loaded machine). The unit spends all four RSP-out credits and then holds none
 until the hold ends, so no cycle of the wait counts, and the released answers
-leave 6 and 7 cycles after the write of A. The Verilator twin was not run.
+leave 6 and 7 cycles after the write of A. The Verilator twin passes as well
+(7 s).
 
 6 Coverage
 ==========
