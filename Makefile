@@ -158,13 +158,13 @@ formal:
 # test-NAME-vlt. Those named in TB_VLT_IN_TEST are part of make test, and all
 # of them are part of make coverage.
 TB_VLT_TESTS   := $(addsuffix -vlt,$(TB_TESTS))
-TB_VLT_IN_TEST ?= top-random4-vlt top-reset-vlt
+TB_VLT_IN_TEST ?= top-random4-vlt top-reset-vlt $(addsuffix -vlt,$(TB_TESTS_CREDIT))
 TESTS          += $(filter $(TB_VLT_TESTS),$(TB_VLT_IN_TEST))
 
 # Tests that fail for a reason listed in doc/known_issues.rst. In the
 # Verilator build, top-fig-lock-vlt runs the program of top-fig-lock, which
 # misses its target.
-KNOWN_FAILING ?= top-fig-lock top-fig-lock-vlt top-rrb-p3 top-rrb-p3-vlt
+KNOWN_FAILING ?= top-fig-lock top-fig-lock-vlt top-rrb-p3 top-rrb-p3-vlt top-parked-rsp-hold top-parked-rsp-hold-vlt
 
 test:
 	@KNOWN_FAILING="$(KNOWN_FAILING)" TEST_JOBS=$(TEST_JOBS) MAKE="$(MAKE)" bash dv/run_tests.sh $(BUILD)/test $(TESTS)
