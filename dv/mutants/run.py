@@ -10,6 +10,7 @@ import shlex
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 sys.dont_write_bytecode = True
@@ -33,6 +34,77 @@ NO_BASELINE = "no baseline"
 # caller's flags or command-line variables.
 CLEAN_ENV = {name: value for name, value in os.environ.items()
              if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+
+
+# ----------------------------------------------------------------------------
+# Job slots
+# ----------------------------------------------------------------------------
+
+class JobSlots:
+    """Slots of the jobserver of the make that started this script, if any.
+
+    The slot that make gave this script runs one job; each further job waits
+    for a token from the jobserver and returns it when done. Without a
+    jobserver only the pool size limits the jobs.
+    """
+
+    def __init__(self):
+        self.read_fd = None
+        self.write_fd = None
+        self.own_free = True
+        self.lock = threading.Lock()
+        for flag in shlex.split(os.environ.get("MAKEFLAGS", "")):
+            if not flag.startswith("--jobserver-auth="):
+                continue
+            value = flag.split("=", 1)[1]
+            try:
+                if value.startswith("fifo:"):
+                    self.read_fd = self.write_fd = os.open(value[len("fifo:"):], os.O_RDWR)
+                else:
+                    read_fd, write_fd = (int(part) for part in value.split(","))
+                    os.fstat(read_fd)
+                    os.fstat(write_fd)
+                    self.read_fd, self.write_fd = read_fd, write_fd
+            except (OSError, ValueError):
+                self.read_fd = self.write_fd = None
+
+    def acquire(self):
+        if self.read_fd is None:
+            return None
+        with self.lock:
+            if self.own_free:
+                self.own_free = False
+                return b""
+        while True:
+            try:
+                token = os.read(self.read_fd, 1)
+            except InterruptedError:
+                continue
+            if token:
+                return token
+
+    def release(self, token):
+        if token is None:
+            return
+        if token == b"":
+            with self.lock:
+                self.own_free = True
+        else:
+            os.write(self.write_fd, token)
+
+
+SLOTS = JobSlots()
+
+
+def in_slot(function):
+    """Runs function(*arguments) while holding a job slot."""
+    def wrapped(*arguments):
+        token = SLOTS.acquire()
+        try:
+            return function(*arguments)
+        finally:
+            SLOTS.release(token)
+    return wrapped
 
 
 def run_logged(command, cwd, log, limit):
@@ -121,7 +193,7 @@ def baseline(options, tests, units):
 
     problems = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        for unit, problem, seconds in pool.map(one, units):
+        for unit, problem, seconds in pool.map(in_slot(one), units):
             if problem:
                 problems[unit] = problem
                 print(f"BASELINE FAIL {unit}: {problem}", flush=True)
@@ -204,7 +276,7 @@ def main():
         if row["unit"] in broken:
             results.append((row, NO_BASELINE, broken[row["unit"]], 0))
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        for row, verdict, note, seconds in pool.map(lambda row: mutant(options, row), runnable):
+        for row, verdict, note, seconds in pool.map(in_slot(lambda row: mutant(options, row)), runnable):
             label = verdict.upper()
             print(f"{label:9} {row['id']} {row['unit']:5} {row['class']:8} {row['file']}:{row['line']} "
                   f"{row['operator']} ({seconds:.0f} s){', ' + note if note else ''}", flush=True)
