@@ -78,8 +78,18 @@ elab-%: rtl/%.f
 
 # Each dv fragment appends to TESTS and defines the phony target test-NAME,
 # which exits non-zero on failure. Fragments keep their files under $(BUILD).
-TESTS     :=
-TEST_JOBS ?= $(shell nproc)
+# A make without -j runs TEST_JOBS tests at a time, and one with -j shares
+# its job slots among the tests, the builds and the proofs.
+TESTS      :=
+TEST_JOBS  ?= $(shell nproc)
+TEST_LIMIT ?= 3600
+TEST_DIR   := $(BUILD)/test
+
+# $(call test_results,NAMES): the result file of each test
+test_results = $(patsubst %,$(TEST_DIR)/%.result,$(1))
+
+# Set in recipes when make runs under -j
+under_jobserver = $(findstring jobserver,$(MAKEFLAGS))
 
 # ----------------------------------------------------------------------------
 # Verilator builds
@@ -90,20 +100,25 @@ TEST_JOBS ?= $(shell nproc)
 # build counts line, branch and cover-property points, and every run writes
 # them to COV_DATA under the name NAME. The C++ is split so that it compiles
 # in parallel, at a low optimisation level because builds outlast runs.
-VLT_JOBS     ?= 2
-VLT_OPT      ?= -O1
-VLT_TB_FLAGS := --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
-                -Wno-lint -Wno-style -Wno-ZERODLY -Wno-UNOPTFLAT -Werror-USERERROR -Werror-USERFATAL \
-                --coverage-line --coverage-user --output-split 20000 --output-split-cfuncs 2000 \
-                -MAKEFLAGS "OPT_FAST=$(VLT_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(VLT_OPT)" \
-                $(addprefix -I,$(INCLUDE_DIRS))
-COV_DIR      := $(BUILD)/coverage
-COV_DATA     := $(COV_DIR)/data
+# Under make -j the C++ compiles in the job slots of that make, and otherwise
+# on JOBS cores (VLT_JOBS unless given).
+VLT_JOBS      ?= 2
+VLT_OPT       ?= -O1
+VLT_TB_FLAGS  := --main --exe --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
+                 -Wno-lint -Wno-style -Wno-ZERODLY -Wno-UNOPTFLAT -Werror-USERERROR -Werror-USERFATAL \
+                 --coverage-line --coverage-user --output-split 20000 --output-split-cfuncs 2000 \
+                 $(addprefix -I,$(INCLUDE_DIRS))
+VLT_MAKE_VARS := OPT_FAST=$(VLT_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(VLT_OPT)
+COV_DIR       := $(BUILD)/coverage
+COV_DATA      := $(COV_DIR)/data
 
 # $(call vlt_build,TOP,SOURCES,DIR[,JOBS])
 vlt_build = mkdir -p $(3) && \
-            if ! verilator $(VLT_TB_FLAGS) -j $(or $(4),$(VLT_JOBS)) --Mdir $(3) --top-module $(1) $(2) \
-              > $(3)/build.log 2>&1; then tail -n 40 $(3)/build.log; exit 1; fi
+            if ! { verilator $(VLT_TB_FLAGS) --verilate-jobs $(or $(4),$(VLT_JOBS)) --Mdir $(3) \
+                     --top-module $(1) $(2) && \
+                   $(MAKE) --no-print-directory -C $(3) -f V$(1).mk $(VLT_MAKE_VARS) \
+                     $(if $(under_jobserver),,-j $(or $(4),$(VLT_JOBS))); } > $(3)/build.log 2>&1; then \
+              tail -n 40 $(3)/build.log; exit 1; fi
 
 # $(call vlt_exec,TOP,DIR,SEED,NAME)
 vlt_exec = mkdir -p $(COV_DATA) && rm -f $(COV_DATA)/$(4).dat && \
@@ -127,12 +142,16 @@ include syn/synth.mk syn/pnr.mk dv/gate/gate.mk
 # ----------------------------------------------------------------------------
 
 # Each proof runs under a wall-clock limit. A failed, undecided or timed-out
-# task makes sby exit non-zero, and so does a missing solver.
+# task makes sby exit non-zero, and so does a missing solver. Proofs run side
+# by side under make -j, and sby runs the tasks of each in its job slots.
 FORMAL_TOOLS ?= sby yosys yices-smt2 bitwuzla
 FORMAL_LIMIT ?= 1200
+FORMAL_DIR   := $(BUILD)/formal
 
-.PHONY: formal
-formal:
+formal_results = $(patsubst %,$(FORMAL_DIR)/%.result,$(1))
+
+.PHONY: formal FORCE
+formal: $(call formal_results,$(FORMAL))
 	@if [ -z "$(FORMAL)" ]; then echo "formal: no proof in dv/formal/"; exit 1; fi
 	@for command in $(FORMAL_TOOLS); do \
 	  command -v $$command > /dev/null || { echo "formal: $$command not found"; exit 1; }; \
@@ -140,15 +159,22 @@ formal:
 	@yosys -q -p "help read_slang" > /dev/null || { echo "formal: yosys has no read_slang"; exit 1; }
 	@failed=""; \
 	for proof in $(FORMAL); do \
-	  start=$$SECONDS; \
-	  if timeout $(FORMAL_LIMIT) $(MAKE) --no-print-directory formal-$$proof; then \
-	    echo "formal: $$proof passed ($$((SECONDS - start)) s)"; \
-	  else \
-	    echo "formal: $$proof FAILED or ran out of time ($$((SECONDS - start)) s)"; failed="$$failed $$proof"; \
+	  cat $(FORMAL_DIR)/$$proof.result; \
+	  if ! grep -q 'passed' $(FORMAL_DIR)/$$proof.result; then \
+	    failed="$$failed $$proof"; tail -n 20 $(FORMAL_DIR)/$$proof.log; \
 	  fi; \
 	done; \
 	if [ -n "$$failed" ]; then echo "formal: failed$$failed"; exit 1; fi; \
 	echo "formal: passed $(FORMAL)"
+
+$(FORMAL_DIR)/%.result: FORCE
+	@mkdir -p $(FORMAL_DIR)
+	@start=$$SECONDS; \
+	if timeout $(FORMAL_LIMIT) $(MAKE) --no-print-directory formal-$* > $(FORMAL_DIR)/$*.log 2>&1; then \
+	  echo "formal: $* passed ($$((SECONDS - start)) s)" | tee $@; \
+	else \
+	  echo "formal: $* FAILED or ran out of time ($$((SECONDS - start)) s), log $(FORMAL_DIR)/$*.log" | tee $@; \
+	fi
 
 # ----------------------------------------------------------------------------
 # Test runs
@@ -167,8 +193,28 @@ TESTS          += $(filter $(TB_VLT_TESTS),$(TB_VLT_IN_TEST))
 KNOWN_FAILING ?= top-fig-lock top-fig-lock-vlt top-rrb-p3 top-rrb-p3-vlt top-compack8-vlt top-compack8-starved \
                  top-compack8-starved-vlt
 
+# make test and make coverage run their tests in a make of their own, under
+# -j TEST_JOBS unless they already run under -j. test-summary and
+# coverage-report run in the calling make, so that a test both need runs
+# once in a make that asks for both.
+.PHONY: test test-summary test-results-clean
 test:
-	@KNOWN_FAILING="$(KNOWN_FAILING)" TEST_JOBS=$(TEST_JOBS) MAKE="$(MAKE)" bash dv/run_tests.sh $(BUILD)/test $(TESTS)
+	@$(MAKE) --no-print-directory $(if $(under_jobserver),,-j $(TEST_JOBS)) test-summary
+
+test-summary: $(call test_results,$(TESTS))
+	@KNOWN_FAILING="$(KNOWN_FAILING)" bash dv/run_tests.sh summary $(TEST_DIR) $(TEST_DIR)/summary.txt $(TESTS)
+
+# Every result is made afresh, and none is left from an earlier make
+$(TEST_DIR)/%.result: FORCE | test-results-clean
+	@TEST_LIMIT=$(TEST_LIMIT) MAKE="$(MAKE)" bash dv/run_tests.sh run $(TEST_DIR) $*
+
+test-results-clean:
+	@rm -f $(TEST_DIR)/*.result
+
+# The top-level tests wait for the simulator models and the Verilator build
+# that they share
+$(call test_results,$(TB_TESTS)): | $(TB_SIM_MODELS)
+$(call test_results,$(TB_VLT_TESTS)): | $(TB_VLT_EXE)
 
 # ----------------------------------------------------------------------------
 # Coverage
@@ -184,13 +230,19 @@ COVERAGE_TESTS    ?= $(filter-out $(COVERAGE_LEFT_OUT),$(COVERAGE_ALL))
 COVERAGE_EXCLUDE  := dv/coverage/exclusions.tsv
 COVERAGE_MIN      ?= 90
 
-.PHONY: coverage coverage-lock
+.PHONY: coverage coverage-report coverage-lock
 coverage:
-	@rm -rf $(COV_DATA) $(COV_DIR)/merged.dat $(COV_DIR)/annotated
+	@$(MAKE) --no-print-directory $(if $(under_jobserver),,-j $(TEST_JOBS)) coverage-report
+
+# Only the data of the listed tests is merged. Each run removes its own data
+# before it starts.
+coverage-report: $(call test_results,$(COVERAGE_TESTS))
+	@rm -rf $(COV_DIR)/merged.dat $(COV_DIR)/annotated
 	@status=0; \
-	KNOWN_FAILING="$(KNOWN_FAILING)" TEST_JOBS=$(TEST_JOBS) MAKE="$(MAKE)" \
-	  bash dv/run_tests.sh $(COV_DIR)/test $(COVERAGE_TESTS) || status=1; \
-	files=$$(ls $(COV_DATA)/*.dat 2> /dev/null || true); \
+	KNOWN_FAILING="$(KNOWN_FAILING)" bash dv/run_tests.sh summary $(TEST_DIR) $(COV_DIR)/test/summary.txt \
+	  $(COVERAGE_TESTS) || status=1; \
+	files=$$(ls $(foreach test,$(COVERAGE_TESTS),$(COV_DATA)/$(test).dat $(COV_DATA)/$(test).*.dat) \
+	  2> /dev/null || true); \
 	if [ -z "$$files" ]; then echo "coverage: no data in $(COV_DATA)"; exit 1; fi; \
 	verilator_coverage --write $(COV_DIR)/merged.dat $$files; \
 	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat \
@@ -232,6 +284,50 @@ coverage-lock:
 	@test -s $(COVERAGE_LOCK_DIR)/fig-lock.dat || { echo "coverage-lock: the run left no data"; exit 1; }
 	python3 -B dv/coverage/coverage.py --merged $(COV_DIR)/merged.dat --out $(COVERAGE_LOCK_DIR) \
 	  --extra $(COVERAGE_LOCK_DIR)/fig-lock.dat
+
+# ----------------------------------------------------------------------------
+# Continuous integration
+# ----------------------------------------------------------------------------
+
+# .ci/run calls make -k -j ci. Every test, proof, build and lint job is a
+# target of that one make, which starts them longest first by the seconds of
+# CI_DURATIONS; a job not in the table starts after those that are. A check
+# that passed leaves CI_DIR/CHECK.passed.
+CI_CHECKS    := lint test elab mutants coverage formal
+CI_DIR       := $(BUILD)/ci
+CI_DURATIONS := .ci/durations.tsv
+
+# $(call ci_target,JOB): the target of a job of the table
+ci_target = $(strip $(if $(filter formal-%,$(1)),$(call formal_results,$(1:formal-%=%)), \
+              $(if $(filter lint-% elab-% mutants,$(1)),$(1), \
+              $(if $(filter tb-vlt,$(1)),$(TB_VLT_EXE), \
+              $(if $(filter tb-sim-%,$(1)),$(filter %/$(1:tb-sim-%=%).done,$(TB_SIM_MODELS)), \
+              $(call test_results,$(1)))))))
+
+CI_JOBS    := $(addprefix formal-,$(FORMAL)) mutants tb-vlt $(patsubst %,tb-sim-%,$(TB_SIM_MODEL_NAMES)) \
+              $(sort $(TESTS) $(COVERAGE_TESTS)) $(patsubst rtl/%.f,lint-%,$(LINT_LISTS)) \
+              $(patsubst rtl/%.f,elab-%,$(ELAB_LISTS))
+CI_LONGEST := $(shell sed -e 's/\#.*//' $(CI_DURATIONS) 2> /dev/null | sort -k2,2nr | cut -f1)
+CI_ORDER   := $(filter $(CI_JOBS),$(CI_LONGEST)) $(filter-out $(CI_LONGEST),$(CI_JOBS))
+
+.PHONY: ci ci-durations $(addprefix ci-,$(CI_CHECKS))
+ci: $(foreach job,$(CI_ORDER),$(call ci_target,$(job))) $(addprefix ci-,$(CI_CHECKS))
+
+ci-lint: lint
+ci-test: test-summary
+ci-elab: elab
+ci-mutants: mutants
+ci-coverage: coverage-report
+ci-formal: formal
+
+$(addprefix ci-,$(CI_CHECKS)):
+	@mkdir -p $(CI_DIR) && touch $(CI_DIR)/$(@:ci-%=%).passed
+
+# Prints the seconds of each test and proof of the last run, for the table
+ci-durations:
+	@cat $(TEST_DIR)/*.result $(FORMAL_DIR)/*.result 2> /dev/null | \
+	  sed -nE 's/^(PASS|FAIL) ([^ ]+) \(([0-9]+) s\).*/\2\t\3/p; s/^formal: ([^ ]+) .*\(([0-9]+) s\).*/formal-\1\t\2/p' | \
+	  sort -k2,2nr
 
 # ----------------------------------------------------------------------------
 # Protocol models

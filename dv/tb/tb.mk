@@ -24,6 +24,24 @@ TESTS += $(TB_TESTS)
 .PHONY: $(addprefix test-,$(TB_TESTS))
 
 # ----------------------------------------------------------------------------
+# Simulator models, shared by every top-level run
+# ----------------------------------------------------------------------------
+
+# A random run of no operations puts each model in the simulator's cache
+# before the tests start, so that tests started together do not each compile
+# it. The tests do not wait for its result, because a model that does not
+# build fails every test that uses it.
+TB_SIM_MODEL_NAMES  := top2 top4
+TB_SIM_MODELS       := $(patsubst %,$(BUILD)/tb/model-%.done,$(TB_SIM_MODEL_NAMES))
+TB_SIM_SOURCES_top2  = $(TB_SOURCES)
+TB_SIM_SOURCES_top4  = $(TB_SOURCES4)
+
+$(BUILD)/tb/model-%.done:
+	@mkdir -p $(@D)
+	@if $(call sim_run,tb_grf_top,$(TB_SIM_SOURCES_$*),1) +test=random +ops=0 > $(@D)/model-$*.log 2>&1; \
+	then touch $@; else echo "tb: the run of model $* failed, log $(@D)/model-$*.log"; fi
+
+# ----------------------------------------------------------------------------
 # Verilator build, shared by every top-level run
 # ----------------------------------------------------------------------------
 
