@@ -144,27 +144,31 @@ include syn/synth.mk syn/pnr.mk dv/gate/gate.mk
 # Proofs
 # ----------------------------------------------------------------------------
 
-# Each proof runs under a wall-clock limit. A failed, undecided or timed-out
-# task makes sby exit non-zero, and so does a missing solver. Proofs run side
-# by side under make -j, and sby runs the tasks of each in its job slots.
+# Each task of a proof runs as a job of its own under a wall-clock limit, so
+# that under make -j the tasks of every proof run side by side in its job
+# slots. A proof lists its tasks in FORMAL_TASKS_NAME, and one that does not
+# runs whole. A failed, undecided or timed-out task makes sby exit non-zero,
+# and so does a missing solver.
 FORMAL_TOOLS ?= sby yosys yices-smt2 bitwuzla
 FORMAL_LIMIT ?= 1200
 FORMAL_DIR   := $(BUILD)/formal
 
+# $(call formal_jobs,PROOFS): PROOF.TASK for each task, or PROOF
+formal_jobs    = $(foreach proof,$(1),$(or $(addprefix $(proof).,$(FORMAL_TASKS_$(proof))),$(proof)))
 formal_results = $(patsubst %,$(FORMAL_DIR)/%.result,$(1))
 
 .PHONY: formal FORCE
-formal: $(call formal_results,$(FORMAL))
+formal: $(call formal_results,$(call formal_jobs,$(FORMAL)))
 	@if [ -z "$(FORMAL)" ]; then echo "formal: no proof in dv/formal/"; exit 1; fi
 	@for command in $(FORMAL_TOOLS); do \
 	  command -v $$command > /dev/null || { echo "formal: $$command not found"; exit 1; }; \
 	done
 	@yosys -q -p "help read_slang" > /dev/null || { echo "formal: yosys has no read_slang"; exit 1; }
 	@failed=""; \
-	for proof in $(FORMAL); do \
-	  cat $(FORMAL_DIR)/$$proof.result; \
-	  if ! grep -q 'passed' $(FORMAL_DIR)/$$proof.result; then \
-	    failed="$$failed $$proof"; tail -n 20 $(FORMAL_DIR)/$$proof.log; \
+	for job in $(call formal_jobs,$(FORMAL)); do \
+	  cat $(FORMAL_DIR)/$$job.result 2> /dev/null || echo "formal: $$job did not run"; \
+	  if ! grep -q ' passed ' $(FORMAL_DIR)/$$job.result 2> /dev/null; then \
+	    failed="$$failed $$job"; tail -n 20 $(FORMAL_DIR)/$$job.log 2> /dev/null; \
 	  fi; \
 	done; \
 	if [ -n "$$failed" ]; then echo "formal: failed$$failed"; exit 1; fi; \
@@ -173,7 +177,8 @@ formal: $(call formal_results,$(FORMAL))
 $(FORMAL_DIR)/%.result: FORCE
 	@mkdir -p $(FORMAL_DIR)
 	@start=$$SECONDS; \
-	if timeout $(FORMAL_LIMIT) $(MAKE) --no-print-directory formal-$* > $(FORMAL_DIR)/$*.log 2>&1; then \
+	if timeout $(FORMAL_LIMIT) $(MAKE) --no-print-directory formal-$(firstword $(subst ., ,$*)) \
+	     FORMAL_TASK=$(word 2,$(subst ., ,$*)) > $(FORMAL_DIR)/$*.log 2>&1; then \
 	  echo "formal: $* passed ($$((SECONDS - start)) s)" | tee $@; \
 	else \
 	  echo "formal: $* FAILED or ran out of time ($$((SECONDS - start)) s), log $(FORMAL_DIR)/$*.log" | tee $@; \
@@ -307,7 +312,7 @@ ci_target = $(strip $(if $(filter formal-%,$(1)),$(call formal_results,$(1:forma
               $(if $(filter tb-sim-%,$(1)),$(filter %/$(1:tb-sim-%=%).done,$(TB_SIM_MODELS)), \
               $(call test_results,$(1)))))))
 
-CI_JOBS    := $(addprefix formal-,$(FORMAL)) mutants tb-vlt $(patsubst %,tb-sim-%,$(TB_SIM_MODEL_NAMES)) \
+CI_JOBS    := $(addprefix formal-,$(call formal_jobs,$(FORMAL))) mutants tb-vlt $(patsubst %,tb-sim-%,$(TB_SIM_MODEL_NAMES)) \
               $(sort $(TESTS) $(COVERAGE_TESTS)) $(patsubst rtl/%.f,lint-%,$(LINT_LISTS)) \
               $(patsubst rtl/%.f,elab-%,$(ELAB_LISTS))
 CI_LONGEST := $(shell sed -e 's/\#.*//' $(CI_DURATIONS) 2> /dev/null | sort -k2,2nr | cut -f1)

@@ -4,11 +4,13 @@
 
 SBY ?= sby
 
-FORMAL += rrb
+FORMAL           += rrb
+FORMAL_TASKS_rrb := bmc prove cover
 
 .PHONY: formal-rrb
 
-# Runs every task of rrb.sby; sby exits non-zero unless all of them pass
+# Runs every task of rrb.sby, or FORMAL_TASK alone; sby exits non-zero
+# unless all of them pass
 formal-rrb:
 	@mkdir -p $(BUILD)/rrb/formal
-	$(SBY) -f --prefix $(BUILD)/rrb/formal/rrb dv/formal/rrb/rrb.sby
+	$(SBY) -f --prefix $(BUILD)/rrb/formal/rrb dv/formal/rrb/rrb.sby $(FORMAL_TASK)

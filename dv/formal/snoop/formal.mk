@@ -5,15 +5,18 @@
 SBY          ?= sby
 SNOOP_LIMIT  ?= 1100
 
-FORMAL += snoop
+FORMAL             += snoop
+FORMAL_TASKS_snoop := once park cover
 
 .PHONY: formal-snoop formal-snoop-park
 
-# Tasks once, park and cover side by side; sby exits non-zero unless all of
-# them pass, and a task still running after SNOOP_LIMIT seconds fails
+# Tasks once, park and cover side by side, or FORMAL_TASK alone; sby exits
+# non-zero unless all of them pass, and a task still running after
+# SNOOP_LIMIT seconds fails
 formal-snoop:
 	@mkdir -p $(BUILD)/snoop/formal
-	timeout $(SNOOP_LIMIT) $(SBY) -f --prefix $(BUILD)/snoop/formal/snoop dv/formal/snoop/snoop.sby once park cover
+	timeout $(SNOOP_LIMIT) $(SBY) -f --prefix $(BUILD)/snoop/formal/snoop dv/formal/snoop/snoop.sby \
+	  $(or $(FORMAL_TASK),$(FORMAL_TASKS_snoop))
 
 # The parked-answer bound alone
 formal-snoop-park:
