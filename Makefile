@@ -100,10 +100,10 @@ under_jobserver = $(findstring jobserver,$(MAKEFLAGS))
 # build counts line, branch and cover-property points, and every run writes
 # them to COV_DATA under the name NAME. The C++ is split so that it compiles
 # in parallel, at a low optimisation level because builds outlast runs.
-# Under make -j the C++ compiles in the job slots of that make, and otherwise
-# on JOBS cores (VLT_JOBS unless given). Unit builds, whose runs take a few
-# seconds, compile at VLT_UNIT_OPT, which cut the CPU time of a unit build
-# by a quarter.
+# The C++ compiles on JOBS cores when JOBS is given. Otherwise it compiles
+# in the job slots of make -j, or on VLT_JOBS cores without -j. Unit builds,
+# whose runs take a few seconds, compile at VLT_UNIT_OPT, which cut the CPU
+# time of a unit build by a quarter.
 VLT_JOBS      ?= 2
 VLT_OPT       ?= -O1
 VLT_UNIT_OPT  ?= -O0
@@ -120,7 +120,7 @@ vlt_build = mkdir -p $(3) && \
             if ! { verilator $(VLT_TB_FLAGS) --verilate-jobs $(or $(4),$(VLT_JOBS)) --Mdir $(3) \
                      --top-module $(1) $(2) && \
                    $(MAKE) --no-print-directory -C $(3) -f V$(1).mk $(call vlt_make_vars,$(or $(5),$(VLT_OPT))) \
-                     $(if $(under_jobserver),,-j $(or $(4),$(VLT_JOBS))); } > $(3)/build.log 2>&1; then \
+                     $(if $(4),-j $(4),$(if $(under_jobserver),,-j $(VLT_JOBS))); } > $(3)/build.log 2>&1; then \
               tail -n 40 $(3)/build.log; exit 1; fi
 
 # $(call vlt_exec,TOP,DIR,SEED,NAME)

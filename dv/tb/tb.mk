@@ -52,7 +52,11 @@ TB_VLT_EXE  := $(TB_VLT_DIR)/Vtb_grf_top
 TB_VLT_DEPS := $(wildcard rtl/*.f rtl/*.v rtl/*/*.v rtl/include/*.vh $(MACRO_MODELS) dv/sva/*.sv \
                  dv/tb/*.sv dv/tb/*.svh) $(TB_LIST)
 
-# The build is large enough to take every core of the machine
+# The build is large enough to take every core of the machine. It compiles
+# on cores of its own even under make -j, because every Verilator run of a
+# top-level test waits for it, and in the slots of make ci it took the one
+# slot that the scheduler gave it and little more (a third of its objects in
+# 45 minutes).
 TB_VLT_JOBS ?= $(shell nproc)
 
 $(TB_VLT_EXE): $(TB_VLT_DEPS)
