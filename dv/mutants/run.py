@@ -272,6 +272,10 @@ def main():
 
     results = []
     runnable = [row for row in rows if row["unit"] not in broken]
+
+    # Rows that run a top-level test take minutes and the rest seconds, so
+    # they start first
+    runnable.sort(key=lambda row: "test-top-" not in row["test"])
     for row in rows:
         if row["unit"] in broken:
             results.append((row, NO_BASELINE, broken[row["unit"]], 0))
