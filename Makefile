@@ -318,7 +318,13 @@ CI_JOBS    := $(addprefix formal-,$(call formal_jobs,$(FORMAL))) mutants tb-vlt 
 CI_LONGEST := $(shell sed -e 's/\#.*//' $(CI_DURATIONS) 2> /dev/null | sort -k2,2nr | cut -f1)
 CI_ORDER   := $(filter $(CI_JOBS),$(CI_LONGEST)) $(filter-out $(CI_LONGEST),$(CI_JOBS))
 
+# The threads of the mutant runner wait on the jobserver and take each slot
+# that frees up ahead of make, which then starts none of its own jobs until
+# the mutants end, so they are held to a few slots.
+CI_MUTANT_JOBS ?= 3
+
 .PHONY: ci ci-durations $(addprefix ci-,$(CI_CHECKS))
+ci: MUTANT_JOBS = $(CI_MUTANT_JOBS)
 ci: $(foreach job,$(CI_ORDER),$(call ci_target,$(job))) $(addprefix ci-,$(CI_CHECKS))
 
 ci-lint: lint
