@@ -24,6 +24,24 @@ TESTS += $(TB_TESTS)
 .PHONY: $(addprefix test-,$(TB_TESTS))
 
 # ----------------------------------------------------------------------------
+# Simulator models, shared by every top-level run
+# ----------------------------------------------------------------------------
+
+# A random run of no operations puts each model in the simulator's cache
+# before the tests start, so that tests started together do not each compile
+# it. The tests do not wait for its result, because a model that does not
+# build fails every test that uses it.
+TB_SIM_MODEL_NAMES  := top2 top4
+TB_SIM_MODELS       := $(patsubst %,$(BUILD)/tb/model-%.done,$(TB_SIM_MODEL_NAMES))
+TB_SIM_SOURCES_top2  = $(TB_SOURCES)
+TB_SIM_SOURCES_top4  = $(TB_SOURCES4)
+
+$(BUILD)/tb/model-%.done:
+	@mkdir -p $(@D)
+	@if $(call sim_run,tb_grf_top,$(TB_SIM_SOURCES_$*),1) +test=random +ops=0 > $(@D)/model-$*.log 2>&1; \
+	then touch $@; else echo "tb: the run of model $* failed, log $(@D)/model-$*.log"; fi
+
+# ----------------------------------------------------------------------------
 # Verilator build, shared by every top-level run
 # ----------------------------------------------------------------------------
 
@@ -34,7 +52,11 @@ TB_VLT_EXE  := $(TB_VLT_DIR)/Vtb_grf_top
 TB_VLT_DEPS := $(wildcard rtl/*.f rtl/*.v rtl/*/*.v rtl/include/*.vh $(MACRO_MODELS) dv/sva/*.sv \
                  dv/tb/*.sv dv/tb/*.svh) $(TB_LIST)
 
-# The build is large enough to take every core of the machine
+# The build is large enough to take every core of the machine. It compiles
+# on cores of its own even under make -j, because every Verilator run of a
+# top-level test waits for it, and in the slots of make ci it took the one
+# slot that the scheduler gave it and little more (a third of its objects in
+# 45 minutes).
 TB_VLT_JOBS ?= $(shell nproc)
 
 $(TB_VLT_EXE): $(TB_VLT_DEPS)
