@@ -325,7 +325,12 @@ and ReadUnique E or M. The unit sends CompAck for a read once the line is
 installed and either the operation that caused the miss has used it or 16
 cycles have passed. In every mode CompAck leaves RSP out within
 GRF_COMPACK_BOUND cycles of the second fill beat, counting only the cycles in
-which the unit holds an RSP-out credit and a DAT-out credit. The bound holds
+which the unit holds a DAT-out credit and more RSP-out credits than it
+reserves for released snoop answers (memory model, section 3.6). The
+reservation is at most GRF_RRB_GROUP credits for the next release group and
+one for each released answer not yet sent, and it is not seen at the ports.
+While requests are parked, a home that keeps the other credits back
+therefore delays CompAcks and plain snoop answers. The bound holds
 for error fills as well, and with a fill arriving for every MSHR at once. No
 CompAck waits for an RRB release, because a parked replacement is withdrawn
 after GRF_REPL_PARK_LIMIT cycles (memory model, section 4).

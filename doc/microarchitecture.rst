@@ -901,7 +901,7 @@ withdrawal grant wins, and the flag stays clear.
 ^^^^^^^^^^^^^^^^^^^^
 
 The bound of GRF_COMPACK_BOUND cycles is counted from the second fill beat
-over the cycles in which RSP out and DAT out both have a credit. Four rules
+over the credit cycles of the interface specification, section 5.3. Four rules
 keep it when all eight MSHRs wait for fills at once:
 
 1. grf_mshr orders the fills by the arrival of their first beat. A fill with
@@ -922,15 +922,12 @@ drains stream), and eight fills need more than 128 cycles in the pipe alone.
 
 The reservation holds up to GRF_RRB_GROUP RSP credits back from CompAcks
 while snoops are parked or in the pipe, and one more for each released answer
-not yet sent. The tables below count the turn on RSP out over the cycles in
-which the unit holds an RSP credit above the reservation and a DAT credit.
-In the count of the interface specification, section 5.3, a cycle in which
-the unit holds only reserved credits counts as well. How many such cycles
-there are depends on how fast the home returns credits while a snoop is
-parked, so the bound of 128 cannot be derived in that count for every home.
-It holds in the count used here, and the tests measure it in the count of
-the interface specification with homes that return credits within 8 and 24
-cycles.
+not yet sent. The interface specification, section 5.3, therefore counts the
+bound over the cycles in which the unit holds an RSP credit above the
+reservation and a DAT credit, and the tables below use the same count. A
+cycle in which the unit holds only reserved credits does not count, because
+how many such cycles there are depends on how fast the home returns credits
+while a snoop is parked.
 
 The bound is derived for two cases, and every fill is in one of them. In the
 first, the fill parks. It was the only read with fill data when it parked, so

@@ -483,7 +483,7 @@ module grf_coh_sva #(
   // --------------------------------------------------------------------------
 
   // Counted from the second fill beat on DAT in, over the cycles in which the
-  // unit holds both an RSP-out and a DAT-out credit.
+  // unit holds a DAT-out credit and an RSP-out credit above the reservation.
   logic [1:0] fill_beats[READ_TXNS];
   int         ck_wait   [READ_TXNS];
   logic       ck_late;
@@ -504,7 +504,7 @@ module grf_coh_sva #(
         end else if (home_dat_valid && home_dat_txn == t) begin
           fill_beats[t] <= fill_beats[t] + 2'd1;
           ck_wait[t]    <= 0;
-        end else if (fill_beats[t] == 2'd2 && rsp_available && dat_available) begin
+        end else if (fill_beats[t] == 2'd2 && rsp_free && dat_available) begin
           ck_wait[t] <= ck_wait[t] + 1;
         end
       end

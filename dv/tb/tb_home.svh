@@ -982,15 +982,19 @@ class tb_home;
   endfunction
 
   // CompAck bound (interface 5.3): a cycle counts once the second fill beat
-  // has reached the unit and only while the unit holds an RSP-out credit and
-  // a DAT-out credit. The count is taken before this cycle's flits use them.
+  // has reached the unit and only while the unit holds a DAT-out credit and
+  // more RSP-out credits than it reserves for released answers (memory
+  // model, section 3.6). The reservation is read from the unit, because the
+  // ports do not show it. The count is taken before this cycle's flits use
+  // them.
   // Snoops that never parked are held to the same bound from the cycle they
   // were sent, and so is the return of SNP credits while snoops wait for
   // one. A parked snoop leaves the snoop queue (memory model, section 4,
   // rule 7), so neither waits for a release.
   function void count_credit_cycles(tb_home_port port);
     bit held;
-    held = port.unit_credits[TB_CH_RSP] > 0 && port.unit_credits[TB_CH_DAT] > 0;
+    held = port.unit_credits[TB_CH_RSP] > tb_rrb_probe_pkg::view[port.core].rsp_reserved &&
+           port.unit_credits[TB_CH_DAT] > 0;
     foreach (port.reads[id]) begin
       tb_home_txn txn;
       txn = port.reads[id];

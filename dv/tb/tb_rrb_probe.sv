@@ -35,6 +35,7 @@ package tb_rrb_probe_pkg;
     longint group_full_cycles;
     longint ooo_while_full;    // out-of-order drains offered while rrb_full
     longint rel_pending_cycles;
+    int     rsp_reserved;      // RSP-out credits held for released answers
   } tb_rrb_view_t;
 
   typedef struct {
@@ -186,7 +187,8 @@ module tb_rrb_probe #(
     input logic                  rrb_empty,
     input logic                  rrb_full,
     input logic                  rrb_group_full,
-    input logic                  regs_mode_pending
+    input logic                  regs_mode_pending,
+    input logic [           5:0] coh_rsp_reserved
 );
 
   import tb_rrb_probe_pkg::*;
@@ -270,6 +272,7 @@ module tb_rrb_probe #(
     view[unit].rrb_full     = rrb_full;
     view[unit].group_full   = rrb_group_full;
     view[unit].mode_pending = regs_mode_pending;
+    view[unit].rsp_reserved = int'(coh_rsp_reserved);
   end
 
 endmodule
@@ -327,5 +330,6 @@ bind grf_top tb_rrb_probe #(
     .rrb_empty          (rrb_empty),
     .rrb_full           (rrb_full),
     .rrb_group_full     (rrb_group_full),
-    .regs_mode_pending  (regs_mode_pending)
+    .regs_mode_pending  (regs_mode_pending),
+    .coh_rsp_reserved   (u_coh.rsp_keep)
 );
