@@ -120,6 +120,11 @@ eq_job  = mkdir -p $(1)/in && cp $(3) $(1)/in/net.v && rm -rf $(1)/in/stages && 
 # tool fault.
 eq_run = cd $$(realpath $(1)) && $(2) $(EQ_EXE) --config job.yaml
 
+# $(call eq_report,DIR)
+# Prints the verdict, compared points, wall time and peak memory of the run
+# of DIR. Fails on a missing or unread report, or one of a killed run.
+eq_report = python3 -B tools/eq_report.py $(1)/report.json
+
 # ----------------------------------------------------------------------------
 # Gate-level simulation
 # ----------------------------------------------------------------------------
