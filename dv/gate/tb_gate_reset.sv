@@ -5,12 +5,10 @@
 
 module tb_gate_reset;
 
-  localparam int RESET_CYCLES   = 16;
-  localparam int QUIET_FROM     = 4;
-  localparam int READY_WITHIN   = 16;
-  localparam int CHECK_CYCLES   = 64;
-  localparam int CONTROL_WIDTH  = 51;
-  localparam int HANDSHAKE_BITS = 19;
+  localparam int RESET_CYCLES = 16;
+  localparam int QUIET_FROM   = 4;
+  localparam int READY_WITHIN = 16;
+  localparam int CHECK_CYCLES = 64;
 
   logic clk;
 
@@ -158,36 +156,7 @@ module tb_gate_reset;
   // Control outputs
   // --------------------------------------------------------------------------
 
-  // Valid, ready and credit outputs first, then the interrupt, the APB
-  // error and the queue state the core reads from the first cycle.
-  wire [CONTROL_WIDTH-1:0] control_outputs = {
-    bus.lsu_core_ready,
-    bus.lsu_ld_data_valid,
-    bus.lsu_ld_cpl_valid,
-    bus.lsu_st_cpl_valid,
-    bus.lsu_squash_valid,
-    bus.lsu_req_valid,
-    bus.lsu_rsp_valid,
-    bus.lsu_dat_valid,
-    bus.lsu_snp_credit,
-    bus.lsu_rspin_credit,
-    bus.lsu_datin_credit,
-    bus.m_axi_awvalid,
-    bus.m_axi_wvalid,
-    bus.m_axi_arvalid,
-    bus.m_axi_bready,
-    bus.m_axi_rready,
-    bus.apb_pready,
-    bus.lsu_irq,
-    bus.apb_pslverr,
-    bus.lsu_lq_free,
-    bus.lsu_lq_tail,
-    bus.lsu_sq_free,
-    bus.lsu_sq_tail,
-    bus.lsu_ssn_next
-  };
-
-  wire [HANDSHAKE_BITS-1:0] handshake_outputs = control_outputs[CONTROL_WIDTH-1-:HANDSHAKE_BITS];
+  `include "tb_grf_controls.svh"
 
   // --------------------------------------------------------------------------
   // Reset from unknown state
@@ -299,7 +268,7 @@ module tb_gate_reset;
 
     if (errors == 0) begin
       $display("gate: reset from x passed, lsu_core_ready in cycle %0d, %0d control bits known for %0d cycles",
-               ready_cycle, CONTROL_WIDTH, CHECK_CYCLES);
+               ready_cycle, $bits(control_outputs), CHECK_CYCLES);
     end else begin
       $display("gate: reset from x FAILED with %0d errors", errors);
     end

@@ -41,25 +41,7 @@ module tb_grf_port_check (
     if (!rst_n) reset_applied <= 1'b1;
   end
 
-  wire [18:0] handshake_outputs = {
-    bus.lsu_core_ready,
-    bus.lsu_ld_data_valid,
-    bus.lsu_ld_cpl_valid,
-    bus.lsu_st_cpl_valid,
-    bus.lsu_squash_valid,
-    bus.lsu_req_valid,
-    bus.lsu_rsp_valid,
-    bus.lsu_dat_valid,
-    bus.lsu_snp_credit,
-    bus.lsu_rspin_credit,
-    bus.lsu_datin_credit,
-    bus.m_axi_awvalid,
-    bus.m_axi_wvalid,
-    bus.m_axi_arvalid,
-    bus.m_axi_bready,
-    bus.m_axi_rready,
-    bus.apb_pready
-  };
+  `include "tb_grf_controls.svh"
 
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n && reset_applied |-> handshake_outputs == '0)
@@ -68,9 +50,9 @@ module tb_grf_port_check (
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!out_of_reset) !$isunknown(
-      {handshake_outputs, bus.lsu_irq}
+      control_outputs
   ))
-  else $error("grf_top %m: unknown control output %b", handshake_outputs);
+  else $error("grf_top %m: unknown control output %b", control_outputs);
 
   a_ready_stays :
   assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && $past(
