@@ -80,13 +80,18 @@ syn_run      = $(SYN_EXE) tools/synth.tcl -top $(1) -list $(2) -out $(3) -sdc $(
 eq_ref = $(SYN_EXE) ref --top $(1) $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix -I ,$(INCLUDE_DIRS)) \
          --findings $(3).findings -o $(3) -f $(2)
 
-# $(call eq_job,DIR,TOP,NETLIST,STAGES)
+# $(call eq_job,DIR,TOP,NETLIST,STAGES[,CONTROLS])
 # Writes DIR/job.yaml. The checker refuses inputs in its working folder and
 # paths through links, so the reference, the netlist and the stages are
 # copied to DIR/in and the job runs from the real path of DIR. The stages of
 # synthesis guide the search. An x of the RTL binds the netlist unless the
 # findings of the reference name an x, an undriven net or a case pragma, as
 # the reference writer asks.
+#
+# CONTROLS=plain is for a block that holds the reset synchronizer, whose
+# registers keep the complement of D in the ASAP7 Liberty state and drive
+# clears, which the pulse rule cannot pair (README.rst, section 4). The rule
+# is then turned off, and the netlist's clocks and clears must be plain.
 EQ_WALL    ?= 3600
 EQ_THREADS ?= 2
 eq_comma := ,
@@ -107,6 +112,7 @@ eq_job  = mkdir -p $(1)/in && cp $(3) $(1)/in/net.v && rm -rf $(1)/in/stages && 
             "golden_x: $$golden_x" \
             "coarse_cells: true" \
             "clock: ['clk']" \
+            $(if $(filter plain,$(5)),"control_rule: off" "controls: plain") \
             "hints: ['in/stages']" \
             "budget_wall_s: $(EQ_WALL)" \
             "threads: $(EQ_THREADS)" \
