@@ -98,30 +98,76 @@ pnr-%: pnr-check
 # Equivalence of the routed netlists
 # ----------------------------------------------------------------------------
 
-# Each routed netlist is proved equal to the RTL of its unit. Any exit but 0
-# (a difference, no answer, a refused input or a time-out) is a failure.
+# make eq proves the routed netlist of the whole top (make pnr-top) equal to
+# the RTL, and make eq-units each unit laid out alone. A netlist routed in
+# another build is named by EQ_NETLIST, the stages of its synthesis by
+# EQ_STAGES and the commit of its RTL by EQ_COMMIT. They are copied into the
+# job folder $(EQ_DIR)/EQ_RUN before the run. Any exit but 0 (a difference,
+# no answer, a refused input or a time-out) is a failure.
+EQ_DIR     := $(BUILD)/eq
+EQ_NETLIST ?=
+EQ_STAGES  ?=
+EQ_COMMIT  ?=
+EQ_RUN     ?=
+
+# The whole top holds the reset synchronizer, whose registers drive clears,
+# so its job holds the controls of the netlist to plain ones (tools.mk).
+EQ_CONTROLS_top := plain
+
+.PHONY: eq-units
+
 eq: pnr-check
+	@$(MAKE) --no-print-directory eq-top
+
+eq-units: pnr-check
 	@failed=""; \
 	for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory eq-$$unit || failed="$$failed $$unit"; \
 	done; \
-	$(PNR_FIGURES) --equivalence --blocks $(PNR_UNITS) || failed="$$failed figures"; \
-	if [ -n "$$failed" ]; then echo "pnr: equivalence failed$$failed"; exit 1; fi
+	if [ -n "$$failed" ]; then echo "eq: failed$$failed"; exit 1; fi; \
+	echo "eq: proved$(foreach unit,$(PNR_UNITS), grf_$(unit))"
 
-eq-%:
-	@dir=$(PNR_DIR)/$*; eq=$(PNR_DIR)/$*/eq; list=$(or $(wildcard rtl/$*.f),$(wildcard rtl/grf_$*.f)); \
-	netlist=$(call pnr_results,$*)/6_final.v; \
-	if [ ! -f $$netlist ]; then echo "eq: no routed netlist of grf_$*, run make pnr-$*"; exit 1; fi; \
-	if [ ! -d $$dir/synth/stages ]; then echo "eq: no synthesis stages of grf_$*"; exit 1; fi; \
-	rm -rf $$eq; mkdir -p $$eq/in; \
-	if ! $(call eq_ref,grf_$*,$$list,$$eq/in/ref.v) > $$eq/ref.log 2>&1; then \
+# The golden side is the work tree, or the RTL of EQ_COMMIT taken from git.
+# result.txt names the netlist, the RTL, the exit code and the figures of
+# the run.
+eq-%: pnr-check
+	@eq=$(EQ_DIR)/$(or $(EQ_RUN),$*); \
+	netlist=$(or $(EQ_NETLIST),$(call pnr_results,$*)/6_final.v); \
+	stages=$(or $(EQ_STAGES),$(PNR_DIR)/$*/synth/stages); \
+	if [ ! -f $$netlist ]; then echo "eq: no routed netlist $$netlist, run make pnr-$*"; exit 1; fi; \
+	if [ ! -d $$stages ]; then echo "eq: no synthesis stages $$stages"; exit 1; fi; \
+	rm -rf $$eq; mkdir -p $$eq/in $$eq/src; \
+	if [ -n "$(EQ_COMMIT)" ]; then \
+	  commit=$$(git rev-parse --verify "$(EQ_COMMIT)^{commit}") || { echo "eq: no commit $(EQ_COMMIT)"; exit 1; }; \
+	  git archive $$commit rtl | tar -x -C $$eq/src || { echo "eq: RTL of $$commit not read"; exit 1; }; \
+	  source=$$eq/src; rtl=$$commit; \
+	else \
+	  source=.; rtl=$$(git rev-parse HEAD); \
+	  if [ -n "$$(git status --porcelain -- rtl)" ]; then rtl="$$rtl with changes in rtl/"; fi; \
+	fi; \
+	list=""; \
+	for candidate in rtl/grf_$*.f rtl/$*.f; do if [ -f $$source/$$candidate ]; then list=$$candidate; fi; done; \
+	if [ -z "$$list" ]; then echo "eq: no file list for $*"; exit 1; fi; \
+	reference=$$(realpath $$eq)/in/ref.v; \
+	if ! ( cd $$source && $(call eq_ref,grf_$*,$$list,$$reference) ) > $$eq/ref.log 2>&1; then \
 	  tail -n 20 $$eq/ref.log; echo "eq: reference of grf_$* failed"; echo 5 > $$eq/status; exit 1; \
 	fi; \
-	$(call eq_job,$$eq,grf_$*,$$netlist,$$dir/synth/stages); \
-	echo "eq: grf_$*"; \
+	$(call eq_job,$$eq,grf_$*,$$netlist,$$stages,$(EQ_CONTROLS_$*)); \
+	echo "eq: grf_$* from $$netlist against the RTL of $$rtl"; \
 	start=$$SECONDS; status=0; \
-	( $(call eq_run,$$eq,timeout $(EQ_LIMIT)) ) > $$eq/run.log 2>&1 || status=$$?; \
+	timer=$$(type -P time || true); \
+	wrapper="$${timer:+$$timer -f %M -o $$(realpath $$eq)/peak_kb} timeout $(EQ_LIMIT)"; \
+	( $(call eq_run,$$eq,$$wrapper) ) > $$eq/run.log 2>&1 || status=$$?; \
+	seconds=$$((SECONDS - start)); \
 	echo $$status > $$eq/status; \
 	tail -n 5 $$eq/run.log; \
-	echo "eq: grf_$* exit $$status after $$((SECONDS - start)) s"; \
+	{ echo "netlist      $$netlist"; \
+	  echo "sha256       $$(sha256sum < $$eq/in/net.v | cut -c 1-16)"; \
+	  echo "rtl          $$rtl"; \
+	  echo "exit         $$status"; \
+	  echo "run time     $$seconds s"; \
+	  if [ -s $$eq/peak_kb ]; then echo "largest RSS  $$(tail -n 1 $$eq/peak_kb | awk '{ printf "%.1f GB", $$1 / 1048576 }')"; fi; \
+	  $(call eq_report,$$eq); } > $$eq/result.txt || { [ $$status -ne 0 ] || status=1; }; \
+	cat $$eq/result.txt; \
+	echo "eq: grf_$* exit $$status after $$seconds s"; \
 	exit $$status
