@@ -22,6 +22,7 @@ def main():
         differences = report["comparison"]["differences_found"]
         wall = report["resources"]["wall_s"]
         memory = report["resources"]["peak_rss_mb"]
+        restarted = report["resources"].get("second_start", False)
         claim = report.get("claim", "")
     except (OSError, ValueError, KeyError, TypeError) as error:
         print(f"eq_report: {path} not read: {error}", file=sys.stderr)
@@ -32,7 +33,8 @@ def main():
     print(f"tool exit    {'none' if exit_code is None else exit_code}")
     print(f"compared     {points} points, {differences} differences")
     print(f"wall time    {wall:.0f} s")
-    print(f"peak memory  {memory / 1024:.1f} GB")
+    # After a restart the figure covers the second start alone
+    print(f"peak memory  {memory / 1024:.1f} GB{' after a restart' if restarted else ''}")
     if claim:
         print(f"claim        {claim}")
     if exit_code is None:
