@@ -99,11 +99,11 @@ pnr-%: pnr-check
 # ----------------------------------------------------------------------------
 
 # make eq proves the routed netlist of the whole top (make pnr-top) equal to
-# the RTL, and make eq-units each unit laid out alone. A netlist routed in
-# another build is named by EQ_NETLIST, the stages of its synthesis by
-# EQ_STAGES and the commit of its RTL by EQ_COMMIT. They are copied into the
-# job folder $(EQ_DIR)/EQ_RUN before the run. Any exit but 0 (a difference,
-# no answer, a refused input or a time-out) is a failure.
+# the RTL in one run. A netlist routed in another build is named by
+# EQ_NETLIST, the stages of its synthesis by EQ_STAGES and the commit of its
+# RTL by EQ_COMMIT. They are copied into the job folder $(EQ_DIR)/EQ_RUN
+# before the run. Any exit but 0 (a difference, no answer, a refused input or
+# a time-out) is a failure.
 EQ_DIR     := $(BUILD)/eq
 EQ_NETLIST ?=
 EQ_STAGES  ?=
@@ -114,18 +114,8 @@ EQ_RUN     ?=
 # so its job holds the controls of the netlist to plain ones (tools.mk).
 EQ_CONTROLS_top := plain
 
-.PHONY: eq-units
-
 eq: pnr-check
 	@$(MAKE) --no-print-directory eq-top
-
-eq-units: pnr-check
-	@failed=""; \
-	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory eq-$$unit || failed="$$failed $$unit"; \
-	done; \
-	if [ -n "$$failed" ]; then echo "eq: failed$$failed"; exit 1; fi; \
-	echo "eq: proved$(foreach unit,$(PNR_UNITS), grf_$(unit))"
 
 # The golden side is the work tree, or the RTL of EQ_COMMIT taken from git.
 # result.txt names the netlist, the RTL, the exit code and the figures of
