@@ -95,7 +95,7 @@ GATE_BUG_DIR  := $(GATE_DIR)/reset-bug
 GATE_BUG_FILE := rtl/lq/grf_lq_alloc.v
 GATE_BUG_LINE := tail_q      <= {IDX_W{1'b0}};
 
-gate-reset-bug: SYNTH_SDC = $(SYNTH_TOP_SDC)
+gate-reset-bug: SYNTH_SDC := $(or $(SYNTH_TOP_SDC),$(SYNTH_SDC))
 gate-reset-bug:
 	@rm -rf $(GATE_BUG_DIR); mkdir -p $(GATE_BUG_DIR)/synth
 	@cp -r rtl $(GATE_BUG_DIR)/rtl
