@@ -185,9 +185,10 @@ is listed in the known-issues list.
      - high
      - Victim choice skips ways reserved by unfinished fills; a parked
        replacement is withdrawn after GRF_REPL_PARK_LIMIT cycles and takes
-       the next unpinned way without parking again; an urgent CompAck lets at
-       most one release group of answers pass; CompAck within
-       GRF_COMPACK_BOUND credit cycles of the second beat.
+       the next unpinned way without parking again; CompAcks use the RSP
+       credits above the answer reservation (memory model specification,
+       section 3.6); CompAck within GRF_COMPACK_BOUND credit cycles of the
+       second beat.
      - Two-core directed case (make test-top-dr19); one-set random run (make
        test-top-random-set); CompAck bound checked by the home model in
        every top-level test; agent and MSHR unit tests (make test-coh,
@@ -278,6 +279,44 @@ timing work on the landed design.
        deadlock cases between cores.
      - None needed. Rule 1 of section 4 of the memory model specification
        keeps every older load performed first (make test-top-rrb-load-past).
+   * - DR-30
+     - CompAcks and plain snoop answers took the RSP-out credits, or plain
+       answers filled the snoop data buffer, just before a release. With
+       eight fills in flight and credits returned 2 to 8 cycles after each
+       flit, the released answers waited for the home: PARK_WORST 9 to 15 at
+       four seeds of top-compack8, 12 in the Verilator build, and 23 to 38
+       with credits returned 8 to 24 cycles late.
+     - high
+     - grf_coh reserves the RSP credits that the answers of the next release
+       group need and gives released answers their own response and data
+       buffers, which go first. A snoop leaves the snoop queue only with room
+       for its answer either way, and an in-order SB drain, the only drain
+       that can satisfy a pointer, waits for the reservation. The CompAck
+       patience, chains and release warning are removed (memory model
+       specification, section 3.6).
+     - make test-top-compack8-s1 to -s10 and make
+       test-top-compack8-starved-s1 to -s10 with their Verilator twins; make
+       test-top-release-credits (credits held back just before a release);
+       reservation assertions in make test-coh, make test-sb and every
+       top-level test; pipe model with a home that withholds credits (make
+       model)
+   * - DR-31
+     - With the reservation, a home that keeps the unreserved RSP-out credits
+       back while snoops are parked holds up CompAcks and plain snoop
+       answers, while the unit still holds its reserved credits. In
+       top-parked-rsp-hold (RSP credits held for 384 cycles) six CompAcks
+       and three plain answers passed 128 cycles in the count of the
+       interface specification as it stood, which counted every cycle with a
+       credit held.
+     - medium
+     - The CompAck and plain-answer bounds count only the cycles in which
+       the unit holds an RSP-out credit above the reservation (interface
+       specification, section 5.3). No cycle waits on a release, because the
+       reservation is at most one release group plus the released answers
+       not yet sent, and the home returns credits without waiting on the
+       unit.
+     - make test-top-parked-rsp-hold and its Verilator twin, with the home
+       model and grf_coh's CompAck assertion in the new count
 
 3 Runs for release 1.0
 ======================
