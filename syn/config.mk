@@ -54,11 +54,9 @@ export PLACE_DENSITY    ?= 0.55
 # Repair and routing
 # ----------------------------------------------------------------------------
 
-# Repair after global routing is skipped, because after a clock missed by far
-# it leaves the detailed router with DRT-9419.
-export SKIP_INCREMENTAL_REPAIR ?= 1
+export SKIP_INCREMENTAL_REPAIR ?= 0
 
-export NUM_CORES ?= 3
+export NUM_CORES ?= $(shell nproc)
 
 # ----------------------------------------------------------------------------
 # Sign-off figures

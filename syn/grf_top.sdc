@@ -14,13 +14,21 @@ set clk_uncertainty 50
 create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty $clk_uncertainty [get_clocks clk]
 
+# The neighbours of every port sit on the same core clock, behind a tree like
+# this block's own. Port delays are therefore given against a virtual copy of
+# clk, which the layout has follow the latency of the built tree. Against the
+# ideal clk, an input would arrive a whole tree latency before its register
+# is clocked and miss hold by that much.
+create_clock -name clk_ports -period $clk_period
+set_clock_uncertainty $clk_uncertainty [get_clocks clk_ports]
+
 # ----------------------------------------------------------------------------
 # Port budgets
 # ----------------------------------------------------------------------------
 
-# Delay outside the block as a fraction of the period, by interface. An input
-# arrives its max fraction into the cycle, and an output must be stable its
-# max fraction before the next edge. The table matches the port-budget table
+# Delay outside the block as a fraction of the period, by interface, against
+# clk_ports. An input arrives its max fraction into the cycle, and an output
+# must be stable its max fraction before the next edge. The table matches the port-budget table
 # of the interface specification.
 #
 #   group          dir  max   min   ports
@@ -53,11 +61,11 @@ foreach budget $port_budgets {
   set min_delay [expr {$min_fraction * $clk_period}]
   set ports [get_ports $patterns]
   if {$direction eq "in"} {
-    set_input_delay -max $max_delay -clock clk $ports
-    set_input_delay -min $min_delay -clock clk $ports
+    set_input_delay -max $max_delay -clock clk_ports $ports
+    set_input_delay -min $min_delay -clock clk_ports $ports
   } else {
-    set_output_delay -max $max_delay -clock clk $ports
-    set_output_delay -min $min_delay -clock clk $ports
+    set_output_delay -max $max_delay -clock clk_ports $ports
+    set_output_delay -min $min_delay -clock clk_ports $ports
   }
 }
 

@@ -1,31 +1,23 @@
 # ============================================================================
 # pnr.mk
-# Unit layouts and equivalence of the routed netlists
+# Layout of the block and equivalence of the routed netlist
 # ============================================================================
 
 # ----------------------------------------------------------------------------
 # Blocks and settings
 # ----------------------------------------------------------------------------
 
-# The whole top is about 300,000 cells, so each unit is laid out as its own
-# top under the budgets that syn/unit_budgets.py derives from the SDC of the
-# top. make pnr-top lays out the whole block with that SDC.
+# make pnr lays out the whole grf_top with its own SDC. A unit can still be
+# laid out alone (make pnr-lq), under the budgets that syn/unit_budgets.py
+# derives from that SDC.
 PNR_UNITS  ?= lq sq sb rrb dpipe mshr coh atom pf regs
 PNR_DIR    := $(BUILD)/pnr
 PNR_CONFIG := $(abspath syn/config.mk)
-PNR_CORES  ?= 3
 PNR_LIMIT  ?= 7200
 EQ_LIMIT   ?= 3900
 
-# Further variables for the flow, such as SKIP_INCREMENTAL_REPAIR=0
+# Further variables for the flow, such as PLACE_DENSITY=0.6
 PNR_FLOW_ARGS ?=
-
-# The budgets time the ports against clk, whose ports see no tree, so every
-# input to a register misses hold by the latency of the tree. With a clock
-# name here, the port delays of the block's SDC copy move to a virtual clock
-# of that name, which the router aligns with the tree at every step, as if
-# the neighbours had a tree like this one.
-PNR_PORT_CLOCK ?=
 
 pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
 pnr_sdc     = $(PNR_DIR)/sdc/grf_$(1).sdc
@@ -47,19 +39,12 @@ pnr-check:
 # Layout
 # ----------------------------------------------------------------------------
 
-# Every unit is laid out even when one fails, and the figures are printed
-# for all of them. The target fails on any failed flow, missing report or
-# missed criterion.
-pnr: pnr-check
-	@failed=""; \
-	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-$$unit || failed="$$failed $$unit"; \
-	done; \
-	$(PNR_FIGURES) --blocks $(PNR_UNITS) || failed="$$failed figures"; \
-	if [ -n "$$failed" ]; then echo "pnr: failed$$failed"; exit 1; fi
+# The target fails on a failed flow, a missing report or a missed criterion
+pnr: pnr-top
 
 # Synthesis keeps its stages for the equivalence check. The flow then runs
-# from the netlist in a folder of its own, with the log kept whole.
+# from the netlist in a folder of its own, with the log kept whole. Port
+# delays on a virtual clock follow the built tree.
 pnr-%: pnr-check
 	@dir=$(PNR_DIR)/$*; list=$(or $(wildcard rtl/$*.f),$(wildcard rtl/grf_$*.f)); \
 	if [ -z "$$list" ]; then echo "pnr: no file list for $*"; exit 1; fi; \
@@ -68,12 +53,6 @@ pnr-%: pnr-check
 	  cp $(SYNTH_TOP_SDC) $(call pnr_sdc,$*); \
 	else \
 	  python3 syn/unit_budgets.py --out $(PNR_DIR)/sdc --units $* || exit 1; \
-	fi; \
-	if [ -n "$(PNR_PORT_CLOCK)" ]; then \
-	  sed -i -e '/^ *set_\(input\|output\)_delay /s/-clock clk /-clock $(PNR_PORT_CLOCK) /' \
-	    -e '/^set_clock_uncertainty .*\[get_clocks clk\]/a create_clock -name $(PNR_PORT_CLOCK) -period $$clk_period\nset_clock_uncertainty $$clk_uncertainty [get_clocks $(PNR_PORT_CLOCK)]' \
-	    $(call pnr_sdc,$*); \
-	  grep -q -- '-clock $(PNR_PORT_CLOCK) ' $(call pnr_sdc,$*) || { echo "pnr: no port delay moved to $(PNR_PORT_CLOCK)"; exit 1; }; \
 	fi; \
 	rm -rf $$dir; mkdir -p $$dir/synth; \
 	echo "pnr: synthesis of grf_$*"; \
@@ -87,7 +66,7 @@ pnr-%: pnr-check
 	    DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=grf_$* DESIGN_NICKNAME=$* \
 	    SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$*/synth/grf_$*.v) \
 	    GRF_SDC=$(abspath $(call pnr_sdc,$*)) OPENROAD_EXE=$(FLOW_OPENROAD_EXE) \
-	    NUM_CORES=$(PNR_CORES) $(if $(PNR_PORT_CLOCK),$(FLOW_FOLLOW_VIRTUAL_CLOCKS)) $(PNR_FLOW_ARGS) \
+	    $(FLOW_FOLLOW_VIRTUAL_CLOCKS) $(PNR_FLOW_ARGS) \
 	    > $$dir/flow.log 2>&1; then \
 	  tail -n 30 $$dir/flow.log; echo "pnr: flow of grf_$* failed after $$((SECONDS - start)) s"; exit 1; \
 	fi; \
