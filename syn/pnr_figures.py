@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 # ============================================================================
 # pnr_figures.py
-# Sign-off figures of each laid-out block
+# Sign-off figures of a laid-out block
 # ============================================================================
 
 import argparse
@@ -11,172 +11,111 @@ import sys
 
 CORNERS = ("WC", "BC")
 UNTIMED_PORTS = {"clk", "rst_n"}
-
-SIGNOFF_FIELDS = ["cells", "macros", "area_um2", "routed_nets", "unrouted_nets"] + [
-    f"{check}_slack_{corner}" for corner in CORNERS for check in ("setup", "hold", "setup_reg")
-]
+FIELDS = ["cells", "macros", "area_um2", "utilization", "routed_nets", "unrouted_nets"] + [
+    f"{check}_slack_{corner}" for corner in CORNERS for check in ("setup", "hold")]
 
 
 class Missing(Exception):
     pass
 
 
-def read_text(path, what):
+def read_text(path):
     if not os.path.isfile(path):
-        raise Missing(f"no {what} ({path})")
+        raise Missing(f"no {path}")
     with open(path) as handle:
         return handle.read()
 
 
-# ----------------------------------------------------------------------------
-# Reports of the flow
-# ----------------------------------------------------------------------------
-
-def read_signoff(path):
-    values = {}
-    for line in read_text(path, "sign-off report").splitlines():
-        words = line.split()
-        if len(words) == 2 and words[0] in SIGNOFF_FIELDS:
-            values[words[0]] = float(words[1])
-    for field in SIGNOFF_FIELDS:
-        if field not in values:
-            raise Missing(f"sign-off report lacks {field} ({path})")
-    return values
-
-
-def read_drc_count(path):
-    text = read_text(path, "router DRC report")
-    return len(re.findall(r"^\s*violation type:", text, flags=re.M))
-
-
-# ----------------------------------------------------------------------------
-# Port delays
-# ----------------------------------------------------------------------------
-
-def netlist_ports(path, top):
-    """Every bit of every port of the top, as the constraints name them."""
-    text = read_text(path, "routed netlist")
-    match = re.search(r"\bmodule\s+" + re.escape(top) + r"\b(.*?)\bendmodule", text, flags=re.S)
+def port_bits(netlist, top):
+    match = re.search(rf"\bmodule\s+{top}\b(.*?)\bendmodule", read_text(netlist), flags=re.S)
     if not match:
-        raise Missing(f"routed netlist has no module {top} ({path})")
+        raise Missing(f"no module {top} in {netlist}")
     bits = []
     for msb, lsb, name in re.findall(r"^\s*(?:input|output)\s+(?:\[(\d+):(\d+)\]\s*)?(\w+)\s*;",
                                      match.group(1), flags=re.M):
-        if msb == "":
+        if not msb:
             bits.append(name)
-            continue
-        low, high = sorted((int(msb), int(lsb)))
-        bits.extend(f"{name}[{index}]" for index in range(low, high + 1))
-    if not bits:
-        raise Missing(f"routed netlist declares no port of {top} ({path})")
+        else:
+            low, high = sorted((int(msb), int(lsb)))
+            bits += [f"{name}[{index}]" for index in range(low, high + 1)]
     return bits
 
 
-def port_delays(path):
-    """Ports with a maximum and with a minimum delay in the final constraints."""
-    text = read_text(path, "final constraints")
+# Ports but clk and rst_n that lack a maximum or a minimum delay
+def unbudgeted_ports(sdc, ports):
     found = {"max": set(), "min": set()}
-    for line in text.splitlines():
+    for line in read_text(sdc).splitlines():
         match = re.match(r"^set_(?:input|output)_delay\s.*\[get_ports\s+(\{[^}]*\}|\S+)\]\s*$", line)
-        if not match:
-            continue
-        words = line.split()
-        kinds = [kind for kind in ("max", "min") if f"-{kind}" in words] or ["max", "min"]
-        for kind in kinds:
-            found[kind].update(match.group(1).strip("{}").split())
-    if not found["max"] and not found["min"]:
-        raise Missing(f"final constraints set no port delay ({path})")
-    return found
+        if match:
+            for kind in [kind for kind in found if f"-{kind}" in line.split()] or list(found):
+                found[kind].update(match.group(1).strip("{}").split())
+    return [port for port in ports if port.split("[")[0] not in UNTIMED_PORTS
+            and not (port in found["max"] and port in found["min"])]
 
-
-def unbudgeted_ports(sdc_path, ports):
-    """Ports but the clock and the reset without both a maximum and a minimum delay."""
-    found = port_delays(sdc_path)
-    return [port for port in ports
-            if port.split("[")[0] not in UNTIMED_PORTS
-            and (port not in found["max"] or port not in found["min"])]
-
-
-# ----------------------------------------------------------------------------
-# Figures of one block
-# ----------------------------------------------------------------------------
 
 def block_figures(folder, block, equivalence):
     top = f"grf_{block}"
-    base = os.path.join(folder, block)
-    results = os.path.join(base, "results", "asap7", block, "base")
-    reports = os.path.join(base, "reports", "asap7", block, "base")
+    results = os.path.join(folder, block, "results", "asap7", block, "base")
+    reports = os.path.join(folder, block, "reports", "asap7", block, "base")
 
-    figures = read_signoff(os.path.join(reports, "6_grf_signoff.rpt"))
-    figures["drc"] = read_drc_count(os.path.join(reports, "5_route_drc.rpt"))
-    ports = netlist_ports(os.path.join(results, "6_final.v"), top)
-    figures["unbudgeted"] = unbudgeted_ports(os.path.join(results, "6_1_fill.sdc"), ports)
+    figures = {}
+    for line in read_text(os.path.join(reports, "6_grf_signoff.rpt")).splitlines():
+        words = line.split()
+        if len(words) == 2 and words[0] in FIELDS:
+            figures[words[0]] = float(words[1])
+    lacking = [field for field in FIELDS if field not in figures]
+    if lacking:
+        raise Missing(f"sign-off report lacks {' '.join(lacking)}")
+    drc = read_text(os.path.join(reports, "5_route_drc.rpt"))
+    figures["drc"] = len(re.findall(r"^\s*violation type:", drc, flags=re.M))
+    ports = port_bits(os.path.join(results, "6_final.v"), top)
+    unbudgeted = unbudgeted_ports(os.path.join(results, "6_1_fill.sdc"), ports)
 
     failures = []
+    if not ports:
+        failures.append("no port in the routed netlist")
     if figures["unrouted_nets"] > 0:
-        failures.append(f"{int(figures['unrouted_nets'])} unrouted nets")
+        failures.append(f"{figures['unrouted_nets']:.0f} unrouted nets")
     if figures["drc"] > 0:
         failures.append(f"{figures['drc']} DRC violations")
-    for corner in CORNERS:
-        for check in ("setup", "hold"):
-            slack = figures[f"{check}_slack_{corner}"]
-            if slack < 0:
-                failures.append(f"{check} {slack:.1f} ps at {corner}")
-    if figures["unbudgeted"]:
-        failures.append(f"{len(figures['unbudgeted'])} ports without min and max delay "
-                        f"({' '.join(figures['unbudgeted'][:4])})")
-
-    figures["equivalence"] = "-"
+    for name in FIELDS[6:]:
+        if figures[name] < 0:
+            failures.append(f"{name} {figures[name]:.1f} ps")
+    if unbudgeted:
+        failures.append(f"{len(unbudgeted)} ports without a max and a min delay ({' '.join(unbudgeted[:4])})")
     if equivalence:
-        status_text = read_text(os.path.join(base, "eq", "status"), "equivalence result").strip()
-        if not status_text.isdigit():
-            raise Missing(f"equivalence result not understood: {status_text}")
-        status = int(status_text)
-        figures["equivalence"] = "proved" if status == 0 else f"exit {status}"
-        if status != 0:
+        status = read_text(os.path.join(folder, block, "eq", "status")).strip()
+        if status != "0":
             failures.append(f"equivalence exit {status}")
-    figures["failures"] = failures
-    return figures
+    return figures, failures
 
-
-# ----------------------------------------------------------------------------
-# Table
-# ----------------------------------------------------------------------------
 
 def main():
-    parser = argparse.ArgumentParser(description="Prints the sign-off figures of each block.")
+    parser = argparse.ArgumentParser(description="Prints the sign-off figures of laid-out blocks.")
     parser.add_argument("--dir", required=True, help="layout folder of make pnr")
     parser.add_argument("--blocks", nargs="+", required=True)
-    parser.add_argument("--equivalence", action="store_true",
-                        help="also read the result of make eq")
+    parser.add_argument("--equivalence", action="store_true", help="also read the result of make eq")
     arguments = parser.parse_args()
 
-    header = (f"{'block':<7} {'cells':>8} {'macros':>6} {'area um2':>10} "
-              f"{'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8} "
-              f"{'reg WC':>8} {'routed':>8} {'unrouted':>8} {'DRC':>5} {'equivalence':>11}  result")
-    print(header)
-    problems = []
+    print(f"{'block':<6} {'cells':>7} {'macros':>6} {'area um2':>9} {'util':>5} "
+          f"{'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8} {'routed':>7} {'DRC':>4}  result")
+    failed = []
     for block in arguments.blocks:
         try:
-            figures = block_figures(arguments.dir, block, arguments.equivalence)
-        except (Missing, ValueError) as error:
-            print(f"{block:<7} missing: {error}")
-            problems.append(block)
+            figures, failures = block_figures(arguments.dir, block, arguments.equivalence)
+        except Missing as error:
+            print(f"{block:<6} missing: {error}")
+            failed.append(block)
             continue
-        result = "pass" if not figures["failures"] else "FAIL: " + ", ".join(figures["failures"])
-        print(f"{block:<7} {int(figures['cells']):>8} {int(figures['macros']):>6} "
-              f"{figures['area_um2']:>10.1f} "
-              f"{figures['setup_slack_WC']:>9.1f} {figures['hold_slack_WC']:>8.1f} "
+        print(f"{block:<6} {figures['cells']:>7.0f} {figures['macros']:>6.0f} {figures['area_um2']:>9.1f} "
+              f"{figures['utilization']:>5.1f} {figures['setup_slack_WC']:>9.1f} {figures['hold_slack_WC']:>8.1f} "
               f"{figures['setup_slack_BC']:>9.1f} {figures['hold_slack_BC']:>8.1f} "
-              f"{figures['setup_reg_slack_WC']:>8.1f} {int(figures['routed_nets']):>8} {int(figures['unrouted_nets']):>8} "
-              f"{figures['drc']:>5} {figures['equivalence']:>11}  {result}")
-        if figures["failures"]:
-            problems.append(block)
-    print("Slacks in ps, worst over the block. Every port but clk and rst_n has its own "
-          "maximum and minimum delay. reg WC is the worst setup slack between registers "
-          "at WC, apart from the port budgets.")
-    if problems:
-        print(f"pnr_figures: failed {' '.join(problems)}", file=sys.stderr)
+              f"{figures['routed_nets']:>7.0f} {figures['drc']:>4}  {'; '.join(failures) or 'pass'}")
+        if failures:
+            failed.append(block)
+    print("Slack in ps, worst over the block. Utilization in percent of the core, macros included.")
+    if failed:
+        print(f"pnr_figures: failed {' '.join(failed)}", file=sys.stderr)
         return 1
     return 0
 

@@ -38,6 +38,8 @@ foreach inst [$block getInsts] {
   }
   set cell_area [expr {$cell_area + double([$master getWidth]) * [$master getHeight] / ($micron * $micron)}]
 }
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / ($micron * $micron)}]
 
 # ----------------------------------------------------------------------------
 # Routing
@@ -68,6 +70,7 @@ lappend lines [format "%-24s %s" design $::env(DESIGN_NAME)]
 lappend lines [format "%-24s %d" cells $cell_count]
 lappend lines [format "%-24s %d" macros $macro_count]
 lappend lines [format "%-24s %.1f" area_um2 $cell_area]
+lappend lines [format "%-24s %.1f" utilization [expr {100.0 * $cell_area / $core_area}]]
 lappend lines [format "%-24s %d" routed_nets [expr {$net_count - [llength $unrouted]}]]
 lappend lines [format "%-24s %d" unrouted_nets [llength $unrouted]]
 foreach corner $::env(CORNERS) {
@@ -75,15 +78,6 @@ foreach corner $::env(CORNERS) {
   lappend lines [format "%-24s %.1f" hold_slack_$corner [worst_slack -min -corner $corner]]
 }
 
-# Paths between registers alone, apart from the port budgets
-set register_clocks [all_registers -clock_pins]
-set register_data   [all_registers -data_pins]
-foreach corner $::env(CORNERS) {
-  set paths [find_timing_paths -from $register_clocks -to $register_data -path_delay max -corner $corner]
-  if {[llength $paths] > 0} {
-    lappend lines [format "%-24s %.1f" setup_reg_slack_$corner [get_property [lindex $paths 0] slack]]
-  }
-}
 foreach name [lrange $unrouted 0 9] {
   lappend lines [format "%-24s %s" unrouted_net $name]
 }
