@@ -13,6 +13,12 @@ foreach name {-top -list -sdc -out -libs} {
     exit 2
   }
 }
+foreach name [array names opt] {
+  if {$name ni {-top -list -sdc -out -libs -dont_use -clock_gate -reset -threads -stages}} {
+    puts stderr "synth: unknown option $name"
+    exit 2
+  }
+}
 set top $opt(-top)
 set out $opt(-out)
 file mkdir $out
