@@ -6,23 +6,18 @@
 GRF_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export DESIGN_NAME     ?= grf_top
-export DESIGN_NICKNAME ?= grf
+export DESIGN_NICKNAME ?= top
 export PLATFORM         = asap7
 
 # ----------------------------------------------------------------------------
 # Sources and constraints
 # ----------------------------------------------------------------------------
 
-# Source files of the shipped list of the block, in list order. The layout
-# reads the netlist of synthesis, given as SYNTH_NETLIST_FILES.
-GRF_LIST              ?= $(GRF_ROOT)/rtl/$(patsubst grf_%,%,$(DESIGN_NAME)).f
-export VERILOG_FILES   = $(addprefix $(GRF_ROOT)/,$(filter-out +% -%,$(shell cat $(GRF_LIST))))
+# The layout reads the netlist of synthesis, given as SYNTH_NETLIST_FILES.
+# The sources are listed for the flow's own checks.
+export VERILOG_FILES        = $(addprefix $(GRF_ROOT)/,$(filter-out +% -%,$(shell cat $(GRF_ROOT)/rtl/grf_top.f)))
 export VERILOG_INCLUDE_DIRS = $(GRF_ROOT)/rtl/include
-
-# The top takes its own constraints. A unit laid out alone takes the budgets
-# that syn/unit_budgets.py derives from them, given as GRF_SDC.
-GRF_SDC               ?= $(GRF_ROOT)/syn/grf_top.sdc
-export SDC_FILE        = $(GRF_SDC)
+export SDC_FILE             = $(GRF_ROOT)/syn/grf_top.sdc
 
 # ----------------------------------------------------------------------------
 # Macros
@@ -55,6 +50,10 @@ export PLACE_DENSITY    ?= 0.55
 # ----------------------------------------------------------------------------
 
 export SKIP_INCREMENTAL_REPAIR ?= 0
+
+# Hold is repaired before detailed routing with a margin in ps, because the
+# routed wires moved short paths at BC by a few ps against the estimate.
+export HOLD_SLACK_MARGIN ?= 20
 
 export NUM_CORES ?= $(shell nproc)
 

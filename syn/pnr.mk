@@ -7,10 +7,9 @@
 # Blocks and settings
 # ----------------------------------------------------------------------------
 
-# make pnr lays out the whole grf_top with its own SDC. A unit can still be
-# laid out alone (make pnr-lq), under the budgets that syn/unit_budgets.py
-# derives from that SDC.
-PNR_UNITS  ?= lq sq sb rrb dpipe mshr coh atom pf regs
+# The whole grf_top is laid out, with its own SDC. make eq checks each block
+# of PNR_UNITS.
+PNR_UNITS  ?= top
 PNR_DIR    := $(BUILD)/pnr
 PNR_CONFIG := $(abspath syn/config.mk)
 PNR_LIMIT  ?= 7200
@@ -20,14 +19,10 @@ EQ_LIMIT   ?= 3900
 PNR_FLOW_ARGS ?=
 
 pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
-pnr_sdc     = $(PNR_DIR)/sdc/grf_$(1).sdc
 
 PNR_FIGURES = python3 syn/pnr_figures.py --dir $(PNR_DIR)
 
-# Synthesis inside these targets reads the constraints written below
-pnr-%: SYNTH_SDC = $(call pnr_sdc,$*)
-
-.PHONY: pnr eq pnr-check
+.PHONY: pnr pnr-top eq pnr-check
 
 pnr-check:
 	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
@@ -39,39 +34,31 @@ pnr-check:
 # Layout
 # ----------------------------------------------------------------------------
 
-# The target fails on a failed flow, a missing report or a missed criterion
 pnr: pnr-top
 
 # Synthesis keeps its stages for the equivalence check. The flow then runs
-# from the netlist in a folder of its own, with the log kept whole. Port
-# delays on a virtual clock follow the built tree.
-pnr-%: pnr-check
-	@dir=$(PNR_DIR)/$*; list=$(or $(wildcard rtl/$*.f),$(wildcard rtl/grf_$*.f)); \
-	if [ -z "$$list" ]; then echo "pnr: no file list for $*"; exit 1; fi; \
-	mkdir -p $(PNR_DIR)/sdc; \
-	if [ "$*" = top ]; then \
-	  cp $(SYNTH_TOP_SDC) $(call pnr_sdc,$*); \
-	else \
-	  python3 syn/unit_budgets.py --out $(PNR_DIR)/sdc --units $* || exit 1; \
-	fi; \
+# from the netlist in a folder of its own, with the log kept whole. The
+# target fails on a failed flow, a missing report or a missed criterion.
+pnr-top: pnr-check
+	@dir=$(PNR_DIR)/top; \
 	rm -rf $$dir; mkdir -p $$dir/synth; \
-	echo "pnr: synthesis of grf_$*"; \
-	if ! timeout $(SYNTH_LIMIT) $(call syn_run,grf_$*,$$list,$$dir/synth,$$dir/synth/stages) \
+	echo "pnr: synthesis of grf_top"; \
+	if ! timeout $(SYNTH_LIMIT) $(call syn_run,grf_top,$(SYNTH_LIST),$$dir/synth,$$dir/synth/stages) \
 	    > $$dir/synth/summary.log 2> $$dir/synth/synth.log; then \
-	  tail -n 30 $$dir/synth/synth.log; echo "pnr: synthesis of grf_$* failed"; exit 1; \
+	  tail -n 30 $$dir/synth/synth.log; echo "pnr: synthesis of grf_top failed"; exit 1; \
 	fi; \
-	echo "pnr: layout of grf_$* ($$(grep '^cells' $$dir/synth/summary.txt | awk '{print $$2}') cells)"; \
+	echo "pnr: layout of grf_top ($$(grep '^cells' $$dir/synth/summary.txt | awk '{print $$2}') cells)"; \
 	start=$$SECONDS; \
 	if ! MAKEFLAGS= timeout $(PNR_LIMIT) $(MAKE) -C $$dir -f $(FLOW_HOME)/Makefile \
-	    DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=grf_$* DESIGN_NICKNAME=$* \
-	    SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$*/synth/grf_$*.v) \
-	    GRF_SDC=$(abspath $(call pnr_sdc,$*)) OPENROAD_EXE=$(FLOW_OPENROAD_EXE) \
+	    DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=grf_top DESIGN_NICKNAME=top \
+	    SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/top/synth/grf_top.v) \
+	    OPENROAD_EXE=$(FLOW_OPENROAD_EXE) \
 	    $(FLOW_FOLLOW_VIRTUAL_CLOCKS) $(PNR_FLOW_ARGS) \
 	    > $$dir/flow.log 2>&1; then \
-	  tail -n 30 $$dir/flow.log; echo "pnr: flow of grf_$* failed after $$((SECONDS - start)) s"; exit 1; \
+	  tail -n 30 $$dir/flow.log; echo "pnr: flow of grf_top failed after $$((SECONDS - start)) s"; exit 1; \
 	fi; \
-	echo "pnr: grf_$* routed in $$((SECONDS - start)) s"; \
-	$(PNR_FIGURES) --blocks $*
+	echo "pnr: grf_top routed in $$((SECONDS - start)) s"; \
+	$(PNR_FIGURES) --blocks top
 
 # ----------------------------------------------------------------------------
 # Equivalence of the routed netlists
