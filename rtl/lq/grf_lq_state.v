@@ -360,8 +360,9 @@ module grf_lq_state (
         pipe_lost_next    = pipe_lost_q;
         pipe_snoop_next   = pipe_snoop_q;
 
-        if (entry_alloc[entry]) begin
-          state_base     = ST_ALLOC;
+        // A free entry is cleared in every cycle, so an allocation only has
+        // to set the state.
+        if (state_q == ST_FREE) begin
           exc_next       = GRF_EXC_NONE;
           way_known_next = 1'b0;
           hit_next       = 1'b0;
@@ -499,9 +500,12 @@ module grf_lq_state (
         if ((state_q == ST_PERF) && cpl_set[entry]) state_run = ST_CPL;
       end
 
+      // Only a free entry is allocated, and it is neither retired nor
+      // removed, so the allocation enters at the last select.
       always @(*) begin
         state_next = state_run;
         if (entry_remove[entry] || entry_retire[entry]) state_next = ST_FREE;
+        if (state_q == ST_FREE) state_next = entry_alloc[entry] ? ST_ALLOC : ST_FREE;
       end
 
       // ----------------------------------------------------------------------
@@ -540,11 +544,11 @@ module grf_lq_state (
           pipe_vio_ssn_q <= pipe_vio_ssn_next;
           pipe_lost_q    <= pipe_lost_next;
           pipe_snoop_q   <= pipe_snoop_next;
-          if (entry_alloc[entry]) begin
+          if (!entry_valid[entry]) begin
             vio_q   <= 1'b0;
             lost_q  <= 1'b0;
             snoop_q <= 1'b0;
-          end else if (entry_valid[entry]) begin
+          end else begin
             vio_q   <= vio_q || vio_perf || vio_res;
             lost_q  <= lost_q || lost_perf || lost_res;
             snoop_q <= snoop_q || (lost_perf && lost_snoop) || lost_res_snoop;
@@ -632,26 +636,32 @@ module grf_lq_state (
   );
 
   wire [ENTRIES-1:0] oldest_unperf = unperf_scan & ~older_unperf_scan;
-  reg [IDX_W-1:0] oldest_unperf_enc;
-  integer scan;
-  always @(*) begin
-    oldest_unperf_enc = {IDX_W{1'b0}};
-    for (scan = 0; scan < ENTRIES; scan = scan + 1) begin
-      if (oldest_unperf[scan]) oldest_unperf_enc = oldest_unperf_enc | scan[IDX_W-1:0];
-    end
-  end
+  wire unperf_left = |(unperf_scan & ~entry_remove);
+  wire [ENTRIES-1:0] tail_onehot = {{(ENTRIES - 1) {1'b0}}, 1'b1} << tail;
+
+  // The oldest unperformed load is kept one-hot and encoded behind the
+  // register, so that the encoder is not in series with the scan.
+  reg [ENTRIES-1:0] oldest_unperf_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       older_perf_q      <= {ENTRIES{1'b1}};
       older_unissued_q  <= {ENTRIES{1'b0}};
       oldest_unperf_any <= 1'b0;
-      oldest_unperf_idx <= {IDX_W{1'b0}};
+      oldest_unperf_q   <= {{(ENTRIES - 1) {1'b0}}, 1'b1};
     end else begin
       older_perf_q      <= ~older_unperf_scan;
       older_unissued_q  <= older_unissued_scan;
-      oldest_unperf_any <= |(unperf_scan & ~entry_remove) || |entry_alloc;
-      oldest_unperf_idx <= |(unperf_scan & ~entry_remove) ? oldest_unperf_enc : tail;
+      oldest_unperf_any <= unperf_left || |entry_alloc;
+      oldest_unperf_q   <= unperf_left ? oldest_unperf : tail_onehot;
+    end
+  end
+
+  integer scan;
+  always @(*) begin
+    oldest_unperf_idx = {IDX_W{1'b0}};
+    for (scan = 0; scan < ENTRIES; scan = scan + 1) begin
+      if (oldest_unperf_q[scan]) oldest_unperf_idx = oldest_unperf_idx | scan[IDX_W-1:0];
     end
   end
 
