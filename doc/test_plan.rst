@@ -120,8 +120,9 @@ Snoop answered exactly once            Home: one response, data beats as the res
 WriteBack and read rules               Home: no read of a line while its WriteBack waits for
                                        WbAck, txn encodings, no txn reuse before its end
 CompAck timing                         Home: within GRF_COMPACK_BOUND cycles of the second
-                                       beat, counting cycles in which the unit holds an RSP-out
-                                       and a DAT-out credit, error fills included; a read still
+                                       beat, counting cycles in which the unit holds a DAT-out
+                                       credit and an RSP-out credit above the reservation read
+                                       from ``tb_rrb_probe``, error fills included; a read still
                                        without CompAck past the bound fails at once
 Snoop answer timing                    Home: a snoop that does not park is answered on RSP out
                                        within GRF_COMPACK_BOUND cycles of being sent, counted as
@@ -734,18 +735,20 @@ GRF_COMPACK_BOUND cycles and returns DAT-out credits as usual. It snoops the
 three E lines and the three S lines and lets all six L fills go. The six
 CompAcks and six answers need more RSP-out credits than the unit holds, so
 some of them wait for the end of the hold. The home counts their wait over the
-cycles in which the unit holds an RSP-out and a DAT-out credit, and fails a
-CompAck or a snoop that did not park once the count passes GRF_COMPACK_BOUND
-(section 2). A's fill goes once all of them have left, and each released
+cycles in which the unit holds a DAT-out credit and more RSP-out credits than
+it reserves for released answers (interface specification, section 5.3), and
+fails a CompAck or a snoop that did not park once the count passes
+GRF_COMPACK_BOUND (section 2). A's fill goes once all of them have left, and each released
 answer must then leave RSP out within GRF_PARK_ANSWER_BOUND cycles of the
 write of A. The test fails unless a CompAck or an answer was still waiting two
 thirds into the hold.
 
-On the RTL of release 1.0 the test passes in the simulator (about 60 s on a
-loaded machine). The unit spends all four RSP-out credits and then holds none
-until the hold ends, so no cycle of the wait counts, and the released answers
-leave 6 and 7 cycles after the write of A. The Verilator twin passes as well
-(7 s).
+With the answer reservation the unit keeps two RSP-out credits for the
+parked group through the hold. In the earlier count, which took every cycle
+with a credit held, six CompAcks and three plain answers passed 128 cycles
+and the test failed. In the count of the interface specification it passes
+in the simulator and in the Verilator build, and the released answers leave
+7 cycles after the write of A (design review, DR-31).
 
 6 Coverage
 ==========
