@@ -454,8 +454,11 @@ saturates at 255 cycles, so a snoop answered later than that is counted as
 8.1 Port budgets
 ----------------
 
-Every port but ``clk`` and ``rst_n`` is timed against ``clk`` (period T of
-2500 ps, clock uncertainty 50 ps). An input arrives its maximum delay after
+Every port but ``clk`` and ``rst_n`` is timed against a clock of the same
+period as ``clk`` (period T of 2500 ps, clock uncertainty 50 ps). Before
+layout that clock is ideal, and in the layout it follows the latency of the
+block's own clock tree, because the neighbours of every port sit on the same
+core clock behind a like tree. An input arrives its maximum delay after
 the clock edge, and an output must be stable its maximum delay before the next
 edge. The minimum delays set the hold checks at the ports. Each input is
 driven by a ``BUFx2_ASAP7_75t_R`` cell and each output drives 4 fF. The
@@ -488,22 +491,3 @@ through at most 1.2 ns of logic, and an output leaves its last register
 through at most 1.2 ns. ``rst_n`` is asynchronous and is not timed, because it
 reaches only the reset synchronizer (section 2), whose release is timed as
 usual.
-
-8.2 Budgets of units synthesized alone
---------------------------------------
-
-A unit synthesized alone keeps the budget of the table above on every port
-that is connected to a port of ``grf_top``. A port between two units takes its
-budget from the driver. A signal that leaves its unit straight from a register
-in every bit arrives 0.15 T into the cycle at the receiver, which leaves the
-driver 0.15 T for clock-to-output and wire (output delay 0.85 T). Any other
-signal gets half the cycle on each side (0.50 T for both the output and the
-input delay). An output that is both a port of ``grf_top`` and read by another
-unit takes the larger output delay of the two, and an output that nothing
-reads is given 0.50 T. A path from an input straight to an output of a unit
-gets only what the two budgets leave, so a ``grf_top`` input that crosses a
-unit to another without a register has no time left in the first unit. Every minimum delay is 0.02 T, and the ``rst_n`` of a
-unit is the release of the reset synchronizer, so its recovery checks are
-timed only in the top. The budget files of the units are generated from the
-table and from the connections of ``grf_top``, and ``make synth-budgets-check``
-fails when they are out of date.
