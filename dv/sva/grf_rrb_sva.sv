@@ -190,6 +190,31 @@ module grf_rrb_sva #(
   ))
   else $error("grf_rrb: SB pointer %0d after the flush point %0d", sb_rrb_ptr_d0, sq_flush_ssn);
 
+  // An open boundary is a committed store, so a flush keeps it. Checked as at
+  // or after, since a flush point half the SSN range away is before the
+  // boundary in neither order.
+  a_flush_keeps_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sq_flush_valid && sb_bound_valid |->
+          sq_flush_ssn == sb_bound_ssn || ssn_before(sb_bound_ssn, sq_flush_ssn))
+  else $error("grf_rrb: flush point %0d before the open boundary %0d", sq_flush_ssn, sb_bound_ssn);
+
+  a_flush_keeps_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sq_flush_valid && sb_boundary_valid |->
+          sq_flush_ssn == sb_rrb_ptr_d0 + 1'b1 || ssn_before(sb_rrb_ptr_d0 + 1'b1, sq_flush_ssn))
+  else $error("grf_rrb: flush point %0d before the boundary marked now", sq_flush_ssn);
+
+  // A request is made only past an incomplete store, so its pointer is at or
+  // after the oldest incomplete SSN and within the SSN window
+  a_request_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sb_rrb_valid_d0 || lq_rrb_valid) |-> sb_ssn_any &&
+          (!sb_rrb_valid_d0 || sb_rrb_ptr_d0 == sb_ssn_oldest ||
+           ssn_before(sb_ssn_oldest, sb_rrb_ptr_d0)) &&
+          (!lq_rrb_valid || lq_rrb_ptr == sb_ssn_oldest || ssn_before(sb_ssn_oldest, lq_rrb_ptr)))
+  else $error("grf_rrb: request pointer outside the SSN window of the oldest store %0d", sb_ssn_oldest);
+
   a_alloc_free_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
       ((alloc_a_vec | alloc_b_vec) & entry_valid) == '0 && (alloc_a_vec & alloc_b_vec) == '0)
