@@ -903,7 +903,7 @@ cases are reached. They are listed below.
 =============================  ==============  ==================  ==============
 Task                           Engine          Depth               Time
 =============================  ==============  ==================  ==============
-``coh.sby`` cover              smtbmc          16 cycles           32 s (23 s)
+``coh.sby`` cover              smtbmc          24 cycles           not finished
                                bitwuzla
 ``rrb.sby`` bmc                smtbmc yices    bounded, 20 cycles  56 s (61 s)
 ``rrb.sby`` cover              smtbmc yices    24 cycles           6 s (10 s)
@@ -913,8 +913,15 @@ Task                           Engine          Depth               Time
                                bitwuzla
 =============================  ==============  ==================  ==============
 
-Every cover point of the four cover tasks was reached: 7 of the agent, 10
-of the RRB, 12 of the SB and 6 of the snoop path. A cover task keeps each
+Every cover point of the RRB, SB and snoop path cover tasks was reached:
+10 of the RRB, 12 of the SB and 6 of the snoop path. The agent's cover task
+does not finish. Run alone at a load average of 8 to 25, it reached 7 of its
+8 points by step 7 within 2 s. The eighth, a plain answer that leaves after
+``RSP_BOUND - 1`` free credit cycles, was not reached through step 22, and
+each deeper step took the solver 30 s to several minutes to refute. The
+point was written for the earlier bound of 5 plus the MSHR count and was
+kept when the answer reservation set the bound to 9, so it may be out of
+reach at 24 cycles (known issues). A cover task keeps each
 trace as a witness file and a Verilog testbench (``trace*.yw`` and
 ``trace*_tb.v`` under ``engine_0``) and writes no VCD.
 
@@ -965,6 +972,9 @@ snoop path depends on. They are listed below.
   CompAck is held until it is sent.
 * The oldest incomplete SSN only moves forward, by at most three a cycle. A
   flush keeps every complete store.
+* An SB or LQ request to the RRB names a pointer at or after the oldest
+  incomplete SSN and within the SSN window, since it is made only past an
+  incomplete store.
 * A load makes no RRB entry for a line under a snoop in m1 or m2.
 * The SB marks a boundary only with the open group full, in the d0 slot of a
   drain that would pass an older incomplete store, after every RRB pointer
@@ -972,7 +982,8 @@ snoop path depends on. They are listed below.
   one as its SSN.
 * A boundary drains only in order, as the oldest incomplete store, one at a
   time and while ``rrb_rel_pending`` is low. The oldest incomplete SSN never
-  passes an open boundary before its write, and no flush removes one.
+  passes an open boundary before its write, and no flush removes one, nor
+  a boundary marked in the flush cycle.
 
 The properties of each task are listed below.
 
@@ -1032,10 +1043,27 @@ the mark of the youngest boundary to the cycle after its write. In the RRB
 proof the writes are a free input, and in the snoop path proof they are the
 boundary drains of the store pipe stand-in. The SB proof asserts the mark,
 the in-order drain of a boundary and the oldest-SSN report that the
-environment assumes. The limit of two open boundaries, one boundary drain in
-flight at a time and the rule that no flush removes a boundary are assumed
-only. The properties of the release-group rules of the memory model
-specification (section 3.5) are listed below.
+environment assumes. The limit of two open boundaries and one boundary drain
+in flight at a time are assumed only. The rule that no flush removes a
+boundary, open or marked in the flush cycle, and the rule that a request's
+pointer lies at or after the oldest incomplete SSN and within the SSN window
+are assumed in the proofs and checked in simulation by ``a_flush_keeps_bound``,
+``a_flush_keeps_mark`` and ``a_request_in_window`` in the RRB's checker.
+
+The flush rule is written as "at or after the boundary". Written as "not
+before the boundary", it let through a flush point exactly half the SSN range
+behind it, which is before the boundary in neither order. The park task then
+failed at step 16: the flush pulled the pointer of the younger group back
+past the older boundary to a complete SSN, both groups were released in the
+same cycle, and the second released answer found the single release buffer
+of ``grf_coh`` still full. Without the window rule the task failed at step
+18: an out-of-order drain's pointer lay after the youngest boundary and more
+than half the SSN range after the oldest incomplete SSN, and so was also
+before it and released at once. Neither case can occur in the design, where a
+flush removes only uncommitted ops and every live SSN lies within the window.
+
+The properties of the release-group rules of the memory model specification
+(section 3.5) are listed below.
 
 ============================================================  ======================================
 Property                                                      Proof

@@ -169,9 +169,12 @@ module grf_formal_env (
     end
 
     // Only an open boundary is written, and no flush removes one, since it
-    // is a committed store
+    // is a committed store. The flush point is at or after the boundary: a
+    // point exactly half the SSN range away is before it in neither order,
+    // and would let a flush pull the next group's pointers back past it.
     if (boundary_written) assume (bound_valid);
-    if (sq_flush_valid && bound_valid) assume (!ssn_before(sq_flush_ssn, bound_last));
+    if (sq_flush_valid && bound_valid) assume (ssn_at_or_before(bound_last, sq_flush_ssn));
+    if (sq_flush_valid && sb_boundary_valid) assume (ssn_at_or_before(boundary_ssn, sq_flush_ssn));
 
     // The oldest incomplete store is never younger than an open boundary. The
     // SB reports a write in the cycle after it, which is when one leaves.

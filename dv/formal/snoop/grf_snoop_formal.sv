@@ -786,6 +786,13 @@ module grf_snoop_formal (
     // every drain of this model may complete the oldest store
     if (drain_valid) assume (coh_resv_ok);
 
+    // An RRB request is made only past an incomplete store, so its pointer
+    // is at or after the oldest incomplete SSN and within the SSN window
+    if (sb_rrb_valid_d0)
+      assume (sb_ssn_any && ssn_at_or_before(sb_ssn_oldest[SSN_W-1:0], drain_ptr[SSN_W-1:0]));
+    if (lq_rrb_valid)
+      assume (sb_ssn_any && ssn_at_or_before(sb_ssn_oldest[SSN_W-1:0], lq_rrb_ptr[SSN_W-1:0]));
+
     // A load makes no entry for a line under a snoop in m1 or m2
     if (lq_rrb_valid) begin
       assume (!(dp_snp_line_valid_m1 && dp_snp_line_m1 == lq_rrb_line));
