@@ -868,10 +868,8 @@ below.
 Each time is the wall-clock time of one task, with its CPU time in
 parentheses. The RRB, SB and snoop path figures are from ``make
 formal-rrb``, ``make formal-sb`` and ``make formal-snoop``, run one after
-another on the shared machine at a load average of 1 to 12 on eight cores,
-and took 2 min 10 s, 2 min 41 s and 9 min 38 s. ``make formal-sb`` was run
-again with the drain state check of section 7.2.4, at a load average of about
-20, and took 1 min 51 s, and its figures are the ones below. The agent figures are from
+another on the shared machine at a load average of about 20 to 30 on eight
+cores, and took 58 s, 81 s and 9 min 21 s. The agent figures are from
 an earlier ``make formal`` at a load average of about 25 and were not
 measured again. The tasks of one proof run side by side, and smtbmc runs
 the base case and the induction step of a prove task side by side, so a task
@@ -880,20 +878,20 @@ can use more CPU time than wall-clock time.
 ========================================  ======================================  ==============  ===================  ==============
 Property                                  Proof (file, task)                      Engine          Depth                Time
 ========================================  ======================================  ==============  ===================  ==============
-Out-of-order drains keep the address      ``dv/formal/sb/sb.sby``, prove          smtbmc          unbounded,           110 s (135 s)
+Out-of-order drains keep the address      ``dv/formal/sb/sb.sby``, prove          smtbmc          unbounded,           80 s (112 s)
 rule                                                                              bitwuzla        k-induction 4
-Every snoop answered exactly once,        ``dv/formal/snoop/snoop.sby``, once     smtbmc          bounded, 16 cycles   122 s (137 s)
+Every snoop answered exactly once,        ``dv/formal/snoop/snoop.sby``, once     smtbmc          bounded, 16 cycles   85 s (96 s)
 across grf_coh, grf_dpipe_mp, grf_rrb                                             bitwuzla
 Every snoop answered exactly once, the    ``dv/formal/coh/coh.sby``, prove and    smtbmc          unbounded,           167 s, 156 s
 agent alone                               prove2                                  bitwuzla        k-induction 4        (189 s, 102 s)
-Parked request leaves the RRB within the  ``dv/formal/rrb/rrb.sby``, prove        abc pdr         unbounded            129 s (182 s)
+Parked request leaves the RRB within the  ``dv/formal/rrb/rrb.sby``, prove        abc pdr         unbounded            57 s (86 s)
 bound once its pointer is satisfied
-Parked snoop answered within 8 cycles of  ``dv/formal/snoop/snoop.sby``, park     smtbmc          bounded, 20 cycles   578 s (696 s)
+Parked snoop answered within 8 cycles of  ``dv/formal/snoop/snoop.sby``, park     smtbmc          bounded, 20 cycles   560 s (646 s)
 the releasing write, two release groups                                           bitwuzla
 alive
-Each store drains exactly once            ``dv/formal/sb/sb.sby``, prove          smtbmc          unbounded,           110 s (135 s)
+Each store drains exactly once            ``dv/formal/sb/sb.sby``, prove          smtbmc          unbounded,           80 s (112 s)
                                                                                   bitwuzla        k-induction 4
-A drain in d1 passes its state check      ``dv/formal/sb/sb.sby``, prove          smtbmc          unbounded,           110 s (135 s)
+A drain in d1 passes its state check      ``dv/formal/sb/sb.sby``, prove          smtbmc          unbounded,           80 s (112 s)
 (rule P-3)                                                                        bitwuzla        k-induction 4
 ========================================  ======================================  ==============  ===================  ==============
 
@@ -905,11 +903,11 @@ Task                           Engine          Depth               Time
 =============================  ==============  ==================  ==============
 ``coh.sby`` cover              smtbmc          24 cycles           not finished
                                bitwuzla
-``rrb.sby`` bmc                smtbmc yices    bounded, 20 cycles  56 s (61 s)
-``rrb.sby`` cover              smtbmc yices    24 cycles           6 s (10 s)
-``sb.sby`` cover               smtbmc          16 cycles           35 s (46 s)
+``rrb.sby`` bmc                smtbmc yices    bounded, 20 cycles  31 s (33 s)
+``rrb.sby`` cover              smtbmc yices    24 cycles           3 s (5 s)
+``sb.sby`` cover               smtbmc          16 cycles           28 s (43 s)
                                bitwuzla
-``snoop.sby`` cover            smtbmc          16 cycles           15 s (26 s)
+``snoop.sby`` cover            smtbmc          16 cycles           11 s (15 s)
                                bitwuzla
 =============================  ==============  ==================  ==============
 
