@@ -868,7 +868,7 @@ below.
 Each time is the wall-clock time of one task, with its CPU time in
 parentheses. The RRB, SB and snoop path figures are from ``make
 formal-rrb``, ``make formal-sb`` and ``make formal-snoop``, run one after
-another on the shared machine at a load average of about 20 to 30 on eight
+another on the shared machine at a load average of about 8 to 25 on eight
 cores, and took 58 s, 81 s and 9 min 21 s. The agent figures are from
 an earlier ``make formal`` at a load average of about 25 and were not
 measured again. The tasks of one proof run side by side, and smtbmc runs
