@@ -330,6 +330,16 @@ module tb_grf_rrb;
       in.lq_valid = 0;
       model.note("LQ held back: snoop on the line");
     end
+    // Nor do they offer a pointer outside the SSN window of the oldest
+    // incomplete store
+    if (in.sb_valid && !ptr_in_window(in.sb_ptr)) begin
+      in.sb_valid = 0;
+      model.note("SB held back: pointer outside the SSN window");
+    end
+    if (in.lq_valid && !ptr_in_window(in.lq_ptr)) begin
+      in.lq_valid = 0;
+      model.note("LQ held back: pointer outside the SSN window");
+    end
     drive_sb_rows();
 
     sb_rrb_valid_d0        = in.sb_valid;
@@ -431,6 +441,10 @@ module tb_grf_rrb;
       sb_image_valid[sb_alloc_slot] = 1'b1;
     end
   endtask
+
+  function automatic bit ptr_in_window(bit [SSN_W-1:0] ptr);
+    return in.any && (ptr == in.oldest || ssn_before(in.oldest, ptr));
+  endfunction
 
   function automatic bit sb_ssn_any_value();
     return ssn_next != ssn_oldest;

@@ -647,13 +647,15 @@ task automatic random_cycle(bit [1:0] mode, int p_pending, int p_off);
   end
   if (chance(p_quiet)) return;
 
-  // Boundary when the group is full, younger than every pointer
+  // Boundary when the group is full, younger than every pointer, and never
+  // behind a flush point of the same cycle, since it is a committed store
   have_youngest = 0;
   youngest = ssn_oldest - 1'b1;
   foreach (model.entry[index]) begin
     if (model.entry[index].valid) youngest = ssn_later(youngest, model.entry[index].ptr);
   end
-  if (rrb_group_full === 1'b1 && chance(p_boundary) && youngest != ssn_next - 1'b1) begin
+  if (rrb_group_full === 1'b1 && chance(p_boundary) && youngest != ssn_next - 1'b1 &&
+      !(in.flush && ssn_before(in.flush_ssn, youngest + 1'b1))) begin
     in.boundary = 1;
     in.sb_ptr   = youngest;
     open_bounds.push_back(youngest + 1'b1);
