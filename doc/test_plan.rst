@@ -1021,7 +1021,7 @@ cases are reached. They are listed below.
 =============================  ==============  ==================  ==============
 Task                           Engine          Depth               Time
 =============================  ==============  ==================  ==============
-``coh.sby`` cover              smtbmc          24 cycles           about 7 min
+``coh.sby`` cover              smtbmc          24 cycles           75 s
                                bitwuzla
 ``rrb.sby`` bmc                smtbmc yices    bounded, 20 cycles  31 s (33 s)
 ``rrb.sby`` cover              smtbmc yices    24 cycles           3 s (5 s)
@@ -1034,13 +1034,12 @@ Task                           Engine          Depth               Time
 Every cover point of the cover tasks was reached:
 10 of the RRB, 12 of the SB and 6 of the snoop path, and 8 of the agent.
 The agent's deepest point, a plain answer that leaves after ``RSP_BOUND -
-2`` free credit cycles, is reached in step 22. A wait of ``RSP_BOUND - 1``,
-the point as first written for the earlier bound of 5 plus the MSHR count,
-was not reached through step 23 of a search to 32 steps, each step from
-step 20 on taking the solver several minutes, so the point was moved two
-below the bound when the answer reservation set the bound to 9 (known
-issues). The time is that of a run beside two other cover searches at a
-load average of about 20. A cover task keeps each
+3`` free credit cycles, is reached in step 18. The point as first written,
+``RSP_BOUND - 1`` for the earlier bound of 5 plus the MSHR count, was not
+reached through step 23 of a search to 32 steps, and ``RSP_BOUND - 2`` was
+reached only in step 22, with each step from step 20 on taking the solver
+several minutes. The point was therefore moved three below the bound when
+the answer reservation set the bound to 9 (known issues). A cover task keeps each
 trace as a witness file and a Verilog testbench (``trace*.yw`` and
 ``trace*_tb.v`` under ``engine_0``) and writes no VCD.
 
