@@ -318,15 +318,15 @@ timing work on the landed design.
      - make test-top-parked-rsp-hold and its Verilator twin, with the home
        model and grf_coh's CompAck assertion in the new count
 
-3 Runs for release 1.0
-======================
+3 Runs
+======
 
-Every test and proof named in the tables above was run for release 1.0 by
-``bash .ci/run`` on a clean clone of the final tree, except the following.
-The protocol models of ``make model`` were run outside CI, with the
-release-group rule in the pipe model.
-The timing rows (DR-10 and the later timing findings) rest on ``make
-synth-top`` of the final RTL, whose misses are in the known issues. The
-layout, equivalence and gate-level runs were made on the RTL before the
-release's changes and were not repeated. top-rrb-p3 does not reach the case
-of rule P-3 and fails as listed in the known issues.
+Every test and proof named in the tables above was run by ``bash .ci/run``
+on a clean clone of the final tree, except the following. The protocol
+models of ``make model`` were run outside CI: the pipe model with the
+release-group rule and the credit-withholding home of DR-30, the message
+model before the answer reservation. The timing rows (DR-10 and the later
+timing findings) rest on ``make synth-top`` and ``make pnr`` of the RTL
+that ships, whose synthesis misses are in the known issues. top-rrb-p3 does
+not reach the case of rule P-3, which the SB proof shows unreachable, and
+fails as listed in the known issues.
