@@ -455,13 +455,13 @@ end;
 
 -- Answers reserved on RSP out, and on DAT out in pairs of beats, one pair a
 -- dirty line. A snoop that may still park is counted as dirty.
-function NeedRsp(extra: StoreCount; plus: 0..1): 0..NEED_MAX;
+function Need(extra: StoreCount; plus: 0..1; dirtyOnly: boolean): 0..NEED_MAX;
 var
   count : 0..NEED_MAX;
 begin
   count := plus;
   for n: SnoopId do
-    if Reserved(n) then
+    if Reserved(n) & (!dirtyOnly | AnswerDirty(n)) then
       count := count + 1;
     end;
   end;
@@ -479,28 +479,14 @@ begin
   return count;
 end;
 
-function NeedDat(extra: StoreCount; plus: 0..1): 0..NEED_MAX;
-var
-  count : 0..NEED_MAX;
+function NeedRsp(extra: StoreCount; plus: 0..1): 0..NEED_MAX;
 begin
-  count := plus;
-  for n: SnoopId do
-    if Reserved(n) & AnswerDirty(n) then
-      count := count + 1;
-    end;
-  end;
-  for l: Line do
-    if MayPark(l, extra) then
-      count := count + 1;
-    end;
-  end;
-  if NewEntryComing(d0, extra) then
-    count := count + 1;
-  end;
-  if NewEntryComing(d1, extra) then
-    count := count + 1;
-  end;
-  return count;
+  return Need(extra, plus, false);
+end;
+
+function NeedDat(extra: StoreCount; plus: 0..1): 0..NEED_MAX;
+begin
+  return Need(extra, plus, true);
 end;
 
 -- A new entry for a request with this pointer may take a parked snoop just
