@@ -491,3 +491,92 @@ through at most 1.2 ns of logic, and an output leaves its last register
 through at most 1.2 ns. ``rst_n`` is asynchronous and is not timed, because it
 reaches only the reset synchronizer (section 2), whose release is timed as
 usual.
+
+9 Configuration 1
+=================
+
+9.1 The GRF_L2 parameter
+------------------------
+
+``grf_top`` has one build parameter, GRF_L2, which is 0 by default. With
+GRF_L2 = 0 the unit is release 1.0 and its coherence port goes to the home.
+The ports of section 9.2 are then unused: their inputs are not read and
+must be tied low, and their outputs are held low. With GRF_L2 = 1 the
+coherence port of section 5 goes to the private L2 (``grf_l2_top``), which
+plays the home with the same messages, credits and guarantees, and the
+sideband of section 9.2 connects the RRB to the L2's reorder check. The L2
+and the cluster that holds both blocks are given in the Griffin-L2
+specification.
+
+9.2 Ports added
+---------------
+
+The ports that ``grf_top`` gains for configuration 1 are listed below.
+``home_snp_mark`` and ``home_snp_entry`` are fields of the SNP flit and are
+valid with ``home_snp_valid``.
+
+======================  =========  ====  =================================================
+Signal                  Width      Dir   Meaning
+======================  =========  ====  =================================================
+lsu_ent_req_valid       1          out   entry request (one cycle)
+lsu_ent_req_idx         4          out   RRB entry index
+lsu_ent_req_line        38         out   line address PA[43:6]
+lsu_ent_req_store       1          out   store entry, new or turned from a load entry
+l2_ent_rsp_valid        1          in    answer to the entry request (one cycle)
+l2_ent_rsp_idx          4          in    RRB entry index
+l2_ent_rsp_grant        1          in    1 granted, 0 refused
+lsu_ent_free_valid      1          out   entry freed, or a grant returned unused
+lsu_ent_free_idx        4          out   RRB entry index
+home_snp_mark           1          in    the snoop is marked for its entry
+home_snp_entry          4          in    RRB entry of a marked snoop
+l2_resv_ok              1          in    the L2 holds the RSP credits reserved for
+                                         released answers
+======================  =========  ====  =================================================
+
+The new outputs belong to the port group chan_out and the new inputs to
+chan_in of section 8.1.
+
+9.3 Rules in configuration 1
+----------------------------
+
+In configuration 1 the unit keeps the rules below. Their timing on the L2
+side is given in the Griffin-L2 specification, section 5.
+
+1. In TSO with the RRB, an operation that would make an RRB entry, or turn
+   a load entry into a store entry, first passes the unit's own checks
+   (memory model, section 3.1) and then sends one entry request. At most
+   one request is outstanding. The operation makes or changes its entry only
+   on a grant, in the cycle after the grant arrives, or the unit reports the
+   index free in that cycle.
+2. An operation that is refused makes no entry. A store drains in order
+   later and a load stays incomplete until it completes in the ordinary way.
+   A refusal counts in RRB_FULL like any other wait for an entry.
+3. Every entry freed, and every grant not used, is reported on
+   ``lsu_ent_free_*``. The free of an index is reported no later than the
+   cycle in which a new request with that index is sent, and the free of an
+   entry with a parked snoop no earlier than the cycle in which its answer
+   flit leaves.
+4. A marked snoop is put into the home slot of its entry, without a match of
+   its own, when the entry is valid and holds the snoop's line. Otherwise it
+   is served at once. An unmarked snoop is always served at once.
+5. The answer flit of a parked snoop leaves RSP out at most
+   GRF_L2_LSU_PARK_SHARE (7) cycles after the cycle in which the last older
+   store of its entry is written. PARK_WORST measures this share.
+6. An unmarked snoop is answered within GRF_L2_LSU_ANSWER_BOUND (128)
+   cycles of its SNP flit, counted as the CompAck bound of section 5.3.
+7. An in-order SB drain is issued only while ``l2_resv_ok`` is high, in
+   addition to the unit's own reservation (memory model, section 3.6).
+
+Where operations of one core meet on one line in configuration 1, the
+outcomes of section 4 hold, with the cases below added.
+
+=================================================  =================================================
+Case                                               Outcome
+=================================================  =================================================
+An entry request refused by the L2                 as for a full RRB: a store drains in order later
+                                                   and a load stays incomplete
+A marked snoop for an entry already released       served at once
+A marked snoop whose entry now holds another line  served at once
+A snoop that matches an RRB entry but is           served at once; the L2 sends one only for a
+not marked                                         downgrade of a line with a load entry
+=================================================  =================================================

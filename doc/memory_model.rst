@@ -271,3 +271,65 @@ below close the remaining cycles.
     surviving store.
 12. A pending mode change keeps moving committed stores into the SB up to the
     youngest store named by an RRB pointer.
+
+5 Configuration 1
+=================
+
+5.1 Where the reorder check is made
+-----------------------------------
+
+With GRF_L2 = 1 the unit connects to the private L2, and the reorder check
+of section 3.3 is made at the L2's snoop port against a mirror of the RRB
+entries. The maintenance pipe no longer matches snoops against the RRB
+entries or against out-of-order drains in m1. A snoop parks only when the L2
+has marked it. The same-line interlock of a snoop and an in-order drain
+(interface specification, section 4) stays, and so do the RRB, its
+pointers, release groups, pins, replacement slot and release timing.
+
+5.2 Entry requests
+------------------
+
+In TSO with the RRB the unit asks the L2 before it makes an entry in either
+case of section 3.1, and before a second operation turns a load entry into a
+store entry. An operation that moves a pointer without changing the type
+needs no request. The unit checks its own conditions first (a free or
+matching entry, the pin cap, the release group and the open boundary of
+section 3.5) and then waits for the answer. The L2 grants the request only
+if the L1 holds the line (as owner for a store entry) by its record, no
+snoop or recall of the line is in progress in the L2, and the L2 set has
+fewer than seven pinned ways. A grant and every later snoop of the line are
+ordered in the L2's pipeline, so a snoop either finds the mirror entry or
+was finished before the grant.
+
+A refused SB entry drains in order later, and a refused load stays
+incomplete and completes later in the ordinary way. Neither makes an entry.
+
+5.3 Marked snoops
+-----------------
+
+An invalidation that matches any entry, or a downgrade that matches a store
+entry, reaches the unit marked with its entry index. The unit puts it into
+that entry's home slot without a match of its own. A marked snoop that
+arrives after its entry was released (the entry is free, or holds another
+line) is served at once, which is correct because its older stores are
+complete. Every other snoop is served at once.
+
+5.4 Release and the bound
+-------------------------
+
+Release and the answer are as in section 3.4. The answer goes to the L2,
+which forwards it to the home in the next cycle, with the L2's own data
+when its copy is dirty and the L1 answered without data. The bound of 8
+cycles is counted from the cycle in which the last older store is written
+to the cycle in which the answer leaves the L2 for the home, so the unit's
+share is at most 7 cycles. The answer reservation of section 3.6 is kept at
+both levels. In rule 4 of that section an in-order drain also waits for the
+L2's reservation flag.
+
+5.5 Deadlock
+------------
+
+The rules of section 4 hold unchanged. The L2 adds its own: it never parks
+its own replacement, it never recalls a pinned line, it answers every
+request of the unit through a tracker of its own, and it gives the unit the
+guarantees of the home.
