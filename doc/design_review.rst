@@ -318,7 +318,88 @@ timing work on the landed design.
      - make test-top-parked-rsp-hold and its Verilator twin, with the home
        model and grf_coh's CompAck assertion in the new count
 
-3 Runs
+3 Findings on the private L2
+============================
+
+The plan of the private L2 was reviewed in a first form, in which the RRB
+moved whole into the L2, the L2 pulled the L1's dirty data when a snoop
+parked, and a released invalidation named a recorded L1 way. The findings
+below led to the present form, in which the check is made at the L2's snoop
+port and the release stays in the LSU (Griffin-L2 specification). None of
+the tests named here exists yet, and all of them are listed in the
+known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 26 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-32
+     - A released downgrade was answered from the L2 before its own pull of
+       the L1 data returned. St B misses; St A (A above B) is written under
+       an entry; SnpShared A parks and St B is written in the same cycle.
+       The release answered from the L2's copy, which lacked St A, and the
+       pulled data landed after the home had taken A as clean, so St A was
+       lost.
+     - high
+     - No pull. The L2 sends the parked snoop to the LSU marked with its
+       entry, the LSU answers it at release from the L1, and the L2 forwards
+       the answer (Griffin-L2 specification, section 5.3).
+     - Downgrade parked in the cycle its last older store is written, store
+       data checked in the home's memory (make test-cl-dr32)
+   * - DR-33
+     - A released invalidation named a stale L1 way. After the pull, A
+       (clean) was evicted silently and C filled the same L1 way under its
+       own entry; the release dropped C and its store.
+     - high
+     - The LSU keeps its pins and the way in its entry, so the way stays
+       valid until release (memory model specification, section 5.1).
+     - A line with a parked invalidation and a younger store to another line
+       of its L1 set (make test-cl-dr33)
+   * - DR-34
+     - The 8-cycle bound could not be met through two blocks. A pull waited
+       behind the 64-cycle LR hold, and the count left out the L2's tag
+       stage, the inclusion read and the LSU's snoop queue, for at least 10
+       cycles.
+     - high
+     - Release stays in the LSU at the first priority of its maintenance
+       pipe; the L2 forwards the answer in one cycle with data read when the
+       snoop parked; the LSU's share is at most 7 cycles, and the L2 keeps
+       its own answer reservation (Griffin-L2 specification, sections 5.4
+       and 7.2).
+     - Parked-answer bound at the L2's home port in every cluster test;
+       release with an LR on the line (make test-cl-dr34-lr) and with the
+       home withholding RSP credits (make test-cl-dr34-credits)
+   * - DR-35
+     - The L2 could not apply rule 3 of the memory model specification,
+       section 4, because request flits carry no age and no kept-MSHR flag.
+       St B and St A (A above B) map to one L2 set; St A's entry pins its L2
+       way; B's fill names that way; a parked L2 eviction waits for St B,
+       which waits for the fill. Two cores hang.
+     - high
+     - The L2 never parks its own replacement. Its victim choice skips
+       pinned ways, and the cap of seven pins leaves an unpinned way in every
+       set (Griffin-L2 specification, section 4.5).
+     - The case on two clusters with the PLRU pointing at the pinned way and
+       a cycle watchdog (make test-cl-dr35)
+   * - DR-36
+     - "First beat within 8 cycles, one request a cycle" could not hold. A
+       line takes two beats on one 256-bit channel, so request 7 of a burst
+       of 8 waits at least 11 cycles, and a record read-modify-write in a
+       single-port RAM halves the rate.
+     - medium
+     - First beat within 8 cycles at an idle L2, hits streaming at one line
+       per two cycles, and the state record in 1R1W register files with a
+       two-deep bypass (Griffin-L2 specification, section 7.1; L2
+       microarchitecture, section 2.2).
+     - Hit latency and streaming rate at the cluster (make
+       test-cl-fig-l2hit)
+
+4 Runs
 ======
 
 Every test and proof named in the tables above was run by ``bash .ci/run``

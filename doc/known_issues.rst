@@ -212,3 +212,21 @@ The runs below were not made.
      - make model ran the pipe model with the reservation and the
        credit-withholding home. The message model models no release groups
        and no reservation, and was not run again.
+
+1.5 Not built
+-------------
+
+The features below are specified and not yet built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Private L2 and configuration 1 of the LSU
+     - Specified in the Griffin-L2 specification and its microarchitecture
+       document. The L2 units, the GRF_L2 parameter of ``grf_top`` and
+       ``grf_cluster`` are not written, so the cluster tests, the unit test
+       and the cover points of the test plan, section 9, and the tests
+       named for DR-32 to DR-36 in the design review do not exist yet.

@@ -1347,3 +1347,142 @@ Cover points of section 4     all hit      46 of 46 hit
 
 Verilator places line points only in procedural blocks, so continuous
 assignments are not counted, and toggle coverage is not measured.
+
+9 Private L2
+============
+
+The tests of this section are planned for configuration 1 (Griffin-L2
+specification). None of them exists yet, and they are listed in the known
+issues until they land.
+
+9.1 Cluster testbench
+---------------------
+
+The cluster tests instantiate ``grf_cluster`` in place of ``grf_top``, two
+or four of them on the home model of section 1, whose ports keep their
+names with the prefix ``l2_`` for the L2's outputs. Each cluster has its
+core model, DTLB model, device model and two APB drivers (LSU and L2). The
+reference model checks every trace as in section 3. A port checker on the
+LSU-L2 channels applies the home's guarantees of the interface
+specification, section 5.4, to the L2, and the sideband rules of the
+Griffin-L2 specification, section 5, to both blocks. A second checker
+measures the parked-answer bound from the LSU's write to ``l2_rsp_*``
+(8 cycles), the LSU's share (7 cycles), the L2 CompAck bound and the LSU
+answer bound.
+
+9.2 Cluster tests
+-----------------
+
+Each test is a make target (``make test-cl-NAME``) with a fixed seed. The
+planned tests are listed below.
+
+=====================  ========  ================================================================
+Target                 Clusters  Test
+=====================  ========  ================================================================
+cl-smoke               1         Loads, stores, hits, misses, write-backs and victims with
+                                 recalls, TSO with in-order drain
+cl-litmus-tso          4         Every litmus test, TSO with in-order drain
+cl-litmus-rrb          4         The same in TSO with the RRB
+cl-litmus-rvwmo        4         The same in RVWMO
+cl-litmus2-rrb         2         Every litmus test of two threads, TSO with the RRB
+cl-random2             2         Random run with snoops, recalls, device accesses and flushes
+cl-random4             4         Random run with MODE writes between the TSO modes
+cl-random-set          2         Random run in TSO with the RRB, every line in one L2 set
+cl-reset               2         Reset in mid-traffic; request, snoop, entry request and both APB
+                                 accesses in the first cycle after reset
+cl-fill-err            2         Fill errors for hits of the other cluster, misses, upgrades and
+                                 victims with recalls, in every mode
+cl-backpressure        2         Each home channel and each LSU-side channel starved in turn
+cl-regs                1         L2 register reset values, access types, PSLVERR, counters
+cl-ent-refuse          1         Each refusal cause of section 5.1 of the specification, and the
+                                 in-order drain and waiting load that follow
+cl-ent-free            2         Marked snoop after its entry was released; entry index reused
+                                 for another line while a marked snoop is in flight
+cl-pairs               2         Every pair of the specification, section 6, in both orders and in
+                                 adjacent cycles, swept one cycle at a time
+cl-recall              1         Recalls answered I, I_D and I_WB; recall of a line whose LSU fill
+                                 is not yet acknowledged
+cl-pin7                2         Seven L2 ways of a set pinned: the eighth entry request refused,
+                                 misses take the unpinned way
+cl-snoop-filter        2         Home snoops of lines the L1 does not hold, counted in SNP_FILTER
+cl-clock-gate          1         Mirror and data group gates: closing cycle, first access after,
+                                 same trace with gating on, off and forced on
+cl-fig-l2hit           1         First beat of a hit at an idle L2 within 8 cycles; a burst of 8
+                                 hits streaming at one line per two cycles (DR-36)
+cl-fig-store           2         Store stream with 100-cycle home latency behind L2 misses
+cl-fig-lock            4         Lock hand-off in TSO and TSO with the RRB
+cl-fig-wayreads        1         Data-way reads per load in the L1, one L2 way per hit
+cl-dr32                2         Downgrade parked in the cycle its last older store is written;
+                                 store data checked in the home's memory
+cl-dr33                2         Parked invalidation and a younger store to another line of its
+                                 L1 set
+cl-dr34-lr             2         Release of a parked snoop with an LR held on the line
+cl-dr34-credits        2         Release while the home withholds RSP credits from the L2
+cl-dr35                2         DR-35 on two clusters, PLRU pointing at the pinned way, with a
+                                 cycle watchdog
+=====================  ========  ================================================================
+
+Configuration 0 is checked by the tests of section 3, which must keep
+passing, and by the equivalence checker on ``grf_top`` with GRF_L2 = 0
+against the RTL of release 1.0 (make eq-cfg0).
+
+9.3 Unit testbench of grf_l2_chk and grf_l2_pipe
+------------------------------------------------
+
+``make test-l2-chkpipe`` runs grf_l2_chk and grf_l2_pipe together, with
+behavioural models of grf_l2_up, grf_l2_coh and grf_l2_mshr that offer
+reads, write-backs, entry requests, snoops, completions, victims and fills
+with random timing, and a model of grf_l2_data that records the accesses.
+A reference model written from the specification keeps the tags, states,
+records, PLRU, mirror and busy lines and checks every t2 decision. Its
+checks are listed below.
+
+=====================================  ===========================================================
+Check                                  Rule
+=====================================  ===========================================================
+Grant                                  a grant only when every condition of section 5.1 of the
+                                       specification holds, and a refusal with the first failing
+                                       cause otherwise
+Mark                                   SnpUnique on any mirror entry and SnpShared on a store
+                                       entry park; nothing else parks
+Order                                  a snoop decided after a grant of its line finds the entry;
+                                       a grant after a snoop's first pass is refused until its
+                                       completion
+Pins                                   at most 7 pinned ways in a set; no victim and no recall of
+                                       a pinned way
+Record bypass                          the record used in t2 equals the reference after the two
+                                       previous writes, for every pair of sets
+Tag hold                               no grant of a fill's tag bank in the two cycles after it
+One snoop per line at the LSU          no home snoop, marked snoop or recall of a line while
+                                       another is out or its fill is unacknowledged
+Held ops                               a held op changes no state and is offered again
+=====================================  ===========================================================
+
+9.4 Cover points of the L2
+--------------------------
+
+The cover points below are planned for the cluster port checker and the L2
+unit checkers. They join section 4 when their tests land.
+
+======================================  =============================================================
+Cover point                             Event
+======================================  =============================================================
+l2_ent_refuse_record .. disabled        An entry request refused for each GRF_L2_REFUSE_* cause
+l2_ent_upgrade                          A load entry turned into a store entry
+l2_park_unique_load                     SnpUnique parked on a load entry
+l2_park_shared_store                    SnpShared parked on a store entry
+l2_fwd_shared_load_entry                SnpShared on a load entry sent unmarked
+l2_snp_filtered                         Home snoop answered without the LSU
+l2_marked_after_release                 Marked snoop served at once by the LSU
+l2_fwd_park_data                        Released answer sent with the park line's data
+l2_fwd_i_wb                             Marked snoop answered GRF_SNPRESP_I_WB
+l2_recall_i, l2_recall_i_d,             Recall answered I, I_D and I_WB
+l2_recall_i_wb
+l2_resv_low_parked                      ``l2_resv_ok`` low with a marked snoop out
+l2_tag_bank_hold                        An op refused at t0 by a fill's tag bank hold
+l2_record_bypass_1, _2                  Record taken from the write one and two ops ahead
+l2_set_pins_max                         Seven ways of one L2 set pinned
+l2_miss_no_victim                       A miss held with no victim way
+l2_hit_stream                           Hits granted in consecutive cycles
+l2_first_cycle_access                   Request, entry request and APB access in the first cycle
+======================================  =============================================================
