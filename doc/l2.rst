@@ -244,6 +244,28 @@ l2_resv_ok          out    1      the L2 holds the RSP-out credits reserved for
                                   released answers (section 5.4)
 ==================  =====  =====  ================================================
 
+3.5 Cluster
+-----------
+
+``grf_cluster`` has the ports listed below. Every ``grf_top`` port that is
+not listed keeps its name at the cluster.
+
+==========================  =====  ===========================================================
+Ports                       Dir    Connection
+==========================  =====  ===========================================================
+``clk``, ``rst_n``          in     both blocks (section 8)
+``core_*``, ``m_axi_*``     -      core port and AXI4 master of ``grf_top``
+``lsu_*`` of the core port  out    the same ports of ``grf_top``, with ``lsu_irq``
+``apb_*``                   -      APB port of ``grf_top``
+``l2_apb_*``                -      APB port of ``grf_l2_top`` (``apb_*`` there)
+``l2_irq``                  out    ``l2_irq`` of ``grf_l2_top``
+``l2_*``, ``home_*``        -      home-side ports of ``grf_l2_top`` (section 3.2)
+==========================  =====  ===========================================================
+
+Inside the cluster the coherence channels and the sideband of ``grf_top``
+connect to the LSU-side ports of ``grf_l2_top`` by name, ``grf_top``'s
+``home_*`` inputs to the ``up_*`` outputs of the same field.
+
 4 Operation
 ===========
 
@@ -627,19 +649,20 @@ The error cases are listed below.
 ===================================  ==================================================================
 Case                                 Outcome
 ===================================  ==================================================================
-Fill error from the home             the line is not installed in the L2; the LSU's fill is sent with
-                                     ``up_dat_error`` set on both beats and zero data; the victim
-                                     already chosen has left and its way stays invalid; the L2 sends
-                                     CompAck; ERR_STATUS.FILL_ERR is set and the line recorded. The
-                                     LSU then acts as in release 1.0 (interface specification,
-                                     section 4)
-Fill error on an upgrade             the L2's copy stays in S; as above for the LSU
-LSU flit that matches no             dropped; ERR_STATUS.UP_PROTO set and the line or id recorded.
+Fill error from the home             The line is not installed in the L2. The LSU's fill is sent with
+                                     ``up_dat_error`` set on both beats and zero data, and the LSU
+                                     acts as in release 1.0 (interface specification, section 4).
+                                     The victim already chosen has left and its way stays invalid.
+                                     The L2 sends CompAck, sets ERR_STATUS.FILL_ERR and records the
+                                     line.
+Fill error on an upgrade             The L2's copy stays in S, and the LSU's fill is as above.
+LSU flit that matches no             The flit is dropped, ERR_STATUS.UP_PROTO is set and the line or
+                                     id is recorded.
 transaction                          The cases are a write-back pass that misses, an answer with an id
                                      that has no snoop out, a CompAck with no fill out, and a beat
                                      with no transaction
-APB access to an unmapped address    PSLVERR, read data zero, no effect
-APB write to a read-only register    ignored, no error
+APB access to an unmapped address    PSLVERR, read data zero, no effect.
+APB write to a read-only register    Ignored, without an error.
 ===================================  ==================================================================
 
 ERR_ADDR holds the line address of the first error recorded while

@@ -57,12 +57,12 @@ t1     Tag row out of the macro and compared way by way (tag match vector).
        Record row and set-valid bit read. Line sent to grf_l2_coh,
        grf_l2_mshr and grf_l2_up for their busy checks, whose answers are
        registered into t2. The op's data group clock enable is raised.
-t2     Record bypassed from the two previous writes; hit = tag match and
-       state valid. Mirror match and pin mask from grf_l2_chk. The op is
-       decided: hit, miss, victim, grant or refusal, snoop outcome, or held.
-       Record, set-valid and PLRU written at the end of t2; a fill writes its
-       tag row at the end of t2; the data macros are read or written at the
-       end of t2; claims and events leave to the other units.
+t2     Record bypassed from the two previous writes. A way hits when its tag
+       matches and its state is valid. Mirror match and pin mask come from
+       grf_l2_chk. The op is decided (hit, miss, victim, grant or refusal,
+       snoop outcome, or held). At the end of t2 the record, set-valid bit
+       and PLRU are written, a fill writes its tag row, the data macros are
+       read or written, and claims and events leave for the other units.
 =====  =========================================================================
 
 The decision of each operation in t2 is listed below.
@@ -70,12 +70,14 @@ The decision of each operation in t2 is listed below.
 ==========  ==========================================================================
 Op          t2 decision
 ==========  ==========================================================================
-FILL        write tag, state (home grant), record (S for a grant of S, else E/M),
-            PLRU; write the line from the fill buffer; send it to grf_l2_up as the
-            LSU's fill; tell grf_l2_mshr the install is done. A fill is offered only
-            once its victim has left and both beats are in.
-WB          must hit; write the line from the up line buffer, state M, record I; tell
-            grf_l2_up to send WbAck. A miss is a protocol error.
+FILL        Tag, state (the home's grant), record (S for a grant of S, else E/M)
+            and PLRU written. The line is written from the fill buffer and sent to
+            grf_l2_up as the LSU's fill, and grf_l2_mshr is told the install is
+            done. A fill is offered only once its victim has left and both beats
+            are in.
+WB          Must hit. The line is written from the up line buffer, the state set
+            to M and the record to I, and grf_l2_up sends WbAck. A miss is a
+            protocol error.
 READ        held if the line is busy, or if a hit finds no up response line. Hit:
             grant (section 4.2 of the specification), record, PLRU, data read to
             grf_l2_up. ReadUnique on S, or a miss: miss to grf_l2_mshr with the victim
@@ -87,14 +89,14 @@ SNOOP       first pass: outcome ANSWER, FORWARD, PARK or HELD (specification,
             section 4.4). HELD when the line is busy, or when the outcome needs an up
             snoop queue entry or a coh answer line that is not free. PARK reads the
             L2 data into the park line when the L2 copy is M.
-SNPDONE     completion pass: state and record changed; answer to the home with data
-            from the right source (plain snoops only); an LSU S_D line written into
-            the array.
+SNPDONE     Completion pass. State and record are changed, a plain snoop is
+            answered to the home with data from its source, and an LSU line
+            answered S_D is written into the array.
 RECALL      the victim is still valid: send a SnpUnique recall to the LSU if the
             record is not I, else behave as EVICT. Held while the victim line has
             an unacknowledged LSU fill or another snoop out at the LSU.
-EVICT       way set to I; freshest data (LSU answer line, else a dirty L2 copy) to a
-            write-back buffer entry; held if none is free.
+EVICT       The way is set to I and the freshest data (the LSU answer line, else a
+            dirty L2 copy) goes to a write-back buffer entry. Held if none is free.
 ==========  ==========================================================================
 
 2.2 Same-set hazards
@@ -158,8 +160,9 @@ w, the L2 state in bits [4w+1:4w] and the L1 record in bits [4w+3:4w+2], and
 the PLRU in bits [38:32]. Bits [63:39] are written as zero. The record
 register files are 1R1W macros behind a new two-port RAM wrapper
 (``grf_ram_2p``) with the read and the write clocked by ``clk``; below 4,096
-bits the wrapper uses flops, as ``grf_ram_sp`` does. The 1,024 set-valid
-bits are flops with reset. A set whose bit is clear reads as all ways
+bits the wrapper uses flops, as ``grf_ram_sp`` does. The tag and data macros use
+``grf_ram_sp``, which gains the shape 256 x 256 (fakeram7_256x256). The
+1,024 set-valid bits are flops with reset. A set whose bit is clear reads as all ways
 invalid with PLRU zero, and the first record write of the set sets it.
 
 3.2 Data

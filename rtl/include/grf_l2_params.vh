@@ -2,8 +2,9 @@
 // grf_l2_params.vh : Griffin-L2 sizes and widths
 // ============================================================================
 // Include after grf_params.vh. Every size can be overridden with a define of
-// the same name and the suffix _CFG (for example +define+GRF_L2_SETS_CFG=8
-// +define+GRF_L2_SET_W_CFG=3) so that proofs run small.
+// the same name and the suffix _CFG (for example +define+GRF_L2_SETS_CFG=16
+// +define+GRF_L2_SET_W_CFG=4) so that proofs run small. GRF_L2_SETS must be at
+// least 16, which leaves two rows in each record bank.
 
 `ifndef GRF_L2_PARAMS_VH
 `define GRF_L2_PARAMS_VH
