@@ -247,8 +247,7 @@ l2_resv_ok          out    1      the L2 holds the RSP-out credits reserved for
 3.5 Cluster
 -----------
 
-``grf_cluster`` has the ports listed below. Every ``grf_top`` port that is
-not listed keeps its name at the cluster.
+The ports of ``grf_cluster`` are listed below.
 
 ==========================  =====  ===========================================================
 Ports                       Dir    Connection
