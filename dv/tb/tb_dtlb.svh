@@ -7,8 +7,15 @@ localparam longint unsigned TB_PAGE_BYTES = 4096;
 localparam longint unsigned TB_DEVICE_VA_BASE = 64'h0000_7000_0000_0000;
 localparam bit [43:0] TB_DEVICE_PA_BASE = 44'hF00_0000_0000;
 
+// Device window below every cacheable page, as on platforms that place
+// device registers under memory
+localparam longint unsigned TB_LOW_DEVICE_VA_BASE = 64'h0000_6000_0000_0000;
+localparam bit [43:0]       TB_LOW_DEVICE_PA_BASE = 44'h000_0000_8000;
+localparam longint unsigned TB_LOW_DEVICE_BYTES   = 64'h8000;
+
 function automatic bit tb_is_device_pa(bit [43:0] pa);
-  return pa[43:40] == 4'hF;
+  return pa[43:40] == 4'hF ||
+         (pa >= TB_LOW_DEVICE_PA_BASE && pa < TB_LOW_DEVICE_PA_BASE + 44'(TB_LOW_DEVICE_BYTES));
 endfunction
 
 function automatic int tb_size_bytes(int size);
@@ -59,6 +66,9 @@ class tb_dtlb;
     vpage = va / TB_PAGE_BYTES;
     if (va >= TB_DEVICE_VA_BASE) begin
       return TB_DEVICE_PA_BASE | (44'(va - TB_DEVICE_VA_BASE) & 44'h0FF_FFFF_FFFF);
+    end
+    if (va >= TB_LOW_DEVICE_VA_BASE && va < TB_LOW_DEVICE_VA_BASE + TB_LOW_DEVICE_BYTES) begin
+      return TB_LOW_DEVICE_PA_BASE + 44'(va - TB_LOW_DEVICE_VA_BASE);
     end
     if (!page_of.exists(vpage)) begin
       if (linear) begin
