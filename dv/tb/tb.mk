@@ -397,7 +397,8 @@ test-top-flush-late:
 TB_CREDIT_SEEDS := 1 2 3 4 5 6 7 8 9 10
 
 TB_TESTS_CREDIT := $(foreach seed,$(TB_CREDIT_SEEDS),top-compack8-s$(seed) top-compack8-starved-s$(seed)) \
-                   top-release-credits top-parked-rsp-hold
+                   top-release-credits top-parked-rsp-hold top-release-device top-release-fence \
+                   top-release-amo top-release-sc
 
 TB_TESTS += $(TB_TESTS_CREDIT)
 TESTS    += $(TB_TESTS_CREDIT)
@@ -425,3 +426,19 @@ test-top-release-credits:
 # CompAcks and plain snoop answers wait for them
 test-top-parked-rsp-hold:
 	$(call tb_run,parked-rsp-hold,$(TB_SOURCES),51,tso,+test=parked_rsp_hold)
+
+# A group of two parked snoops released by a device store, or by a fence
+# behind one, taken while the home keeps RSP-out credits back, seven rounds
+test-top-release-device:
+	$(call tb_run,release-device,$(TB_SOURCES),81,tso,+test=release_device)
+
+test-top-release-fence:
+	$(call tb_run,release-fence,$(TB_SOURCES),82,tso,+test=release_fence)
+
+# No entry behind an incomplete AMO or SC, and snoops of the loads' lines
+# answered at once
+test-top-release-amo:
+	$(call tb_run,release-amo,$(TB_SOURCES),83,tso,+test=release_amo)
+
+test-top-release-sc:
+	$(call tb_run,release-sc,$(TB_SOURCES),84,tso,+test=release_sc)
