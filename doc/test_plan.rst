@@ -33,8 +33,9 @@ Core          Allocates from a micro-op program in program order within the
               so lock loops and dependent addresses work. An exception is
               taken at the ROB head as a flush.
 DTLB          Maps virtual pages to physical pages drawn at random from the
-              seed, or in order for the ascending-line run, and maps a
-              virtual window to the device range (PA[43:40] = 0xF).
+              seed, or in order for the ascending-line run, and maps two
+              virtual windows to device ranges: PA[43:40] = 0xF, and
+              0x8000 to 0xFFFF, below every cacheable page.
 Home          Directory MESI over all instances with one transaction a line
               at a time, random latencies, credits on all six channels,
               WriteBack and snoop crossing, error fills, home-initiated
@@ -234,6 +235,16 @@ top-release-credits       2      RSP-out and DAT-out credits held back while Com
 top-parked-rsp-hold       2      RSP-out credits held back for 384 cycles while a group of two
                                  snoops is parked and CompAcks and plain answers wait for them,
                                  two rounds (section 5.10)
+top-release-device        2      A group of two dirty parked snoops released when the device
+                                 path takes the device store that the load pointers name,
+                                 while the home keeps RSP-out credits back, seven rounds
+                                 (section 5.11)
+top-release-fence         2      The same with the pointers naming a fence behind the waiting
+                                 device store (section 5.11)
+top-release-amo           2      Loads behind an AMO that waits for an older store make no
+                                 entry, and SnpUniques of their dirty lines are answered at
+                                 once (section 5.11)
+top-release-sc            2      The same behind LR and SC (section 5.11)
 ========================  =====  ================================================================
 
 Every test above also runs in the Verilator build as ``top-NAME-vlt``, with
@@ -242,9 +253,10 @@ unknown value started at random from the seed (``+verilator+rand+reset+2``).
 A Verilator run goes on past a failed assertion, so that the coverage data
 of a failing run is complete, and the test fails when its log holds any
 error. The list follows the tests of the simulator. Only top-random4-vlt,
-top-reset-vlt, top-release-credits-vlt and the twins of top-compack8-sN and
-top-compack8-starved-sN are part of ``make test``, because the others add more
-time than its share. All of them run in ``make coverage`` (section 6), and each
+top-reset-vlt and the twins of the credit tests (top-compack8-sN,
+top-compack8-starved-sN, top-release-credits, top-parked-rsp-hold and the four
+top-release tests of section 5.11) are part of ``make test``, because the
+others add more time than its share. All of them run in ``make coverage`` (section 6), and each
 can be run alone with its make target. The variable ``TB_VLT_IN_TEST``
 chooses the ones in ``make test``. A test whose sources set any other
 define than ``TB_NCORES`` would need a build of its own, so its Verilator
@@ -410,12 +422,23 @@ parked_rsp_hold_answer_worst        Most cycles from the write of A to a release
                                     RSP out in top-parked-rsp-hold (section 5.10)
 parked_rsp_hold_data_worst          Most cycles from the write of A to the last data beat of  reported
                                     a released answer in the same run
+release_device_answer_worst         Most cycles from the completion of the device store that  <= 8
+                                    the pointers name to a released answer on RSP out, both
+                                    seen at the ports, in top-release-device (section 5.11)
+release_device_rounds_short         Rounds of the same run in which the unit held no more     >= 1
+                                    RSP-out credits than the group's answers need before the
+                                    completion
+release_fence_answer_worst          The same from the completion of the device store ahead    <= 8
+                                    of the fence, in top-release-fence
+release_fence_rounds_short          As release_device_rounds_short, in top-release-fence      >= 1
 rrb_entries_alive_max               Most RRB entries alive at once in top-fig-store           reported
 ==================================  ========================================================  ==========
 
-The parked-answer bound is not measured at the ports, because the time from a
-snoop to its response includes the wait for older stores. Only the unit's own
-PARK_WORST counter is read, in every test (section 2).
+The parked-answer bound is not measured at the ports in general, because the
+time from a snoop to its response includes the wait for older stores. The
+unit's own PARK_WORST counter is read in every test (section 2), and the
+tests of section 5.11 also count the bound at the ports, from a port event
+that marks the completion.
 
 5.1 Lock hand-off program
 -------------------------
@@ -749,6 +772,86 @@ with a credit held, six CompAcks and three plain answers passed 128 cycles
 and the test failed. In the count of the interface specification it passes
 in the simulator and in the Verilator build, and the released answers leave
 7 cycles after the write of A (design review, DR-31).
+
+5.11 Release outside the SB drain
+---------------------------------
+
+A parked request may be released by a store-type op that completes without
+an SB drain, and the in-order drain is the only completion held for the
+answer reservation (memory model specification, section 3.6, rule 4). The
+tests of this section build each such completion on unit 0 in TSO with the
+RRB, with the prefetcher off, and count the parked-answer bound at the
+ports.
+
+Committed stores move from the SQ into the SB in order, and device stores
+never enter the SB, so no SB entry ever drains past an incomplete device
+store. A load behind a FENCE RW,RW can complete past one, and makes a load
+entry, when its line is above the device store's address. The DTLB model
+therefore has a device window below every cacheable page (section 1). The
+AXI device takes no transfer while the test fills the device path with
+device stores, so that the last one waits in the SQ and is incomplete. The
+fence and, in top-release-device, one more device store follow it. Two loads
+of dirty lines Y0 and Y1, above the device window, then make one release
+group. Their pointers name the last device store in top-release-device and
+the fence in top-release-fence.
+
+The home sends a SnpUnique of each Y line, and both park. It then keeps every
+RSP-out credit back and snoops four lines that the unit does not hold. Their
+plain answers spend every credit above the reservation, so the unit is left
+with the two credits of the group. The snoops go 24, 6 or 3 cycles before the
+AXI device starts taking writes, at its start, or 2, 4 or 7 cycles after it,
+one offset a round, each round on fresh lines. Each taken device store leaves
+the SQ, and the credits come back 64 cycles after the completion.
+
+A device store is complete once the device path takes it, which has no port
+event of its own. The tests count from the cycle in which ``lsu_sq_free``
+shows the device store gone from the SQ. The count is registered, so the
+fall follows the completion by at least a cycle, and a port count can be
+short by that much. A fence is complete once it reaches the oldest position,
+which has no port event either. In top-release-fence the count therefore
+starts at the leave of the device store just ahead of the fence, the last
+older store of the memory model's bound, section 3.4. Each released answer
+must leave RSP out within GRF_PARK_ANSWER_BOUND cycles of that cycle, must be
+GRF_SNPRESP_I_D, and the home's memory must hold the data the unit stored.
+The test fails unless the unit held no more than two credits before the
+completion in at least one round.
+
+An AMO, LR or SC can never be the last older store-type op of an RRB pointer.
+It completes, and may retire, only once performed, so no younger store is
+committed before it. In TSO it waits for every older store, and no load
+completes past it or makes an entry while it is incomplete (memory model
+specification, section 3.1). top-release-amo and top-release-sc check that
+edge. Unit 0 stores to C, whose read the home keeps back, then runs an AMO
+swap to Z, or LR and SC to Z, and loads of the dirty lines Y0 and Y1. The
+home sends a SnpUnique of each Y line while C is held. No load entry may be
+made, no snoop may park, and both must be answered at once with the dirty
+data. Once C's read is let go, the AMO or SC must complete before either
+load.
+
+The results on the RTL of this tree are listed below.
+
+=====================  ======================================================  ===============
+Test                   Measured                                                Result
+=====================  ======================================================  ===============
+top-release-device     Answers 5 cycles after the port fall in all seven       pass
+                       rounds, credits down to 2 before the completion in
+                       all seven, PARK_WORST 7
+top-release-fence      Answers 6 cycles after the port fall of the device      pass
+                       store ahead of the fence, credits down to 2 in all
+                       seven rounds, PARK_WORST 7
+top-release-amo        No entry, no park, both snoops answered while C was     pass
+                       held, AMO complete before the loads
+top-release-sc         The same with LR and SC                                 pass
+=====================  ======================================================  ===============
+
+A snoop leaves the snoop queue only with room for its answer under the
+reservation (memory model specification, section 3.6, rule 3), so a parked
+snoop of the next group holds its credit whatever completion releases it. A
+released answer could only wait for the home if one completion released more
+parked snoops than the reservation covers, and by the release-group rules
+the snoops of a later group are released only after the write of its
+boundary, an in-order drain that is held for the reservation. None of the
+four tests has shown a released answer waiting for the home.
 
 6 Coverage
 ==========
