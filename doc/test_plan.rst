@@ -828,7 +828,8 @@ made, no snoop may park, and both must be answered at once with the dirty
 data. Once C's read is let go, the AMO or SC must complete before either
 load.
 
-The results on the RTL of this tree are listed below.
+The results on the RTL of this tree are listed below. They are the same in
+the simulator and in the Verilator build (``top-NAME-vlt``).
 
 =====================  ======================================================  ===============
 Test                   Measured                                                Result
