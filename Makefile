@@ -25,8 +25,9 @@ all: lint test elab
 LINT_LISTS ?= $(wildcard rtl/*.f)
 ELAB_LISTS ?= $(LINT_LISTS)
 
-TOPS_common  := grf_ram_sp grf_clkgate grf_reset_sync
+TOPS_common  := grf_ram_sp grf_ram_2p grf_clkgate grf_reset_sync
 TOPS_grf_top := grf_top
+TOPS_l2      := grf_l2_pipe grf_l2_chk
 
 list_tops = $(or $(TOPS_$(basename $(notdir $(1)))),grf_$(basename $(notdir $(1))))
 

@@ -23,3 +23,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/grf_top.v" -match "*'rrb_ev_park'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/grf_top.v" -match "*'rrb_ev_full'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/grf_top.v" -match "*'sq_empty'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/grf_top.v" -match "*'sb_drn_ooo_d0'*"
+
+// The L2 mirror takes the refusal cause of each entry request for the cover
+// points of its bound checker alone.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/l2/grf_l2_chk.v" -match "*'l2p_t2_refuse_cause'*"
