@@ -19,6 +19,7 @@ module grf_l2_chk (
     l2k_ent_line,
     l2k_ent_store,
     l2p_ent_ready,
+    l2p_t1_set,
     l2p_t2_valid,
     l2p_t2_line,
     l2p_t2_set,
@@ -74,6 +75,7 @@ module grf_l2_chk (
   output reg [LINE_W-1:0] l2k_ent_line;
   output reg l2k_ent_store;
   input l2p_ent_ready;
+  input [SET_W-1:0] l2p_t1_set;
   input l2p_t2_valid;
   input [LINE_W-1:0] l2p_t2_line;
   input [SET_W-1:0] l2p_t2_set;
@@ -233,9 +235,18 @@ module grf_l2_chk (
 
   always @(posedge clk_mirror) begin
     if (grant_write) begin
-      mirror_line[l2p_t2_grant_idx]  <= l2p_t2_line;
-      mirror_way[l2p_t2_grant_idx]   <= l2p_t2_grant_way;
       mirror_store[l2p_t2_grant_idx] <= l2p_t2_grant_store;
+    end
+  end
+
+  // The line and way are written on every decision, granted or not, to keep
+  // the late grant off the wide payload. A request names a valid entry only
+  // to turn it into a store entry of the same line and way, so a refusal
+  // rewrites the same values.
+  always @(posedge clk_mirror) begin
+    if (l2p_t2_grant_valid) begin
+      mirror_line[l2p_t2_grant_idx] <= l2p_t2_line;
+      mirror_way[l2p_t2_grant_idx]  <= l2p_t2_grant_way;
     end
   end
 
@@ -273,6 +284,50 @@ module grf_l2_chk (
   end
 
   // --------------------------------------------------------------------------
+  // Pins of the t1 set
+  // --------------------------------------------------------------------------
+
+  // The pins are matched against the t1 set and registered, to keep the
+  // mirror compare off the victim choice of t2. t2 adds the grant of the op
+  // one ahead. A free or completion pass of that op is seen one op late,
+  // which only keeps a way pinned a cycle longer.
+  reg [WAYS-1:0] t1_pin_mask;
+  reg [WAYS-1:0] t2_pin_mask_q;
+  reg grant_one_ahead;
+  reg [SET_W-1:0] grant_set_q;
+  reg [WAY_W-1:0] grant_way_q;
+  integer way;
+
+  always @(*) begin
+    t1_pin_mask = {WAYS{1'b0}};
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      for (way = 0; way < WAYS; way = way + 1) begin
+        if (mirror_valid[entry] && mirror_line[entry][SET_W-1:0] == l2p_t1_set &&
+            mirror_way[entry] == way[WAY_W-1:0]) begin
+          t1_pin_mask[way] = 1'b1;
+        end
+        if (park_valid[entry] && park_set[entry] == l2p_t1_set && park_way[entry] == way[WAY_W-1:0]) begin
+          t1_pin_mask[way] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_one_ahead <= 1'b0;
+    end else begin
+      grant_one_ahead <= grant_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    t2_pin_mask_q <= t1_pin_mask;
+    grant_set_q   <= l2p_t2_set;
+    grant_way_q   <= l2p_t2_grant_way;
+  end
+
+  // --------------------------------------------------------------------------
   // Match and pins of the t2 operation
   // --------------------------------------------------------------------------
 
@@ -280,22 +335,17 @@ module grf_l2_chk (
   reg [WAYS-1:0] pin_mask;
   reg [IDX_W-1:0] match_idx;
   reg [COUNT_W-1:0] pin_count;
-  integer way;
 
   always @(*) begin
-    match_vec = {ENTRIES{1'b0}};
-    pin_mask  = {WAYS{1'b0}};
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
       match_vec[entry] = l2p_t2_valid && mirror_valid[entry] && mirror_line[entry] == l2p_t2_line;
-      for (way = 0; way < WAYS; way = way + 1) begin
-        if (mirror_valid[entry] && mirror_line[entry][SET_W-1:0] == l2p_t2_set &&
-            mirror_way[entry] == way[WAY_W-1:0]) begin
-          pin_mask[way] = 1'b1;
-        end
-        if (park_valid[entry] && park_set[entry] == l2p_t2_set && park_way[entry] == way[WAY_W-1:0]) begin
-          pin_mask[way] = 1'b1;
-        end
-      end
+    end
+  end
+
+  always @(*) begin
+    pin_mask = t2_pin_mask_q;
+    if (grant_one_ahead && grant_set_q == l2p_t2_set) begin
+      pin_mask[grant_way_q] = 1'b1;
     end
   end
 
