@@ -575,6 +575,12 @@ module grf_l2_pipe (
   reg [REC_W-1:0] t2_rec_raw;
   reg t2_set_valid;
   reg [WAYS-1:0] t2_fwd_ways;
+  reg t2_bypass_eq0;
+  reg t2_bypass_eq1;
+  reg [HIST_W-1:0] t2_hist;
+  reg [SET_W-1:0] wr_set_q;
+  wire [HIST_W-1:0] t1_hist;
+  wire [WAYS-1:0] t1_ahead_ways;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -602,7 +608,10 @@ module grf_l2_pipe (
       t2_tag_match <= t1_tag_match;
       t2_rec_raw   <= t1_rec_row;
       t2_set_valid <= t1_set_valid;
-      t2_fwd_ways  <= t1_fwd_ways;
+      t2_fwd_ways  <= t1_fwd_ways | t1_ahead_ways;
+      t2_bypass_eq0 <= t2_set == t1_set;
+      t2_bypass_eq1 <= wr_set_q == t1_set;
+      t2_hist       <= t1_hist;
     end
   end
 
@@ -612,9 +621,8 @@ module grf_l2_pipe (
 
   // The record is read at the end of t0 and written at the end of t2, so the
   // op in t2 misses the writes of the two ops ahead of it. Those writes are
-  // kept here, the younger one first.
+  // kept here, the younger one first, and their sets are compared in t1.
   reg [HIST_DEPTH-1:0] wr_valid;
-  reg [SET_W-1:0] wr_set[0:HIST_DEPTH-1];
   reg [REC_W-1:0] wr_row[0:HIST_DEPTH-1];
   reg [REC_W-1:0] t2_row;
 
@@ -627,16 +635,15 @@ module grf_l2_pipe (
   end
 
   always @(posedge clk) begin
-    wr_set[0] <= t2_set;
+    wr_set_q  <= t2_set;
     wr_row[0] <= t2_rec_row_new;
-    wr_set[1] <= wr_set[0];
     wr_row[1] <= wr_row[0];
   end
 
   always @(*) begin
-    if (wr_valid[0] && wr_set[0] == t2_set) begin
+    if (wr_valid[0] && t2_bypass_eq0) begin
       t2_row = wr_row[0];
-    end else if (wr_valid[1] && wr_set[1] == t2_set) begin
+    end else if (wr_valid[1] && t2_bypass_eq1) begin
       t2_row = wr_row[1];
     end else if (t2_set_valid) begin
       t2_row = t2_rec_raw;
@@ -651,40 +658,49 @@ module grf_l2_pipe (
 
   // The busy answers of the other units are registered in t1 and miss the op
   // one ahead. A line sent to the write-back buffer is also held for the op
-  // two ahead, whose data reaches the buffer only at the end of its d2.
-  reg [HIST_DEPTH-1:0] hist_valid;
-  reg [LINE_W-1:0] hist_line_q[0:HIST_DEPTH-1];
-  reg [HIST_W-1:0] hist_flags_q[0:HIST_DEPTH-1];
-  reg [HIST_W-1:0] hist_hit;
-  integer depth;
+  // two ahead, whose data reaches the buffer only at the end of its d2. Both
+  // are compared with the line in t1. The op one ahead is still in t2 then,
+  // and a victim line is matched by its tag slot to keep the late victim way
+  // to a select.
+  reg hist_valid_q;
+  reg [LINE_W-1:0] hist_line_q;
+  reg [HIST_W-1:0] hist_flags_q;
+  reg [WAYS-1:0] t1_slot_eq;
+  wire held;
+  wire [WAY_W-1:0] hit_way;
+  wire hist_made;
+  wire hist_on_victim;
+  wire [HIST_W-1:0] hist_flags;
+  wire [LINE_W-1:0] hist_line;
+  wire t1_same_set = t2_set == t1_set;
+  wire t1_same_line = t1_same_set && t2_line[LINE_W-1:SET_W] == t1_line[LINE_W-1:SET_W];
 
   always @(*) begin
-    hist_hit = {HIST_W{1'b0}};
-    for (depth = 0; depth < HIST_DEPTH; depth = depth + 1) begin
-      if (hist_valid[depth] && hist_line_q[depth] == t2_line) begin
-        hist_hit = hist_hit | hist_flags_q[depth];
-      end
+    for (way = 0; way < WAYS; way = way + 1) begin
+      t1_slot_eq[way] = t2_tag_row[way*SLOT_W+:TAG_W] == t1_line[LINE_W-1:SET_W];
     end
   end
+
+  wire one_ahead_hit = hist_made && (hist_on_victim ? (t1_same_set && t1_slot_eq[l2p_t2_miss_way]) : t1_same_line);
+  wire two_ahead_hit = hist_valid_q && hist_line_q == t1_line;
+
+  assign t1_hist = (one_ahead_hit ? hist_flags : {HIST_W{1'b0}}) | (two_ahead_hit ? hist_flags_q : {HIST_W{1'b0}});
 
   // Reserved victim and snoop way of the op one ahead
-  reg resv_valid_q;
-  reg [SET_W-1:0] resv_set_q;
-  reg [WAY_W-1:0] resv_way_q;
-  reg fwd_new_valid_q;
-  reg [SET_W-1:0] fwd_new_set_q;
-  reg [WAY_W-1:0] fwd_new_way_q;
-  reg [WAYS-1:0] t2_busy_ways;
+  reg [WAYS-1:0] ahead_ways;
+  wire fwd_new;
 
   always @(*) begin
-    t2_busy_ways = t2_fwd_ways;
-    if (resv_valid_q && resv_set_q == t2_set) begin
-      t2_busy_ways[resv_way_q] = 1'b1;
+    ahead_ways = {WAYS{1'b0}};
+    if (t1_same_set && l2p_t2_miss_valid) begin
+      ahead_ways[l2p_t2_miss_way] = 1'b1;
     end
-    if (fwd_new_valid_q && fwd_new_set_q == t2_set) begin
-      t2_busy_ways[fwd_new_way_q] = 1'b1;
+    if (t1_same_set && fwd_new) begin
+      ahead_ways[hit_way] = 1'b1;
     end
   end
+
+  assign t1_ahead_ways = ahead_ways;
 
   // Entries with a marked snoop before its completion pass
   reg [ENTRIES-1:0] park_pending;
@@ -693,11 +709,6 @@ module grf_l2_pipe (
   // t2 decision
   // --------------------------------------------------------------------------
 
-  wire held;
-  wire [WAY_W-1:0] hit_way;
-  wire hist_made;
-  wire [LINE_W-1:0] hist_line;
-  wire [HIST_W-1:0] hist_flags;
   wire ev_hit;
   wire ev_snp_filter;
   wire ev_snp_to_lsu;
@@ -723,12 +734,12 @@ module grf_l2_pipe (
       .t2_row            (t2_row),
       .t2_tag_match      (t2_tag_match),
       .t2_tag_row        (t2_tag_row),
-      .t2_busy_ways      (t2_busy_ways),
-      .hist_snoop        (hist_hit[HIST_SNOOP]),
-      .hist_victim       (hist_hit[HIST_VICTIM]),
-      .hist_recall       (hist_hit[HIST_RECALL]),
-      .hist_wbq          (hist_hit[HIST_WBQ]),
-      .hist_unacked      (hist_hit[HIST_UNACKED]),
+      .t2_busy_ways      (t2_fwd_ways),
+      .hist_snoop        (t2_hist[HIST_SNOOP]),
+      .hist_victim       (t2_hist[HIST_VICTIM]),
+      .hist_recall       (t2_hist[HIST_RECALL]),
+      .hist_wbq          (t2_hist[HIST_WBQ]),
+      .hist_unacked      (t2_hist[HIST_UNACKED]),
       .park_pending      (park_pending),
       .l2u_t2_unacked    (l2u_t2_unacked),
       .l2u_t2_wbpend     (l2u_t2_wbpend),
@@ -751,6 +762,7 @@ module grf_l2_pipe (
       .held              (held),
       .hit_way           (hit_way),
       .hist_made         (hist_made),
+      .hist_on_victim    (hist_on_victim),
       .hist_line         (hist_line),
       .hist_flags        (hist_flags),
       .rec_write         (t2_rec_write),
@@ -841,7 +853,7 @@ module grf_l2_pipe (
   // State kept past t2
   // --------------------------------------------------------------------------
 
-  wire fwd_new = l2p_t2_snp_valid && !t2_done && l2p_t2_snp_out == GRF_L2_SNPOUT_FORWARD;
+  assign fwd_new = l2p_t2_snp_valid && !t2_done && l2p_t2_snp_out == GRF_L2_SNPOUT_FORWARD;
   wire fwd_end = l2p_t2_snp_valid && t2_done && !t2_marked && !held;
 
   always @(posedge clk or negedge rst_n) begin
@@ -867,25 +879,15 @@ module grf_l2_pipe (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hist_valid      <= {HIST_DEPTH{1'b0}};
-      resv_valid_q    <= 1'b0;
-      fwd_new_valid_q <= 1'b0;
+      hist_valid_q <= 1'b0;
     end else begin
-      hist_valid      <= {hist_valid[HIST_DEPTH-2:0], hist_made};
-      resv_valid_q    <= l2p_t2_miss_valid;
-      fwd_new_valid_q <= fwd_new;
+      hist_valid_q <= hist_made;
     end
   end
 
   always @(posedge clk) begin
-    hist_line_q[0]  <= hist_line;
-    hist_flags_q[0] <= hist_flags;
-    hist_line_q[1]  <= hist_line_q[0];
-    hist_flags_q[1] <= hist_flags_q[0];
-    resv_set_q      <= t2_set;
-    resv_way_q      <= l2p_t2_miss_way;
-    fwd_new_set_q   <= t2_set;
-    fwd_new_way_q   <= hit_way;
+    hist_line_q  <= hist_line;
+    hist_flags_q <= hist_flags;
   end
 
   integer entry;

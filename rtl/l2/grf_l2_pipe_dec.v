@@ -47,6 +47,7 @@ module grf_l2_pipe_dec (
     held,
     hit_way,
     hist_made,
+    hist_on_victim,
     hist_line,
     hist_flags,
     rec_write,
@@ -186,6 +187,7 @@ module grf_l2_pipe_dec (
   output reg held;
   output [WAY_W-1:0] hit_way;
   output reg hist_made;
+  output reg hist_on_victim;
   output reg [LINE_W-1:0] hist_line;
   output reg [HIST_W-1:0] hist_flags;
   output reg rec_write;
@@ -360,8 +362,12 @@ module grf_l2_pipe_dec (
     rec_row[REC_W-1:PLRU_LSB+PLRU_W] = {(REC_W - PLRU_LSB - PLRU_W) {1'b0}};
   end
 
+  // Slots of invalid ways are written as zero, so that a set whose rows were
+  // never written holds no stale pattern after its first fill.
   always @(*) begin
-    tag_row = t2_tag_row;
+    for (way = 0; way < WAYS; way = way + 1) begin
+      tag_row[way*SLOT_W+:SLOT_W] = valid_ways[way] ? t2_tag_row[way*SLOT_W+:SLOT_W] : {SLOT_W{1'b0}};
+    end
     tag_row[t2_way*SLOT_W+:SLOT_W] = {SLOT_W{1'b0}};
     tag_row[t2_way*SLOT_W+:TAG_W]  = t2_line[LINE_W-1:SET_W];
   end
@@ -381,6 +387,7 @@ module grf_l2_pipe_dec (
   always @(*) begin
     held           = 1'b0;
     hist_made      = 1'b0;
+    hist_on_victim = 1'b0;
     hist_line      = t2_line;
     hist_flags     = {HIST_W{1'b0}};
     rec_write      = 1'b0;
@@ -551,16 +558,18 @@ module grf_l2_pipe_dec (
                 out       = 1'b1;
                 out_dest  = GRF_L2_DEST_WBB;
                 out_tag   = miss_tag;
-                hist_made = 1'b1;
-                hist_line = victim_line;
+                hist_made      = 1'b1;
+                hist_on_victim = 1'b1;
+                hist_line      = victim_line;
                 hist_flags[HIST_WBQ] = 1'b1;
               end
             end
           end else begin
             miss_valid = 1'b1;
             miss_vic   = GRF_L2_VIC_RECALL;
-            hist_made  = 1'b1;
-            hist_line  = victim_line;
+            hist_made      = 1'b1;
+            hist_on_victim = 1'b1;
+            hist_line      = victim_line;
             hist_flags[HIST_VICTIM] = 1'b1;
           end
           rd_done = !held;
