@@ -8,17 +8,18 @@ COMMON_SEED  ?= 1
 
 COMMON_RAM_SOURCES := -f rtl/common.f $(MACRO_MODELS) dv/sva/grf_ram_sp_sva.sv \
                       dv/unit/common/tb_grf_ram_sp_case.sv dv/unit/common/tb_grf_ram_sp.sv
+COMMON_RAM_2P_SOURCES := -f rtl/common.f $(MACRO_MODELS) dv/sva/grf_ram_2p_sva.sv dv/unit/common/tb_grf_ram_2p.sv
 COMMON_GATE_SOURCES := -f rtl/common.f $(MACRO_MODELS) dv/sva/grf_clkgate_sva.sv \
                        dv/unit/common/tb_grf_clkgate.sv
 COMMON_SYNC_SOURCES := -f rtl/common.f dv/sva/grf_reset_sync_sva.sv \
                        dv/unit/common/tb_grf_reset_sync.sv
 
-TESTS += common_ram_sp common_clkgate common_clkgate_cell common_reset_sync
-TESTS += common_ram_sp_vlt common_clkgate_vlt common_clkgate_cell_vlt common_reset_sync_vlt
+TESTS += common_ram_sp common_clkgate common_clkgate_cell common_reset_sync common_ram_2p
+TESTS += common_ram_sp_vlt common_clkgate_vlt common_clkgate_cell_vlt common_reset_sync_vlt common_ram_2p_vlt
 
 .PHONY: test-common_ram_sp test-common_clkgate test-common_clkgate_cell test-common_reset_sync
 .PHONY: test-common_ram_sp_vlt test-common_clkgate_vlt test-common_clkgate_cell_vlt
-.PHONY: test-common_reset_sync_vlt
+.PHONY: test-common_reset_sync_vlt test-common_ram_2p test-common_ram_2p_vlt
 
 # ----------------------------------------------------------------------------
 # Simulator
@@ -26,6 +27,9 @@ TESTS += common_ram_sp_vlt common_clkgate_vlt common_clkgate_cell_vlt common_res
 
 test-common_ram_sp:
 	$(call sim_run,tb_grf_ram_sp,$(COMMON_RAM_SOURCES),$(COMMON_SEED))
+
+test-common_ram_2p:
+	$(call sim_run,tb_grf_ram_2p,$(COMMON_RAM_2P_SOURCES),$(COMMON_SEED))
 
 test-common_clkgate:
 	$(call sim_run,tb_grf_clkgate,$(COMMON_GATE_SOURCES),$(COMMON_SEED))
@@ -43,6 +47,9 @@ test-common_reset_sync:
 
 test-common_ram_sp_vlt:
 	$(call vlt_run,tb_grf_ram_sp,$(COMMON_RAM_SOURCES),$(COMMON_BUILD)/ram_sp_vlt,$(COMMON_SEED),common_ram_sp_vlt)
+
+test-common_ram_2p_vlt:
+	$(call vlt_run,tb_grf_ram_2p,$(COMMON_RAM_2P_SOURCES),$(COMMON_BUILD)/ram_2p_vlt,$(COMMON_SEED),common_ram_2p_vlt)
 
 test-common_clkgate_vlt:
 	$(call vlt_run,tb_grf_clkgate,$(COMMON_GATE_SOURCES),$(COMMON_BUILD)/clkgate_vlt,$(COMMON_SEED),common_clkgate_vlt)
