@@ -13,7 +13,7 @@ SYNTH_LIB_DIR  := $(SYNTH_PLATFORM)/lib/NLDM
 # RVT cells at the slow corner, then the macros. The cell libraries give the
 # time unit (ps), so they must come first.
 SYNTH_CELL_GROUPS := AO INVBUF OA SEQ SIMPLE
-SYNTH_MACROS      := fakeram_512x8 fakeram7_64x256
+SYNTH_MACROS      := fakeram_512x8 fakeram7_64x256 fakeram7_256x256 fakeregfile_128x64
 SYNTH_CELL_LIBS    = $(foreach group,$(SYNTH_CELL_GROUPS), \
                        $(wildcard $(SYNTH_LIB_DIR)/asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib*))
 SYNTH_LIBS         = $(strip $(SYNTH_CELL_LIBS) $(foreach macro,$(SYNTH_MACROS),$(SYNTH_LIB_DIR)/$(macro).lib))
@@ -58,3 +58,23 @@ synth-top:
 	for section in $(SYNTH_SECTIONS); do \
 	  grep -q "$$section" $$dir/summary.txt || { echo "synth: grf_top summary lacks $$section"; exit 1; }; \
 	done
+
+# ----------------------------------------------------------------------------
+# Units alone
+# ----------------------------------------------------------------------------
+
+# make synth-unit-TOP synthesizes one unit of SYNTH_UNIT_LIST into
+# BUILD/syn/TOP, with the unit constraints.
+SYNTH_UNIT_LIST ?= rtl/l2.f
+SYNTH_UNIT_SDC  ?= syn/grf_l2_unit.sdc
+
+synth-unit-%: SYNTH_SDC = $(SYNTH_UNIT_SDC)
+synth-unit-%:
+	@dir=$(BUILD)/syn/$*; \
+	rm -rf $$dir; mkdir -p $$dir; \
+	echo "synth: $(SYNTH_UNIT_LIST) $*"; \
+	if ! timeout $(SYNTH_LIMIT) $(call syn_run,$*,$(SYNTH_UNIT_LIST),$$dir) > $$dir/summary.log \
+	     2> $$dir/synth.log; then \
+	  tail -n 30 $$dir/synth.log; echo "synth: $* failed"; exit 1; \
+	fi; \
+	cat $$dir/summary.txt
