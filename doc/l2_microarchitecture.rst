@@ -77,26 +77,36 @@ FILL        Tag, state (the home's grant), record (S for a grant of S, else E/M)
             are in.
 WB          Must hit. The line is written from the up line buffer, the state set
             to M and the record to I, and grf_l2_up sends WbAck. A miss is a
-            protocol error.
+            protocol error, and the WbAck is still sent so that the LSU's
+            tracker is freed.
 READ        held if the line is busy, or if a hit finds no up response line. Hit:
             grant (section 4.2 of the specification), record, PLRU, data read to
             grf_l2_up. ReadUnique on S, or a miss: miss to grf_l2_mshr with the victim
             (section 2.3); held if no victim way or no write-back buffer entry for a
-            dirty victim.
+            dirty victim. A victim that the L1 may hold is never recalled in the
+            miss pass, because the busy answers name the missing line. It is
+            marked RECALL and its recall pass checks the victim line.
 ENTRY       grant or refuse by the rules of the specification, section 5.1; a grant
             goes to grf_l2_chk with the way.
 SNOOP       first pass: outcome ANSWER, FORWARD, PARK or HELD (specification,
             section 4.4). HELD when the line is busy, or when the outcome needs an up
-            snoop queue entry or a coh answer line that is not free. PARK reads the
-            L2 data into the park line when the L2 copy is M.
+            snoop queue entry or a coh answer line that is not free, and for PARK
+            when the entry still has a marked snoop before its completion pass.
+            A mirror match decides ahead of the record, so a matching snoop parks
+            even when the record is I. PARK reads the L2 data into the park line
+            when the L2 copy is M.
 SNPDONE     Completion pass. State and record are changed, a plain snoop is
             answered to the home with data from its source, and an LSU line
-            answered S_D is written into the array.
+            answered S_D is written into the array. A SnpShared answered I_D
+            leaves the L2 line invalid, because the LSU's data is newer than
+            the L2 copy and is not written. A marked snoop is answered here only
+            for GRF_SNPRESP_I_WB. ``l2p_t2_snp_out`` is HELD or ANSWER.
 RECALL      the victim is still valid: send a SnpUnique recall to the LSU if the
             record is not I, else behave as EVICT. Held while the victim line has
             an unacknowledged LSU fill or another snoop out at the LSU.
 EVICT       The way is set to I and the freshest data (the LSU answer line, else a
             dirty L2 copy) goes to a write-back buffer entry. Held if none is free.
+            A clean victim claims no entry.
 ==========  ==========================================================================
 
 2.2 Same-set hazards
@@ -107,7 +117,8 @@ port (clocked at the end of t2). An op in t2 therefore misses the writes of
 the two ops ahead of it. The pipe keeps those two writes (set and row) in
 registers and t2 takes the younger matching one in place of the row read.
 This is the only bypass, and no op stalls for a record hazard. The set-valid
-bit is bypassed with the row.
+bit is bypassed with the row. The sets of the two writes are compared with
+the set of the op in t1 and the result is registered, so t2 only selects.
 
 The tag macros are single-port and are written only by a fill, at the end of
 its t2. The op granted one cycle after the fill would read a stale row, and
@@ -117,10 +128,18 @@ after a fill grant (GRF_L2_TAG_WRITE_HOLD). Ops of the other three banks go
 on.
 
 A line becomes busy by the t2 of an op, and the busy answers in t2 come from
-registers read in t1, so they miss the op one ahead. t2 compares its line
-with the line of the op one ahead when that op made its line busy, and its
-set and hit way with the victim that op reserved. The mirror is written at
-the end of t2 and matched in t2, so the next op sees every grant.
+registers read in t1, so they miss the op one ahead. The pipe compares the
+line in t1 with the line that each of the two ops ahead made busy (a snoop
+sent to the LSU or parked, a victim marked RECALL, a recall sent, a line
+sent to the write-back buffer, a fill sent to the LSU) and registers the
+result. The op two ahead counts because a line it sends to the write-back
+buffer reaches the buffer only at the end of its d2. The way that the op one
+ahead reserved, or whose snoop it sent to the LSU, is added to the busy ways
+of its set in the same way. The mirror is written at the end of t2 and
+matched in t2, so the next op sees every grant. The pin mask is matched in
+t1 (section 6.6), and t2 adds the grant of the op one ahead. A free or a
+completion pass of that op is seen one op later, which only keeps a way
+pinned one cycle longer.
 
 Each op kind reads the busy answers listed below. A held op is offered
 again by its source, and a refused entry request is answered.
@@ -132,8 +151,8 @@ FILL       ``l2c_t2_busy`` (completion of a snoop of the line still to come)
 WB         never
 READ       ``l2c_t2_busy``, ``l2m_t2_victim``, ``l2m_t2_wbq_hit``
 ENTRY      ``l2c_t2_busy``, ``l2m_t2_victim``, ``l2u_t2_unacked`` (refused)
-SNOOP      ``l2c_t2_busy``, ``l2m_t2_recall_out``; before it goes to the LSU also
-           ``l2u_t2_unacked``
+SNOOP      ``l2c_t2_busy``, ``l2m_t2_recall_out``, ``l2m_t2_victim`` while the
+           record is not I; before it goes to the LSU also ``l2u_t2_unacked``
 SNPDONE    ``l2u_t2_wbpend`` (the LSU answered GRF_SNPRESP_I_WB)
 RECALL     ``l2c_t2_busy``, ``l2u_t2_unacked``
 EVICT      ``l2u_t2_wbpend``
@@ -144,9 +163,16 @@ EVICT      ``l2u_t2_wbpend``
 
 The candidates are the ways that are not pinned (``l2k_t2_pin_mask``), not
 reserved by another miss (``l2m_t2_reserved``) and not the way of a busy
-line. The victim is the first invalid candidate in PLRU order, else the PLRU
-way if it is a candidate, else the first candidate in PLRU order. An upgrade
-from S keeps its own way. With no candidate the miss is held.
+line. A busy line here is one whose plain snoop is out at the LSU until its
+completion pass, which the pipe keeps by snoop slot. The victim is the first
+invalid candidate in PLRU order, else the PLRU way if it is a candidate, else
+the first candidate in PLRU order. An upgrade from S keeps its own way. With
+no candidate the miss is held.
+
+The PLRU is a tree in heap order (node n has children 2n+1 and 2n+2) whose
+node bit of 0 points at the lower half of its ways. A read hit and a fill
+touch their way, pointing every node on its path away from it. No other op
+touches the PLRU.
 
 3 Arrays and data timing
 ========================
@@ -282,7 +308,7 @@ l2p_t1_valid              1                 coh, mshr,   t1     op in t1 (busy c
                                             up
 l2p_t1_line               LINE_ADDR_W       coh, mshr,   t1     its line
                                             up
-l2p_t1_set                L2_SET_W          mshr         t1     its set (reserved ways)
+l2p_t1_set                L2_SET_W          mshr, chk    t1     its set (reserved ways, pin mask)
 l2p_t1_group_use          L2_DATA_GROUPS    data         t1     group whose macros t2 may clock
 l2p_t1_ans_idx            L2_UP_ANS_LINE_W  up           t1     answer line the op reads in t2
 l2p_t2_valid              1                 chk          t2     op in t2
@@ -296,7 +322,10 @@ l2p_t2_wsrc               L2_WSRC_W         data         t2     GRF_L2_WSRC_* of
 l2p_t2_out                1                 data         t2     deliver a line in d2
 l2p_t2_out_src            1                 data         t2     deliver the source line, not the array read
 l2p_t2_out_dest           L2_DEST_W         data         t2     GRF_L2_DEST_*
-l2p_t2_out_tag            L2_TAG_IDX_W      data         t2     index at the destination
+l2p_t2_out_tag            L2_TAG_IDX_W      data         t2     index of the op at the destination: read
+                                                                txn (UP), miss (WBB), snoop slot or, for a
+                                                                marked snoop, RRB entry (ANS), RRB entry
+                                                                (PARK)
 l2p_t2_rsp_valid          1                 up           t2     LSU fill claimed a response line
 l2p_t2_rsp_txn            TXN_W             up           t2     read txn
 l2p_t2_rsp_grant          GRANT_W           up           t2     GRF_GRANT_S or _E
@@ -321,7 +350,8 @@ l2p_t2_snp_entry          MIRROR_IDX_W      coh          t2     entry of a PARK 
 l2p_t2_snp_dirty          1                 coh          t2     PARK: L2 copy was M, park line filled in d2
 l2p_t2_snp_resp           SNPRESP_W         coh          t2     answer to the home (ANSWER, plain completion)
 l2p_t2_snp_adsrc          L2_ADSRC_W        coh          t2     GRF_L2_ADSRC_* of that answer
-l2p_t2_snp_adidx          L2_TAG_IDX_W      coh          t2     answer line of that source
+l2p_t2_snp_adidx          L2_TAG_IDX_W      coh          t2     answer line of that source (UPANS), or the
+                                                                slot or entry that names the coh line (ANS)
 l2p_t2_ans_claim          1                 coh          t2     a coh answer line is claimed
 l2p_t2_miss_valid         1                 mshr         t2     miss to the home
 l2p_t2_miss_idx           L2_MSHR_IDX_W     mshr         t2     miss index (the LSU txn)
@@ -560,13 +590,18 @@ l2k_t2_pins_full          1                 pipe         t2     GRF_L2_MAX_PINNE
 l2k_clk_gated             1                 regs         reg    mirror clock gated
 ========================  ================  ===========  =====  ===============================================
 
-Its inputs are ``l2p_ent_ready``, ``l2p_t2_valid``, ``l2p_t2_line``,
-``l2p_t2_set``, ``l2p_t2_grant*``, ``l2p_t2_refuse_cause``,
-``l2p_t2_park_*``, ``l2p_t2_parkdone_*``, ``l2r_en_clkgate`` and
-``l2r_force_on``. The match and the pin mask are combinational from the
-mirror registers and the pipe's t2 registers. A free is applied at the end
-of the cycle after it arrives, and the answer flops ``l2_ent_rsp_*`` are
-loaded at the end of the deciding t2.
+Its inputs are ``l2p_ent_ready``, ``l2p_t1_set``, ``l2p_t2_valid``,
+``l2p_t2_line``, ``l2p_t2_set``, ``l2p_t2_grant*``,
+``l2p_t2_refuse_cause`` (bound checker only), ``l2p_t2_park_*``,
+``l2p_t2_parkdone_*``, ``l2r_en_clkgate`` and ``l2r_force_on``. The match
+is combinational from the mirror registers and the pipe's t2 registers. The
+pin mask is matched against ``l2p_t1_set`` and registered, and the grant of
+the op in t2 one cycle before is added to it, so that the mirror compare
+stays off the victim choice (section 2.2). A free is applied at the end of
+the cycle after it arrives, and the answer flops ``l2_ent_rsp_*`` are
+loaded at the end of the deciding t2. A parked snoop keeps its way pinned
+in a register of its own until its completion pass, also past the free of
+its entry and a new grant of the index.
 
 6.7 grf_l2_regs
 ---------------
