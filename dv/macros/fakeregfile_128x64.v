@@ -18,7 +18,7 @@ module fakeregfile_128x64 (
   localparam WORDS = 128;
   localparam BITS = 64;
 
-  reg     [BITS-1:0] mem                              [0:WORDS-1];
+  reg     [BITS-1:0] mem                                [0:WORDS-1];
   integer            row;
 
   wire               raddr_known = (^raddr_in !== 1'bx);

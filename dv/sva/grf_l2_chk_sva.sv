@@ -51,9 +51,9 @@ module grf_l2_chk_sva #(
   // --------------------------------------------------------------------------
 
   // A request is open from the port until its answer
-  logic           open_q;
+  logic             open_q;
   logic [IDX_W-1:0] open_idx_q;
-  logic [    1:0] flight_q;
+  logic [      1:0] flight_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -110,7 +110,9 @@ module grf_l2_chk_sva #(
   else $error("grf_l2_chk: request for valid entry %0d names another line", l2p_t2_grant_idx);
 
   a_pin_cap :
-  assert property (@(posedge clk) disable iff (!rst_n) l2p_t2_valid |-> $countones(l2k_t2_pin_mask) <= MAX_PIN)
+  assert property (@(posedge clk) disable iff (!rst_n) l2p_t2_valid |-> $countones(
+      l2k_t2_pin_mask
+  ) <= MAX_PIN)
   else $error("grf_l2_chk: more than %0d ways of set %0h pinned", MAX_PIN, l2p_t2_set);
 
   a_grant_within_cap :
@@ -120,7 +122,9 @@ module grf_l2_chk_sva #(
 
   a_pins_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   l2p_t2_valid |-> l2k_t2_pins_full == ($countones(l2k_t2_pin_mask) >= MAX_PIN))
+                   l2p_t2_valid |-> l2k_t2_pins_full == ($countones(
+      l2k_t2_pin_mask
+  ) >= MAX_PIN))
   else $error("grf_l2_chk: pins_full disagrees with the pin mask");
 
   a_park_on_match :
@@ -134,7 +138,8 @@ module grf_l2_chk_sva #(
 
   a_parkdone_of_park :
   assert property (@(posedge clk) disable iff (!rst_n) l2p_t2_parkdone_valid |-> park_valid[l2p_t2_parkdone_idx])
-  else $error("grf_l2_chk: completion of entry %0d, which has no parked snoop", l2p_t2_parkdone_idx);
+  else
+    $error("grf_l2_chk: completion of entry %0d, which has no parked snoop", l2p_t2_parkdone_idx);
 
   a_free_of_valid :
   assert property (@(posedge clk) disable iff (!rst_n) lsu_ent_free_valid |-> mirror_valid[lsu_ent_free_idx])

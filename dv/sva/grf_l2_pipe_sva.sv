@@ -86,12 +86,16 @@ module grf_l2_pipe_sva #(
   // before is not granted
   a_tag_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   l2p_fill_ready |=> !(t0_valid && t0_set[SET_W-1-:BANK_W] == $past(t0_set[SET_W-1-:BANK_W])))
+                   l2p_fill_ready |=> !(t0_valid && t0_set[SET_W-1-:BANK_W] == $past(
+      t0_set[SET_W-1-:BANK_W]
+  )))
   else $error("grf_l2_pipe: tag bank granted one cycle after its fill");
 
   a_tag_hold_two :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   l2p_fill_ready |=> ##1 !(t0_valid && t0_set[SET_W-1-:BANK_W] == $past(t0_set[SET_W-1-:BANK_W], 2)))
+                   l2p_fill_ready |=> ##1 !(t0_valid && t0_set[SET_W-1-:BANK_W] == $past(
+      t0_set[SET_W-1-:BANK_W], 2
+  )))
   else $error("grf_l2_pipe: tag bank granted two cycles after its fill");
 
   // Every class that keeps its offer is granted within the starvation
@@ -160,7 +164,8 @@ module grf_l2_pipe_sva #(
   // The guarantees of the home toward the LSU
   a_no_snoop_on_unacked :
   assert property (@(posedge clk) disable iff (!rst_n) l2p_t2_usnp_valid |-> !l2u_t2_unacked)
-  else $error("grf_l2_pipe: snoop or recall sent while the LSU's fill of the line is unacknowledged");
+  else
+    $error("grf_l2_pipe: snoop or recall sent while the LSU's fill of the line is unacknowledged");
 
   a_no_read_behind_writeback :
   assert property (@(posedge clk) disable iff (!rst_n) l2p_t2_miss_valid |-> !l2m_t2_wbq_hit)

@@ -349,12 +349,12 @@ module grf_l2_pipe (
   wire [CLASSES-1:0] grant_vec;
   wire t0_valid;
 
-  assign src_valid[GRF_L2_CLASS_FILL]   = l2m_fill_valid;
-  assign src_valid[GRF_L2_CLASS_WB]     = l2u_wb_valid;
-  assign src_valid[GRF_L2_CLASS_READ]   = l2u_rd_valid;
-  assign src_valid[GRF_L2_CLASS_ENTRY]  = l2k_ent_valid;
-  assign src_valid[GRF_L2_CLASS_SNOOP]  = l2c_snp_valid;
-  assign src_valid[GRF_L2_CLASS_VICTIM] = l2m_vic_valid;
+  assign src_valid[GRF_L2_CLASS_FILL]                         = l2m_fill_valid;
+  assign src_valid[GRF_L2_CLASS_WB]                           = l2u_wb_valid;
+  assign src_valid[GRF_L2_CLASS_READ]                         = l2u_rd_valid;
+  assign src_valid[GRF_L2_CLASS_ENTRY]                        = l2k_ent_valid;
+  assign src_valid[GRF_L2_CLASS_SNOOP]                        = l2c_snp_valid;
+  assign src_valid[GRF_L2_CLASS_VICTIM]                       = l2m_vic_valid;
 
   assign src_bank[GRF_L2_CLASS_FILL*TAG_BANK_W+:TAG_BANK_W]   = l2m_fill_line[SET_W-1-:TAG_BANK_W];
   assign src_bank[GRF_L2_CLASS_WB*TAG_BANK_W+:TAG_BANK_W]     = l2u_wb_line[SET_W-1-:TAG_BANK_W];
@@ -364,11 +364,11 @@ module grf_l2_pipe (
   assign src_bank[GRF_L2_CLASS_VICTIM*TAG_BANK_W+:TAG_BANK_W] = l2m_vic_line[SET_W-1-:TAG_BANK_W];
 
   grf_l2_pipe_arb u_arb (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .src_valid   (src_valid),
-      .src_bank    (src_bank),
-      .grant_vec   (grant_vec),
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .src_valid(src_valid),
+      .src_bank (src_bank),
+      .grant_vec(grant_vec),
       .grant_any(t0_valid)
   );
 
@@ -483,15 +483,15 @@ module grf_l2_pipe (
     end
   end
 
-  wire [SET_W-1:0] t1_set = t1_line[SET_W-1:0];
+  wire [  SET_W-1:0] t1_set = t1_line[SET_W-1:0];
   wire [GROUP_W-1:0] t1_group = t1_set[SET_W-1-:GROUP_W];
 
-  assign l2p_t1_valid     = t1_valid;
-  assign l2p_t1_line      = t1_line;
-  assign l2p_t1_set       = t1_set;
+  assign l2p_t1_valid = t1_valid;
+  assign l2p_t1_line = t1_line;
+  assign l2p_t1_set = t1_set;
   assign l2p_t1_group_use = (t1_valid && t1_op != GRF_L2_OP_ENTRY) ? ({{(GROUPS - 1) {1'b0}}, 1'b1} << t1_group) :
                             {GROUPS{1'b0}};
-  assign l2p_t1_ans_idx   = t1_ans_idx;
+  assign l2p_t1_ans_idx = t1_ans_idx;
 
   // --------------------------------------------------------------------------
   // Tag banks and state record
@@ -592,23 +592,23 @@ module grf_l2_pipe (
 
   always @(posedge clk) begin
     if (t1_valid) begin
-      t2_op        <= t1_op;
-      t2_line      <= t1_line;
-      t2_id        <= t1_id;
-      t2_way       <= t1_way;
-      t2_grant     <= t1_grant;
-      t2_unique    <= t1_unique;
-      t2_store     <= t1_store;
-      t2_marked    <= t1_marked;
-      t2_entry     <= t1_entry;
-      t2_resp      <= t1_resp;
-      t2_ans_valid <= t1_ans_valid;
-      t2_ans_idx   <= t1_ans_idx;
-      t2_tag_row   <= t1_tag_row;
-      t2_tag_match <= t1_tag_match;
-      t2_rec_raw   <= t1_rec_row;
-      t2_set_valid <= t1_set_valid;
-      t2_fwd_ways  <= t1_fwd_ways | t1_ahead_ways;
+      t2_op         <= t1_op;
+      t2_line       <= t1_line;
+      t2_id         <= t1_id;
+      t2_way        <= t1_way;
+      t2_grant      <= t1_grant;
+      t2_unique     <= t1_unique;
+      t2_store      <= t1_store;
+      t2_marked     <= t1_marked;
+      t2_entry      <= t1_entry;
+      t2_resp       <= t1_resp;
+      t2_ans_valid  <= t1_ans_valid;
+      t2_ans_idx    <= t1_ans_idx;
+      t2_tag_row    <= t1_tag_row;
+      t2_tag_match  <= t1_tag_match;
+      t2_rec_raw    <= t1_rec_row;
+      t2_set_valid  <= t1_set_valid;
+      t2_fwd_ways   <= t1_fwd_ways | t1_ahead_ways;
       t2_bypass_eq0 <= t2_set == t1_set;
       t2_bypass_eq1 <= wr_set_q == t1_set;
       t2_hist       <= t1_hist;
@@ -830,23 +830,23 @@ module grf_l2_pipe (
   wire [MISS_W-1:0] t2_miss_idx = t2_id[MISS_W-1:0];
   wire t2_done = t2_op == GRF_L2_OP_SNPDONE;
 
-  assign l2p_t2_valid        = t2_valid;
-  assign l2p_t2_line         = t2_line;
-  assign l2p_t2_set          = t2_set;
-  assign l2p_t2_acc_set      = t2_set;
-  assign l2p_t2_rd_txn       = t2_id;
-  assign l2p_t2_wb_txn       = t2_id;
-  assign l2p_t2_snp_slot     = t2_slot;
-  assign l2p_t2_snp_done     = t2_done;
-  assign l2p_t2_snp_marked   = t2_done && t2_marked;
-  assign l2p_t2_miss_idx     = t2_miss_idx;
-  assign l2p_t2_miss_line    = t2_line;
-  assign l2p_t2_miss_unique  = t2_unique;
-  assign l2p_t2_vic_idx      = t2_miss_idx;
-  assign l2p_t2_fill_idx     = t2_miss_idx;
-  assign l2p_t2_grant_idx    = t2_id[IDX_W-1:0];
-  assign l2p_t2_grant_store  = t2_store;
-  assign l2p_t2_park_idx     = l2k_t2_match_idx;
+  assign l2p_t2_valid = t2_valid;
+  assign l2p_t2_line = t2_line;
+  assign l2p_t2_set = t2_set;
+  assign l2p_t2_acc_set = t2_set;
+  assign l2p_t2_rd_txn = t2_id;
+  assign l2p_t2_wb_txn = t2_id;
+  assign l2p_t2_snp_slot = t2_slot;
+  assign l2p_t2_snp_done = t2_done;
+  assign l2p_t2_snp_marked = t2_done && t2_marked;
+  assign l2p_t2_miss_idx = t2_miss_idx;
+  assign l2p_t2_miss_line = t2_line;
+  assign l2p_t2_miss_unique = t2_unique;
+  assign l2p_t2_vic_idx = t2_miss_idx;
+  assign l2p_t2_fill_idx = t2_miss_idx;
+  assign l2p_t2_grant_idx = t2_id[IDX_W-1:0];
+  assign l2p_t2_grant_store = t2_store;
+  assign l2p_t2_park_idx = l2k_t2_match_idx;
   assign l2p_t2_parkdone_idx = t2_entry;
 
   // --------------------------------------------------------------------------

@@ -59,7 +59,7 @@ module grf_l2_pipe_arb (
       hold_bank  <= {(GRF_L2_TAG_WRITE_HOLD * BANK_W) {1'b0}};
     end else begin
       hold_valid <= {hold_valid[GRF_L2_TAG_WRITE_HOLD-2:0], grant_vec[FILL]};
-      hold_bank  <= {hold_bank[(GRF_L2_TAG_WRITE_HOLD-1)*BANK_W-1:0], src_bank[FILL*BANK_W+:BANK_W]};
+      hold_bank <= {hold_bank[(GRF_L2_TAG_WRITE_HOLD-1)*BANK_W-1:0], src_bank[FILL*BANK_W+:BANK_W]};
     end
   end
 
@@ -68,7 +68,7 @@ module grf_l2_pipe_arb (
   // --------------------------------------------------------------------------
 
   reg [STARVE_W-1:0] starve_count[0:CLASSES-1];
-  reg [CLASSES-1:0] starving;
+  reg [ CLASSES-1:0] starving;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -465,26 +465,26 @@ module grf_l2_pipe_dec (
         GRF_L2_OP_FILL: begin
           held = l2c_t2_busy || hist_snoop || !l2u_rsp_room;
           if (!held) begin
-            rec_write  = 1'b1;
-            set_way    = 1'b1;
-            new_way    = t2_way;
-            new_state  = t2_grant;
-            new_inc    = fill_inc;
-            touch      = 1'b1;
-            tag_write  = 1'b1;
-            acc        = 1'b1;
-            acc_way    = t2_way;
-            wr         = 1'b1;
-            wsrc       = GRF_L2_WSRC_FILL;
-            out        = 1'b1;
-            out_src    = 1'b1;
-            out_dest   = GRF_L2_DEST_UP;
-            out_tag    = miss_tag;
-            rsp_valid  = 1'b1;
-            rsp_txn    = miss_txn;
-            rsp_grant  = fill_lsu_grant;
-            fill_done  = 1'b1;
-            hist_made  = 1'b1;
+            rec_write                = 1'b1;
+            set_way                  = 1'b1;
+            new_way                  = t2_way;
+            new_state                = t2_grant;
+            new_inc                  = fill_inc;
+            touch                    = 1'b1;
+            tag_write                = 1'b1;
+            acc                      = 1'b1;
+            acc_way                  = t2_way;
+            wr                       = 1'b1;
+            wsrc                     = GRF_L2_WSRC_FILL;
+            out                      = 1'b1;
+            out_src                  = 1'b1;
+            out_dest                 = GRF_L2_DEST_UP;
+            out_tag                  = miss_tag;
+            rsp_valid                = 1'b1;
+            rsp_txn                  = miss_txn;
+            rsp_grant                = fill_lsu_grant;
+            fill_done                = 1'b1;
+            hist_made                = 1'b1;
             hist_flags[HIST_UNACKED] = 1'b1;
           end
         end
@@ -521,18 +521,18 @@ module grf_l2_pipe_dec (
           end else if (serve) begin
             held = !l2u_rsp_room;
             if (!held) begin
-              rec_write = 1'b1;
-              set_way   = 1'b1;
-              new_state = hit_state;
-              new_inc   = (read_grant == GRF_GRANT_S) ? GRF_L2_INC_S : GRF_L2_INC_EM;
-              touch     = 1'b1;
-              acc       = 1'b1;
-              out       = 1'b1;
-              out_dest  = GRF_L2_DEST_UP;
-              rsp_valid = 1'b1;
-              rsp_grant = read_grant;
-              ev_hit    = 1'b1;
-              hist_made = 1'b1;
+              rec_write                = 1'b1;
+              set_way                  = 1'b1;
+              new_state                = hit_state;
+              new_inc                  = (read_grant == GRF_GRANT_S) ? GRF_L2_INC_S : GRF_L2_INC_EM;
+              touch                    = 1'b1;
+              acc                      = 1'b1;
+              out                      = 1'b1;
+              out_dest                 = GRF_L2_DEST_UP;
+              rsp_valid                = 1'b1;
+              rsp_grant                = read_grant;
+              ev_hit                   = 1'b1;
+              hist_made                = 1'b1;
               hist_flags[HIST_UNACKED] = 1'b1;
             end
           end else if (upgrade) begin
@@ -551,25 +551,25 @@ module grf_l2_pipe_dec (
               set_way    = 1'b1;
               new_way    = victim_way;
               if (victim_state == GRF_MESI_M) begin
-                wbb_claim = 1'b1;
-                wbb_dirty = 1'b1;
-                acc       = 1'b1;
-                acc_way   = victim_way;
-                out       = 1'b1;
-                out_dest  = GRF_L2_DEST_WBB;
-                out_tag   = miss_tag;
-                hist_made      = 1'b1;
-                hist_on_victim = 1'b1;
-                hist_line      = victim_line;
+                wbb_claim            = 1'b1;
+                wbb_dirty            = 1'b1;
+                acc                  = 1'b1;
+                acc_way              = victim_way;
+                out                  = 1'b1;
+                out_dest             = GRF_L2_DEST_WBB;
+                out_tag              = miss_tag;
+                hist_made            = 1'b1;
+                hist_on_victim       = 1'b1;
+                hist_line            = victim_line;
                 hist_flags[HIST_WBQ] = 1'b1;
               end
             end
           end else begin
-            miss_valid = 1'b1;
-            miss_vic   = GRF_L2_VIC_RECALL;
-            hist_made      = 1'b1;
-            hist_on_victim = 1'b1;
-            hist_line      = victim_line;
+            miss_valid              = 1'b1;
+            miss_vic                = GRF_L2_VIC_RECALL;
+            hist_made               = 1'b1;
+            hist_on_victim          = 1'b1;
+            hist_line               = victim_line;
             hist_flags[HIST_VICTIM] = 1'b1;
           end
           rd_done = !held;
@@ -634,17 +634,17 @@ module grf_l2_pipe_dec (
           end else if (mark) begin
             held = lsu_hold || park_pending[l2k_t2_match_idx];
             if (!held) begin
-              snp_out       = GRF_L2_SNPOUT_PARK;
-              snp_entry     = l2k_t2_match_idx;
-              snp_dirty     = hit_dirty;
-              usnp_valid    = 1'b1;
-              usnp_unique   = t2_unique;
-              usnp_kind     = GRF_L2_USNP_MARKED;
-              usnp_idx      = l2k_t2_match_idx;
-              park_valid    = 1'b1;
-              ev_snp_to_lsu = 1'b1;
-              ev_parked     = 1'b1;
-              hist_made     = 1'b1;
+              snp_out                = GRF_L2_SNPOUT_PARK;
+              snp_entry              = l2k_t2_match_idx;
+              snp_dirty              = hit_dirty;
+              usnp_valid             = 1'b1;
+              usnp_unique            = t2_unique;
+              usnp_kind              = GRF_L2_USNP_MARKED;
+              usnp_idx               = l2k_t2_match_idx;
+              park_valid             = 1'b1;
+              ev_snp_to_lsu          = 1'b1;
+              ev_parked              = 1'b1;
+              hist_made              = 1'b1;
               hist_flags[HIST_SNOOP] = 1'b1;
               if (hit_dirty) begin
                 acc      = 1'b1;
@@ -680,12 +680,12 @@ module grf_l2_pipe_dec (
           end else begin
             held = lsu_hold;
             if (!held) begin
-              snp_out       = GRF_L2_SNPOUT_FORWARD;
-              usnp_valid    = 1'b1;
-              usnp_unique   = t2_unique;
-              usnp_kind     = GRF_L2_USNP_HOME;
-              ev_snp_to_lsu = 1'b1;
-              hist_made     = 1'b1;
+              snp_out                = GRF_L2_SNPOUT_FORWARD;
+              usnp_valid             = 1'b1;
+              usnp_unique            = t2_unique;
+              usnp_kind              = GRF_L2_USNP_HOME;
+              ev_snp_to_lsu          = 1'b1;
+              hist_made              = 1'b1;
               hist_flags[HIST_SNOOP] = 1'b1;
             end
           end
@@ -756,13 +756,13 @@ module grf_l2_pipe_dec (
           end else if (victim_here && hit_inc != GRF_L2_INC_I) begin
             held = !l2u_snpq_room;
             if (!held) begin
-              vic_out     = GRF_L2_VIC_SENT;
-              usnp_valid  = 1'b1;
-              usnp_unique = 1'b1;
-              usnp_kind   = GRF_L2_USNP_RECALL;
-              usnp_idx    = {{(USNP_IDX_W - MISS_W) {1'b0}}, miss_idx};
-              ev_recall   = 1'b1;
-              hist_made   = 1'b1;
+              vic_out                 = GRF_L2_VIC_SENT;
+              usnp_valid              = 1'b1;
+              usnp_unique             = 1'b1;
+              usnp_kind               = GRF_L2_USNP_RECALL;
+              usnp_idx                = {{(USNP_IDX_W - MISS_W) {1'b0}}, miss_idx};
+              ev_recall               = 1'b1;
+              hist_made               = 1'b1;
               hist_flags[HIST_RECALL] = 1'b1;
             end
           end else begin
@@ -772,13 +772,13 @@ module grf_l2_pipe_dec (
               rec_write = victim_here;
               set_way   = victim_here;
               if (victim_here && hit_dirty) begin
-                wbb_claim = 1'b1;
-                wbb_dirty = 1'b1;
-                acc       = 1'b1;
-                out       = 1'b1;
-                out_dest  = GRF_L2_DEST_WBB;
-                out_tag   = miss_tag;
-                hist_made = 1'b1;
+                wbb_claim            = 1'b1;
+                wbb_dirty            = 1'b1;
+                acc                  = 1'b1;
+                out                  = 1'b1;
+                out_dest             = GRF_L2_DEST_WBB;
+                out_tag              = miss_tag;
+                hist_made            = 1'b1;
                 hist_flags[HIST_WBQ] = 1'b1;
               end
             end

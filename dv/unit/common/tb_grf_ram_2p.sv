@@ -67,10 +67,10 @@ module tb_grf_ram_2p;
   // Reference contents and checks
   // --------------------------------------------------------------------------
 
-  logic [MACRO_WIDTH-1:0] macro_model [MACRO_DEPTH];
-  bit                     macro_known [MACRO_DEPTH];
-  logic [ FLOP_WIDTH-1:0] flop_model  [ FLOP_DEPTH];
-  bit                     flop_known  [ FLOP_DEPTH];
+  logic [MACRO_WIDTH-1:0] macro_model  [MACRO_DEPTH];
+  bit                     macro_known  [MACRO_DEPTH];
+  logic [ FLOP_WIDTH-1:0] flop_model   [ FLOP_DEPTH];
+  bit                     flop_known   [ FLOP_DEPTH];
 
   // Expected read data one cycle after the read: unknown rows and reads of
   // the row being written are not compared
@@ -123,10 +123,10 @@ module tb_grf_ram_2p;
     for (int row = 0; row < FLOP_DEPTH; row++) flop_known[row] = 0;
     macro_re = 0;
     macro_we = 0;
-    flop_re = 0;
-    flop_we = 0;
+    flop_re  = 0;
+    flop_we  = 0;
 
-    for (int access = 0; access < ACCESSES; access++) begin
+    for (int access = 0; access < ACCESSES; access ++) begin
       @(negedge clk);
       macro_re    = $urandom_range(1);
       macro_raddr = $urandom_range(MACRO_DEPTH - 1);
