@@ -201,7 +201,7 @@ module grf_l2_pipe_dec (
   output reg out;
   output reg out_src;
   output reg [GRF_L2_DEST_W-1:0] out_dest;
-  output reg [TAG_IDX_W-1:0] out_tag;
+  output [TAG_IDX_W-1:0] out_tag;
   output reg rsp_valid;
   output reg [ID_W-1:0] rsp_txn;
   output reg [GRF_GRANT_W-1:0] rsp_grant;
@@ -216,7 +216,7 @@ module grf_l2_pipe_dec (
   output reg ans_release;
   output reg snp_valid;
   output reg [GRF_L2_SNPOUT_W-1:0] snp_out;
-  output reg [IDX_W-1:0] snp_entry;
+  output [IDX_W-1:0] snp_entry;
   output reg snp_dirty;
   output reg [GRF_SNPRESP_W-1:0] snp_resp;
   output reg [GRF_L2_ADSRC_W-1:0] snp_adsrc;
@@ -373,6 +373,29 @@ module grf_l2_pipe_dec (
   end
 
   // --------------------------------------------------------------------------
+  // Index at the destination
+  // --------------------------------------------------------------------------
+
+  // The index of a delivered line depends on the op alone, never on whether
+  // it is held, which keeps the late mirror match to a select. The data unit
+  // reads it only with l2p_t2_out.
+  wire marks = hit && l2k_t2_match && (t2_unique || l2k_t2_match_store);
+  wire read_serves = hit && (!t2_unique || hit_state == GRF_MESI_E || hit_state == GRF_MESI_M);
+  reg [TAG_IDX_W-1:0] tag_of_op;
+
+  always @(*) begin
+    case (t2_op)
+      GRF_L2_OP_READ:    tag_of_op = read_serves ? t2_id : miss_tag;
+      GRF_L2_OP_SNOOP:   tag_of_op = marks ? l2k_t2_match_idx : slot_tag;
+      GRF_L2_OP_SNPDONE: tag_of_op = t2_marked ? t2_entry : slot_tag;
+      default:           tag_of_op = miss_tag;
+    endcase
+  end
+
+  assign out_tag   = tag_of_op;
+  assign snp_entry = (t2_op == GRF_L2_OP_SNOOP && marks) ? l2k_t2_match_idx : t2_entry;
+
+  // --------------------------------------------------------------------------
   // Decisions
   // --------------------------------------------------------------------------
 
@@ -404,7 +427,6 @@ module grf_l2_pipe_dec (
     out            = 1'b0;
     out_src        = 1'b0;
     out_dest       = GRF_L2_DEST_UP;
-    out_tag        = t2_id;
     rsp_valid      = 1'b0;
     rsp_txn        = t2_id;
     rsp_grant      = GRF_GRANT_S;
@@ -419,7 +441,6 @@ module grf_l2_pipe_dec (
     ans_release    = 1'b0;
     snp_valid      = 1'b0;
     snp_out        = GRF_L2_SNPOUT_HELD;
-    snp_entry      = t2_entry;
     snp_dirty      = 1'b0;
     snp_resp       = GRF_SNPRESP_I;
     snp_adsrc      = GRF_L2_ADSRC_NONE;
@@ -479,7 +500,6 @@ module grf_l2_pipe_dec (
             out                      = 1'b1;
             out_src                  = 1'b1;
             out_dest                 = GRF_L2_DEST_UP;
-            out_tag                  = miss_tag;
             rsp_valid                = 1'b1;
             rsp_txn                  = miss_txn;
             rsp_grant                = fill_lsu_grant;
@@ -557,7 +577,6 @@ module grf_l2_pipe_dec (
                 acc_way              = victim_way;
                 out                  = 1'b1;
                 out_dest             = GRF_L2_DEST_WBB;
-                out_tag              = miss_tag;
                 hist_made            = 1'b1;
                 hist_on_victim       = 1'b1;
                 hist_line            = victim_line;
@@ -620,7 +639,6 @@ module grf_l2_pipe_dec (
                 out_src    = 1'b1;
                 wsrc       = GRF_L2_WSRC_WBB;
                 out_dest   = GRF_L2_DEST_ANS;
-                out_tag    = slot_tag;
               end
             end else if (l2m_t2_wbq_hit) begin
               snp_resp = GRF_SNPRESP_I_WB;
@@ -635,7 +653,6 @@ module grf_l2_pipe_dec (
             held = lsu_hold || park_pending[l2k_t2_match_idx];
             if (!held) begin
               snp_out                = GRF_L2_SNPOUT_PARK;
-              snp_entry              = l2k_t2_match_idx;
               snp_dirty              = hit_dirty;
               usnp_valid             = 1'b1;
               usnp_unique            = t2_unique;
@@ -650,7 +667,6 @@ module grf_l2_pipe_dec (
                 acc      = 1'b1;
                 out      = 1'b1;
                 out_dest = GRF_L2_DEST_PARK;
-                out_tag  = l2k_t2_match_idx;
               end
             end
           end else if (hit_inc == GRF_L2_INC_I) begin
@@ -674,7 +690,6 @@ module grf_l2_pipe_dec (
                 acc       = 1'b1;
                 out       = 1'b1;
                 out_dest  = GRF_L2_DEST_ANS;
-                out_tag   = slot_tag;
               end
             end
           end else begin
@@ -735,7 +750,6 @@ module grf_l2_pipe_dec (
               acc       = 1'b1;
               out       = 1'b1;
               out_dest  = GRF_L2_DEST_ANS;
-              out_tag   = snp_adidx;
             end
             if (!t2_unique && t2_resp == GRF_SNPRESP_S_D && t2_ans_valid && hit) begin
               acc         = 1'b1;
@@ -777,7 +791,6 @@ module grf_l2_pipe_dec (
                 acc                  = 1'b1;
                 out                  = 1'b1;
                 out_dest             = GRF_L2_DEST_WBB;
-                out_tag              = miss_tag;
                 hist_made            = 1'b1;
                 hist_flags[HIST_WBQ] = 1'b1;
               end
@@ -802,7 +815,6 @@ module grf_l2_pipe_dec (
               out_src     = 1'b1;
               wsrc        = GRF_L2_WSRC_ANS;
               out_dest    = GRF_L2_DEST_WBB;
-              out_tag     = miss_tag;
               ans_release = 1'b1;
             end else if (victim_here && hit_dirty) begin
               wbb_claim = 1'b1;
@@ -810,7 +822,6 @@ module grf_l2_pipe_dec (
               acc       = 1'b1;
               out       = 1'b1;
               out_dest  = GRF_L2_DEST_WBB;
-              out_tag   = miss_tag;
             end
             if (wbb_claim) begin
               hist_made = 1'b1;

@@ -680,6 +680,7 @@ task automatic ref_t2(input op_t op, input snap_t snap);
       expect_bit({what, " marked"}, l2p_t2_snp_marked, marked);
       expect_int({what, " out"}, int'(l2p_t2_snp_out), held ? GRF_L2_SNPOUT_HELD : GRF_L2_SNPOUT_ANSWER);
       expect_bit({what, " parkdone"}, l2p_t2_parkdone_valid, marked && !held);
+      if (marked) expect_int({what, " entry"}, int'(l2p_t2_snp_entry), op.entry);
       count($sformatf("%s completion%s, lsu answer %0d", marked ? "marked" : "plain", held ? " held" : "", op.resp));
       if (held) begin
         expect_quiet(what);
