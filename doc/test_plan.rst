@@ -1429,10 +1429,16 @@ against the RTL of release 1.0 (make eq-cfg0).
 9.3 Unit testbench of grf_l2_chk and grf_l2_pipe
 ------------------------------------------------
 
-``make test-l2-chkpipe`` runs grf_l2_chk and grf_l2_pipe together, with
-behavioural models of grf_l2_up, grf_l2_coh and grf_l2_mshr that offer
+``make test-l2_chk`` (the simulator) and ``make test-l2_chk_vlt``
+(Verilator) run grf_l2_chk and grf_l2_pipe together, each on seeds 1 and 2,
+with behavioural models of grf_l2_up, grf_l2_coh and grf_l2_mshr that offer
 reads, write-backs, entry requests, snoops, completions, victims and fills
-with random timing, and a model of grf_l2_data that records the accesses.
+with random timing, and with the data accesses checked at the pipe's ports.
+Directed cases come first: an entry request and a home snoop of one line
+in adjacent cycles, in both orders, with no LSU write-back, with one in
+flight and with one already passed, each against the outcome of the
+specification, section 6; then the pin cap and ENABLE.GRANT. A random run
+of 30,000 cycles with a reset in mid-traffic follows.
 A reference model written from the specification keeps the tags, states,
 records, PLRU, mirror and busy lines and checks every t2 decision. Its
 checks are listed below.
