@@ -23,3 +23,17 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/grf_top.v" -match "*'rrb_ev_park'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/grf_top.v" -match "*'rrb_ev_full'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/grf_top.v" -match "*'sq_empty'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/grf_top.v" -match "*'sb_drn_ooo_d0'*"
+
+// grf_l2_up and grf_l2_coh. Read, miss and CompAck txns have a zero top
+// bit, and the index of a home snoop slot a zero top bit, which the bound
+// checkers assert. A line for grf_l2_up arrives two cycles after the claim
+// that placed it, so its tag is not needed. grf_l2_coh keeps the LSU answer
+// line of every snoop itself and does not read the pipe's copy.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/l2/grf_l2_up.v" -match "*'l2d_d2_tag'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/l2/grf_l2_up_rd.v" -match "*'l2p_t2_rd_txn'\[3\]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/l2/grf_l2_up_rd.v" -match "*'l2p_t2_rsp_txn'\[3\]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/l2/grf_l2_up_rd.v" -match "*'l2m_err_txn'\[3\]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/l2/grf_l2_up_wb.v" -match "*'l2p_t2_wb_txn'\[3\]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/l2/grf_l2_coh.v" -match "*'l2p_t2_snp_adidx'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/l2/grf_l2_coh.v" -match "*'l2u_ans_idx'\[3\]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/l2/grf_l2_coh_rsp.v" -match "*'l2m_compack_txn'\[3\]*"

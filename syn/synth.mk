@@ -58,3 +58,22 @@ synth-top:
 	for section in $(SYNTH_SECTIONS); do \
 	  grep -q "$$section" $$dir/summary.txt || { echo "synth: grf_top summary lacks $$section"; exit 1; }; \
 	done
+
+# ----------------------------------------------------------------------------
+# L2 units alone
+# ----------------------------------------------------------------------------
+
+# make synth-l2-NAME synthesizes grf_l2_NAME of rtl/l2.f into
+# build/syn/NAME, with every port on the channel budget.
+SYNTH_UNIT_SDC := syn/grf_l2_unit.sdc
+SYNTH_UNIT_DIR := $(BUILD)/syn
+
+synth-l2-%: SYNTH_SDC = $(SYNTH_UNIT_SDC)
+synth-l2-%:
+	@dir=$(SYNTH_UNIT_DIR)/$*; \
+	rm -rf $$dir; mkdir -p $$dir; \
+	echo "synth: rtl/l2.f grf_l2_$*"; \
+	if ! timeout $(SYNTH_LIMIT) $(call syn_run,grf_l2_$*,rtl/l2.f,$$dir) > $$dir/summary.log 2> $$dir/synth.log; then \
+	  tail -n 30 $$dir/synth.log; echo "synth: grf_l2_$* failed"; exit 1; \
+	fi; \
+	cat $$dir/summary.txt

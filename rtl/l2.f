@@ -1,0 +1,8 @@
++incdir+rtl/include
+// grf_l2_up and grf_l2_coh
+rtl/l2/grf_l2_arb.v
+rtl/l2/grf_l2_up_rd.v
+rtl/l2/grf_l2_up_wb.v
+rtl/l2/grf_l2_up_ans.v
+rtl/l2/grf_l2_up_snpq.v
+rtl/l2/grf_l2_up.v
