@@ -27,7 +27,7 @@ ELAB_LISTS ?= $(LINT_LISTS)
 
 TOPS_common  := grf_ram_sp grf_clkgate grf_reset_sync
 TOPS_grf_top := grf_top
-TOPS_l2      := grf_l2_up
+TOPS_l2      := grf_l2_up grf_l2_coh
 
 list_tops = $(or $(TOPS_$(basename $(notdir $(1)))),grf_$(basename $(notdir $(1))))
 

@@ -6,3 +6,8 @@ rtl/l2/grf_l2_up_wb.v
 rtl/l2/grf_l2_up_ans.v
 rtl/l2/grf_l2_up_snpq.v
 rtl/l2/grf_l2_up.v
+rtl/l2/grf_l2_coh_slot.v
+rtl/l2/grf_l2_coh_park.v
+rtl/l2/grf_l2_coh_rsp.v
+rtl/l2/grf_l2_coh_dat.v
+rtl/l2/grf_l2_coh.v
