@@ -133,7 +133,7 @@ WB         never
 READ       ``l2c_t2_busy``, ``l2m_t2_victim``, ``l2m_t2_wbq_hit``
 ENTRY      ``l2c_t2_busy``, ``l2m_t2_victim``, ``l2u_t2_unacked`` (refused)
 SNOOP      ``l2c_t2_busy``, ``l2m_t2_recall_out``; before it goes to the LSU also
-           ``l2u_t2_unacked``
+           ``l2u_t2_unacked``; before it parks also ``l2c_park_used`` of its entry
 SNPDONE    ``l2u_t2_wbpend`` (the LSU answered GRF_SNPRESP_I_WB)
 RECALL     ``l2c_t2_busy``, ``l2u_t2_unacked``
 EVICT      ``l2u_t2_wbpend``
@@ -205,7 +205,8 @@ WriteBack tracker (up)  LSU WriteBack txn                 REQ flit; freed when W
 WB line (up)            lowest free of 4                  first beat of a WriteBack; freed by its WB pass
 Answer line (up)        lowest free of 4                  first data beat of an answer; freed when each of
                                                           its users has released it
-Response line (up)      lowest free of 2                  claimed in t2 of a hit or fill; freed after beat 1
+Response line (up)      in claim order, 2                 claimed in t2 of a hit or fill; freed when beat 0
+                                                          is sent
 Up snoop queue          FIFO of 4                         claimed in t2; freed when the flit is sent
 Miss (mshr)             LSU read txn                      t2 of a miss; freed by the install pass or an
                                                           error fill
@@ -237,7 +238,8 @@ Counter                    Owner       Rule
 =========================  ==========  ==================================================
 REQ to the home            grf_l2_coh  GRF_L2_REQ_CREDITS at reset
 RSP out to the home        grf_l2_coh  GRF_L2_RSP_CREDITS at reset; min(P, GRF_RRB_GROUP)
-                                       reserved for released answers
+                                       reserved for released answers, P as in section
+                                       6.4
 DAT out to the home        grf_l2_coh  GRF_L2_DAT_CREDITS at reset
 SNP from the home          grf_l2_coh  returned when a slot is freed
 RSP-in, DAT-in from home   grf_l2_coh  returned when the flit or beat is taken
@@ -433,6 +435,34 @@ Its inputs are ``l2p_rd_ready``, ``l2p_wb_ready``, ``l2p_t1_*``,
 ``l2p_t2_ans_release``, ``l2d_d2_*`` with destination UP, ``l2m_err_*``,
 ``l2c_ansbuf_idx`` and ``l2c_ans_release*``.
 
+A read REQ that finds no other read waiting is loaded into the offer
+register in its arrival cycle, and a read held in t2 goes back into it at
+once when no other read waits. Fills leave in claim order, beat 1 right
+after beat 0. A response line is free again once its beat 0 is sent,
+because beat 1 waits in the sender, so the next hit has two cycles in which
+to claim it. Every DAT beat from the LSU waits in a queue of
+GRF_DAT_CREDITS beats until it enters a line, and its credit is returned
+then.
+
+The further rules of the unit are listed below.
+
+=============================  ==============================================================
+Case                           Rule
+=============================  ==============================================================
+Line for the unit in d2        placed in the response line claimed in t2 two cycles before;
+                               ``l2d_d2_tag`` carries the read txn
+Error fill                     GRF_GRANT_S, ``up_dat_error`` set and zero data on both beats
+Users of an answer line        home and marked snoops: the completion pass and grf_l2_coh;
+                               recalls: the eviction pass. A completion or eviction pass
+                               offered with an answer line releases it in its t2
+                               (``l2p_t2_ans_release``), whether it reads it or not
+LSU snoop id                   open from its snoop until the answer flit and, when data
+                               follows, both beats are in. The beats may come first
+Flit of a closed id            dropped and reported on ``l2u_proto_*``, as are a CompAck
+                               with no fill sent, a beat of a WriteBack with no REQ, and a
+                               REQ for a tracker in use
+=============================  ==============================================================
+
 6.4 grf_l2_coh
 --------------
 
@@ -455,6 +485,8 @@ l2c_snp_ans_idx           L2_UP_ANS_LINE_W  pipe         reg    that line
 l2c_t2_busy               1                 pipe         t2     a snoop of the t1 line has had its first pass
                                                                 and not yet its completion pass (slot or park
                                                                 entry)
+l2c_park_used             MIRROR            pipe         reg    park entry n is in use; a snoop whose PARK
+                                                                would name it is held
 l2c_ans_room              1                 pipe         reg    a coh answer line is free
 l2c_ansbuf_idx            L2_UP_ANS_LINE_W  up           reg    up answer line being sent to the home
 l2c_ans_release           1                 up           reg    coh has sent that line's beats
@@ -484,6 +516,48 @@ response table of the specification, section 5.3, into the ``l2_rsp_*``
 flops in one cycle. The path starts at an input port with 0.5 T of input
 delay, so it may hold at most 1.2 ns of logic, and nothing else may be
 placed on it.
+
+In the cycle in which a marked answer is at ``lsu_rsp_*`` no other RSP-out
+flit is chosen, so the other senders see only a decode of the port. A park
+entry stays in use from its PARK until its completion pass is done and its
+answer and data have left. The LSU can free an entry and have it granted
+again while the first marked snoop is still out, so a second PARK on the
+entry must wait (``l2c_park_used``); this also keeps the LSU's snoop id of
+the entry from being reused before its answer.
+
+P of the reservation counts the marked snoops not yet answered and the
+snoops whose first pass is under way, since each of these may still be
+released. A first pass is offered only while the RSP-out credits cover the
+reservation with it counted. Without this, a snoop that parks after the LSU
+has seen ``l2_resv_ok`` could be released in that drain's group and find its
+credit spent on a CompAck. The answer of a marked snoop that the LSU
+answered GRF_SNPRESP_I_WB is not released and is sent on the credits above
+the reservation of the other parked snoops. A released answer that finds no
+credit, which the LSU's drain rule excludes, is sent first when one comes
+back.
+
+The further rules of the unit are listed below.
+
+=============================  ==============================================================
+Case                           Rule
+=============================  ==============================================================
+Held completion pass           ``l2p_t2_snp_out`` is GRF_L2_SNPOUT_HELD; any other value
+                               completes the pass
+Marked completion pass         after GRF_SNPRESP_I_WB from the LSU, ``l2p_t2_snp_resp`` and
+                               ``_adsrc`` give the answer to the home; after any other answer
+                               they are not read
+Answer line of the unit        taken lowest free on ``l2p_t2_ans_claim`` and filled by the
+                               ANS line of d2 two cycles later, whose tag is not read; the
+                               tag of a PARK line is the RRB entry
+LSU answer line                the unit keeps the line of each snoop's answer and does not
+                               read ``l2p_t2_snp_adidx``. A completion that answers without
+                               it releases it at once (``l2c_ans_release``)
+Snoop pass offers              plain completion passes, then completions of parked snoops,
+                               then first passes
+Answer data                    its beats follow the RSP-out flit
+CompAck                        one pending per miss; ``l2c_compack_ready`` is high from the
+                               first cycle after reset
+=============================  ==============================================================
 
 6.5 grf_l2_mshr
 ---------------

@@ -1486,3 +1486,42 @@ l2_miss_no_victim                       A miss held with no victim way
 l2_hit_stream                           Hits granted in consecutive cycles
 l2_first_cycle_access                   Request, entry request and APB access in the first cycle
 ======================================  =============================================================
+
+9.5 Unit testbenches of grf_l2_up and grf_l2_coh
+------------------------------------------------
+
+``make test-l2_up`` and ``make test-l2_coh`` run each unit alone, in the
+simulator on seeds 1 and 2 and in Verilator (``_vlt``), with its bound
+checker. Behavioural models play the LSU, the home, the pipe, the data unit
+and the miss unit, and a reference written from the specification keeps the
+trackers, snoops, answer lines, park entries and credits. Each run has its
+directed cases, 20,000 cycles of random traffic with the rates changed every
+4,000 cycles, a reset in mid-traffic, and traffic from the first cycle after
+reset. The checks are listed below.
+
+=====================================  ===========================================================
+Check                                  Rule
+=====================================  ===========================================================
+Hit at an idle unit (up)               first beat at ``up_dat_*`` 6 cycles after the REQ flit
+Hits streaming (up)                    a burst of 8 hits leaves at one line per two cycles
+Offers and busy answers (up)           read and write-back offers carry their txn; unacked and
+                                       wbpend equal the reference for every op in t1
+Fills and WbAcks (up)                  each fill's beats, grant and error flag as claimed; one
+                                       WbAck per WriteBack; write-back data in t2
+Snoops to the LSU (up)                 queued order and fields, ids, the home's guarantees
+                                       toward the LSU, answers reported the cycle after their flit
+Answer lines (up)                      data as sent by the LSU, each line given again only after
+                                       every user released it
+Flits of no transaction (up)           stray CompAck, answer and write-back beat reported
+Answers to the home (coh)              response and data of every snoop as the pipe and the LSU
+                                       decided them, data after the RSP flit
+Released answers (coh)                 at ``l2_rsp_*`` in the cycle after the LSU's answer, while
+                                       the LSU releases one group per drain on ``l2_resv_ok``
+Reservation (coh)                      no CompAck or plain answer on a credit reserved for parked
+                                       snoops, with the home holding back RSP credits for 600
+                                       cycles
+Passes and busy lines (coh)            offers carry their snoop and LSU answer; busy equals the
+                                       reference; no PARK on an entry in use
+Channels (coh)                         REQ, WriteBack beats, fills, CompAcks and WbAcks passed on
+                                       with every credit returned
+=====================================  ===========================================================
