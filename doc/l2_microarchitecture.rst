@@ -461,6 +461,9 @@ LSU snoop id                   open from its snoop until the answer flit and, wh
 Flit of a closed id            dropped and reported on ``l2u_proto_*``, as are a CompAck
                                with no fill sent, a beat of a WriteBack with no REQ, and a
                                REQ for a tracker in use
+Snoop at the queue head        waits while a fill of its line waits for the LSU's CompAck.
+                               An error fill does not pass the pipe, so a snoop of its line
+                               may already be queued
 =============================  ==============================================================
 
 6.4 grf_l2_coh

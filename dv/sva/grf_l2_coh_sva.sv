@@ -73,7 +73,8 @@ module grf_l2_coh_sva #(
     input logic               slot_sent,
     input logic               slot_free_found,
     input logic               first_offer,
-    input logic               first_admit
+    input logic               first_admit,
+    input logic               slot_lsu_data
 );
 
   localparam logic RSP_COMPACK = 1'b1;
@@ -81,6 +82,7 @@ module grf_l2_coh_sva #(
   localparam logic [1:0] OUT_PARK = 2'd2;
   localparam logic [1:0] OUT_HELD = 2'd3;
   localparam logic [1:0] SRC_NONE = 2'd0;
+  localparam logic [1:0] SRC_UPANS = 2'd2;
   localparam logic [1:0] DEST_ANS = 2'd2;
   localparam logic [2:0] R_I_D = 3'd2;
   localparam logic [2:0] R_S_D = 3'd3;
@@ -221,6 +223,13 @@ module grf_l2_coh_sva #(
       ((l2p_t2_snp_resp == R_I_D || l2p_t2_snp_resp == R_S_D) == (l2p_t2_snp_adsrc != SRC_NONE)))
   else $error("grf_l2_coh: answer with data and no data source, or the reverse");
 
+  // The LSU's line of a plain snoop is released only by the data it sends
+  a_lsu_data_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l2p_t2_snp_valid && l2p_t2_snp_done && !l2p_t2_snp_marked && l2p_t2_snp_out != OUT_HELD &&
+      slot_lsu_data |-> l2p_t2_snp_adsrc == SRC_UPANS)
+  else $error("grf_l2_coh: completion after an LSU answer with data does not send that data");
+
   a_line_after_claim :
   assert property (@(posedge clk) disable iff (!rst_n)
       l2p_t2_ans_claim |-> ##2 l2d_d2_valid && l2d_d2_dest == DEST_ANS)
@@ -337,5 +346,6 @@ bind grf_l2_coh grf_l2_coh_sva #(
     .slot_free_found(u_slot.free_found),
     .first_offer    (first_load),
     .first_admit    (first_admit),
+    .slot_lsu_data  (u_slot.ans_valid_q[l2p_t2_snp_slot]),
     .*
 );

@@ -401,8 +401,6 @@ module grf_l2_coh (
   wire [ENTRY_W-1:0] park_read_entry;
   wire park_read_beat;
   wire [GRF_BEAT_W-1:0] park_read_data;
-  wire release_valid;
-  wire [UANS_W-1:0] release_idx;
   wire slot_busy_t2;
   wire park_busy_t2;
   wire [SLOT_W:0] first_count;
@@ -518,8 +516,6 @@ module grf_l2_coh (
       .dat_done       (slot_dat_done),
       .dat_done_slot  (slot_dat_done_slot),
       .ans_full       (ans_full),
-      .release_valid  (release_valid),
-      .release_idx    (release_idx),
       .l2p_t1_valid   (l2p_t1_valid),
       .l2p_t1_line    (l2p_t1_line),
       .busy_t2        (slot_busy_t2),
@@ -649,8 +645,6 @@ module grf_l2_coh (
       .park_read_data     (park_read_data),
       .l2c_ansbuf_idx     (l2c_ansbuf_idx),
       .l2u_ansbuf_data    (l2u_ansbuf_data),
-      .release_valid      (release_valid),
-      .release_idx        (release_idx),
       .l2c_ans_release    (l2c_ans_release),
       .l2c_ans_release_idx(l2c_ans_release_idx),
       .l2m_wbdat_valid    (l2m_wbdat_valid),

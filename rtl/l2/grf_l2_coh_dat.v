@@ -32,8 +32,6 @@ module grf_l2_coh_dat (
     park_read_data,
     l2c_ansbuf_idx,
     l2u_ansbuf_data,
-    release_valid,
-    release_idx,
     l2c_ans_release,
     l2c_ans_release_idx,
     l2m_wbdat_valid,
@@ -57,7 +55,6 @@ module grf_l2_coh_dat (
   localparam integer ENTRY_W = GRF_L2_MIRROR_IDX_W;
   localparam integer SLOT_W = GRF_L2_SNPQ_IDX_W;
   localparam integer UANS_W = GRF_L2_UP_ANS_LINE_W;
-  localparam integer UANS = GRF_L2_UP_ANS_LINES;
   localparam integer CANS_W = GRF_L2_COH_ANS_LINE_W;
   localparam integer CANS = GRF_L2_COH_ANS_LINES;
   localparam integer SRC_IDX_W = (UANS_W > CANS_W) ? UANS_W : CANS_W;
@@ -104,8 +101,6 @@ module grf_l2_coh_dat (
   input [GRF_BEAT_W-1:0] park_read_data;
   output [UANS_W-1:0] l2c_ansbuf_idx;
   input [GRF_LINE_W-1:0] l2u_ansbuf_data;
-  input release_valid;
-  input [UANS_W-1:0] release_idx;
   output reg l2c_ans_release;
   output reg [UANS_W-1:0] l2c_ans_release_idx;
 
@@ -343,40 +338,16 @@ module grf_l2_coh_dat (
   // LSU answer lines handed back to grf_l2_up
   // --------------------------------------------------------------------------
 
-  reg [  UANS-1:0] release_q;
-  reg              release_found;
-  reg [UANS_W-1:0] release_pick;
-
-  always @(*) begin
-    release_found = 1'b0;
-    release_pick  = {UANS_W{1'b0}};
-    for (i = UANS - 1; i >= 0; i = i - 1) begin
-      if (release_q[i]) begin
-        release_found = 1'b1;
-        release_pick  = i[UANS_W-1:0];
-      end
-    end
-  end
-
   wire job_releases = job_last && (job_src_q == GRF_L2_ADSRC_UPANS);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      release_q           <= {UANS{1'b0}};
       l2c_ans_release     <= 1'b0;
       l2c_ans_release_idx <= {UANS_W{1'b0}};
     end else begin
-      l2c_ans_release <= release_found;
-      if (release_found) begin
-        l2c_ans_release_idx <= release_pick;
-      end
-      for (i = 0; i < UANS; i = i + 1) begin
-        if ((job_releases && job_idx_q[UANS_W-1:0] == i[UANS_W-1:0]) ||
-            (release_valid && release_idx == i[UANS_W-1:0])) begin
-          release_q[i] <= 1'b1;
-        end else if (release_found && release_pick == i[UANS_W-1:0]) begin
-          release_q[i] <= 1'b0;
-        end
+      l2c_ans_release <= job_releases;
+      if (job_releases) begin
+        l2c_ans_release_idx <= job_idx_q[UANS_W-1:0];
       end
     end
   end

@@ -380,13 +380,10 @@ module grf_l2_coh_park (
               end
             end
           end
-          P_CLOSED: begin
+          default: begin
             if (closing[i]) begin
               state_q[i] <= P_FREE;
             end
-          end
-          default: begin
-            state_q[i] <= P_FREE;
           end
         endcase
 

@@ -48,8 +48,6 @@ module grf_l2_coh_slot (
     dat_done,
     dat_done_slot,
     ans_full,
-    release_valid,
-    release_idx,
     l2p_t1_valid,
     l2p_t1_line,
     busy_t2,
@@ -132,8 +130,6 @@ module grf_l2_coh_slot (
   input dat_done;
   input [SLOT_W-1:0] dat_done_slot;
   input [GRF_L2_COH_ANS_LINES-1:0] ans_full;
-  output reg release_valid;
-  output reg [UANS_W-1:0] release_idx;
 
   // busy lines
   input l2p_t1_valid;
@@ -292,13 +288,10 @@ module grf_l2_coh_slot (
   // Pass results
   // --------------------------------------------------------------------------
 
-  // A completion pass that answers from anything but the LSU's line still
-  // gives that line back, so every LSU answer line is released once.
   wire t2_first = t2_valid && !t2_done;
   wire t2_last = t2_valid && t2_done && (t2_out != GRF_L2_SNPOUT_HELD);
   wire t2_park = t2_first && (t2_out == GRF_L2_SNPOUT_PARK);
   wire t2_reply = (t2_first && (t2_out == GRF_L2_SNPOUT_ANSWER)) || t2_last;
-  wire t2_drop_line = t2_last && ans_valid_q[t2_slot] && (t2_adsrc != GRF_L2_ADSRC_UPANS);
   wire [GRF_L2_ADSRC_W-1:0] t2_src = (t2_adsrc == GRF_L2_ADSRC_PARK) ? GRF_L2_ADSRC_NONE : t2_adsrc;
   wire [SRC_IDX_W-1:0] t2_src_idx = (t2_adsrc == GRF_L2_ADSRC_UPANS) ?
       {{(SRC_IDX_W - UANS_W) {1'b0}}, ans_idx_q[t2_slot]} :
@@ -324,8 +317,6 @@ module grf_l2_coh_slot (
       dat_sent_q    <= {SLOTS{1'b0}};
       owed_q        <= {OWED_W{1'b0}};
       l2_snp_credit <= 1'b0;
-      release_valid <= 1'b0;
-      release_idx   <= {UANS_W{1'b0}};
       for (i = 0; i < SLOTS; i = i + 1) begin
         state_q[i]     <= S_FREE;
         id_q[i]        <= {GRF_SNP_ID_W{1'b0}};
@@ -337,10 +328,6 @@ module grf_l2_coh_slot (
         src_idx_q[i]   <= {SRC_IDX_W{1'b0}};
       end
     end else begin
-      release_valid <= t2_drop_line;
-      if (t2_drop_line) begin
-        release_idx <= ans_idx_q[t2_slot];
-      end
 
       // Credits go back one a cycle, so a free that meets another waits
       l2_snp_credit <= credit_back;
@@ -388,13 +375,10 @@ module grf_l2_coh_slot (
               state_q[i] <= t2_last ? S_REPLY : S_DONE;
             end
           end
-          S_REPLY: begin
+          default: begin
             if (reply_over[i]) begin
               state_q[i] <= S_FREE;
             end
-          end
-          default: begin
-            state_q[i] <= S_FREE;
           end
         endcase
 

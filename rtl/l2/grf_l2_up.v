@@ -313,6 +313,8 @@ module grf_l2_up (
   wire [GRF_LINE_ADDR_W-1:0] wb_proto_line;
   wire                       ans_proto_valid;
   wire [GRF_LINE_ADDR_W-1:0] ans_proto_line;
+  wire [GRF_LINE_ADDR_W-1:0] snoop_head_line;
+  wire                       snoop_head_unacked;
 
   grf_l2_up_rd u_rd (
       .clk              (clk),
@@ -350,6 +352,8 @@ module grf_l2_up (
       .up_dat_data      (up_dat_data),
       .lsu_datin_credit (lsu_datin_credit),
       .l2u_compack_valid(l2u_compack_valid),
+      .snoop_line       (snoop_head_line),
+      .snoop_unacked    (snoop_head_unacked),
       .proto_valid      (rd_proto_valid),
       .proto_line       (rd_proto_line)
   );
@@ -435,7 +439,9 @@ module grf_l2_up (
       .up_snp_addr       (up_snp_addr),
       .up_snp_mark       (up_snp_mark),
       .up_snp_entry      (up_snp_entry),
-      .lsu_snp_credit    (lsu_snp_credit)
+      .lsu_snp_credit    (lsu_snp_credit),
+      .head_line         (snoop_head_line),
+      .head_unacked      (snoop_head_unacked)
   );
 
   // --------------------------------------------------------------------------

@@ -285,7 +285,7 @@ module grf_l2_up_ans (
           end else begin
             al_beat1_q[beat_line] <= 1'b0;
           end
-        end else if (beat_done) begin
+        end else begin
           al_state_q[beat_line] <= AL_FULL;
         end
       end

@@ -38,6 +38,8 @@ module grf_l2_up_rd (
     up_dat_data,
     lsu_datin_credit,
     l2u_compack_valid,
+    snoop_line,
+    snoop_unacked,
     proto_valid,
     proto_line
 );
@@ -107,6 +109,10 @@ module grf_l2_up_rd (
   output reg up_dat_error;
   output reg [GRF_BEAT_W-1:0] up_dat_data;
   input lsu_datin_credit;
+
+  // snoop at the head of the up snoop queue
+  input [GRF_LINE_ADDR_W-1:0] snoop_line;
+  output snoop_unacked;
 
   // events and errors
   output reg l2u_compack_valid;
@@ -429,13 +435,10 @@ module grf_l2_up_rd (
               state_q[i] <= RD_ACK;
             end
           end
-          RD_ACK: begin
+          default: begin
             if (compack_take && compack_idx == i[IDX_W-1:0]) begin
               state_q[i] <= RD_FREE;
             end
-          end
-          default: begin
-            state_q[i] <= RD_FREE;
           end
         endcase
       end
@@ -447,13 +450,20 @@ module grf_l2_up_rd (
   // --------------------------------------------------------------------------
 
   reg [READS-1:0] unacked_match;
+  reg [READS-1:0] snoop_match;
 
   always @(*) begin
     for (i = 0; i < READS; i = i + 1) begin
       unacked_match[i] = ((state_q[i] == RD_FILL) || (state_q[i] == RD_ACK)) &&
                          (line_q[i] == l2p_t1_line);
+      snoop_match[i] = ((state_q[i] == RD_FILL) || (state_q[i] == RD_ACK)) &&
+                       (line_q[i] == snoop_line);
     end
   end
+
+  // An error fill does not pass the pipe, so a snoop of its line can still be
+  // queued when it leaves. The queue holds such a snoop until the CompAck.
+  assign snoop_unacked = |snoop_match;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -17,7 +17,9 @@ module grf_l2_up_snpq (
     up_snp_addr,
     up_snp_mark,
     up_snp_entry,
-    lsu_snp_credit
+    lsu_snp_credit,
+    head_line,
+    head_unacked
 );
 
   `include "grf_params.vh"
@@ -51,6 +53,8 @@ module grf_l2_up_snpq (
   output reg up_snp_mark;
   output reg [GRF_L2_MIRROR_IDX_W-1:0] up_snp_entry;
   input lsu_snp_credit;
+  output [GRF_LINE_ADDR_W-1:0] head_line;
+  input head_unacked;
 
   integer i;
 
@@ -75,7 +79,7 @@ module grf_l2_up_snpq (
   reg [GRF_CREDIT_W-1:0] credit_q;
 
   wire push = l2p_t2_usnp_valid;
-  wire pop = (count_q != {CNT_W{1'b0}}) && (credit_q != {GRF_CREDIT_W{1'b0}});
+  wire pop = (count_q != {CNT_W{1'b0}}) && (credit_q != {GRF_CREDIT_W{1'b0}}) && !head_unacked;
   wire [CNT_W-1:0] count_next = count_q + {{PTR_W{1'b0}}, push} - {{PTR_W{1'b0}}, pop};
   wire [KIND_W-1:0] head_kind = kind_q[head_q];
   wire head_marked = (head_kind == GRF_L2_USNP_MARKED);
@@ -110,6 +114,8 @@ module grf_l2_up_snpq (
       end
     end
   end
+
+  assign head_line = line_q[head_q];
 
   // --------------------------------------------------------------------------
   // SNP flit

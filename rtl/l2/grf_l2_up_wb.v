@@ -312,13 +312,10 @@ module grf_l2_up_wb (
               has_buf_q[i] <= 1'b0;
             end
           end
-          WB_ACK: begin
+          default: begin
             if (ack_send && ack_pick == i[IDX_W-1:0]) begin
               state_q[i] <= WB_FREE;
             end
-          end
-          default: begin
-            state_q[i] <= WB_FREE;
           end
         endcase
       end

@@ -526,6 +526,11 @@ module tb_grf_l2_up;
   bit   inject_rsp_valid;
   rsp_t inject_rsp;
   bit   inject_beat_valid;
+  bit   inject_req_valid;
+  bit   inject_dup_valid;
+  int   last_wb_txn;
+  bit   req_stray_cur;
+  bit   req_stray_last;
   beat_t inject_beat;
   bit   proto_seen;
   logic [37:0] proto_seen_line;
@@ -770,10 +775,29 @@ module tb_grf_l2_up;
       end
     end
 
-    // REQ: a new read or WriteBack
+    // REQ: a new read or WriteBack, or a malformed one of a directed test
     lsu_req_valid <= 0;
     req_sent = 0;
-    if (traffic && req_credits > 0) begin
+    req_stray_cur = 0;
+    if (inject_req_valid && req_credits > 0) begin
+      lsu_req_valid  <= 1;
+      lsu_req_opcode <= WRITEBACK;
+      lsu_req_txn    <= 4'd5;
+      lsu_req_addr   <= 38'h2_5555;
+      req_sent         = 1;
+      req_stray_cur    = 1;
+      inject_req_valid = 0;
+    end
+    if (inject_dup_valid && req_credits > 0) begin
+      lsu_req_valid  <= 1;
+      lsu_req_opcode <= WRITEBACK;
+      lsu_req_txn    <= {1'b1, 3'(last_wb_txn)};
+      lsu_req_addr   <= 38'h2_6666;
+      req_sent         = 1;
+      req_stray_cur    = 1;
+      inject_dup_valid = 0;
+    end
+    if (!req_sent && traffic && req_credits > 0) begin
       if (chance(read_rate)) begin
         int t;
         t = free_slot(rd_out);
@@ -806,6 +830,7 @@ module tb_grf_l2_up;
           lsu_req_opcode <= WRITEBACK;
           lsu_req_txn    <= {1'b1, 3'(t)};
           lsu_req_addr   <= wb_line[t];
+          last_wb_txn = t;
           dat_queue.push_back('{kind: DAT_WB, id: {3'b001, 3'(t)}, beat: 1'b0, data: d[255:0]});
           dat_queue.push_back('{kind: DAT_WB, id: {3'b001, 3'(t)}, beat: 1'b1, data: d[511:256]});
           req_sent = 1;
@@ -1176,13 +1201,14 @@ module tb_grf_l2_up;
       unacked_before = model_unacked(t1_op.line);
       wbpend_before  = model_wbpend(t1_op.line);
       check_cycle();
-      req_flit_last = req_flit_cur;
-      rsp_flit_last = rsp_flit_cur;
+      req_flit_last  = req_flit_cur;
+      rsp_flit_last  = rsp_flit_cur;
+      req_stray_last = req_stray_cur;
       req_flit_cur  = 0;
       rsp_flit_cur  = 0;
 
       // flits of the ending cycle reach the unit's state at this edge
-      if (lsu_req_valid) begin
+      if (lsu_req_valid && !req_stray_last) begin
         if (lsu_req_opcode == WRITEBACK) wb_pend[lsu_req_txn[2:0]] = 1;
         else rd_pipe[lsu_req_txn[2:0]] = 1;
       end
@@ -1365,6 +1391,29 @@ module tb_grf_l2_up;
     inject_beat_valid = 1;
     expect_proto(38'h0a, 5);
 
+    // write-back beat with an id that is no WriteBack txn
+    inject_beat = '{kind: DAT_WB, id: 6'h31, beat: 1'b1, data: 256'd0};
+    inject_beat_valid = 1;
+    expect_proto(38'h31, 5);
+
+    // CompAck with bits above the read txn
+    inject_rsp = '{opcode: RSP_COMPACK, resp: R_I, id: 6'h22};
+    inject_rsp_valid = 1;
+    expect_proto(38'h22);
+
+    // REQ with the WriteBack opcode and a read txn
+    inject_req_valid = 1;
+    expect_proto(38'h2_5555);
+
+    // a WriteBack, and its REQ again while its tracker is in use
+    wb_rate = 100;
+    traffic = 1;
+    tick();
+    wb_rate = 0;
+    traffic = 0;
+    inject_dup_valid = 1;
+    expect_proto(38'h2_6666);
+
     tick(5);
     proto_allowed = 0;
     drain();
@@ -1392,6 +1441,10 @@ module tb_grf_l2_up;
     n_reads          = 0;
     inject_rsp_valid  = 0;
     inject_beat_valid = 0;
+    inject_req_valid  = 0;
+    inject_dup_valid  = 0;
+    req_stray_cur     = 0;
+    req_stray_last    = 0;
     proto_allowed     = 0;
 
     // a falling edge of the reset at time zero clears every flop at once
