@@ -10,3 +10,15 @@ rtl/l2/grf_l2_pipe_dec.v
 rtl/l2/grf_l2_pipe.v
 // grf_l2_chk
 rtl/l2/grf_l2_chk.v
+// grf_l2_up and grf_l2_coh
+rtl/l2/grf_l2_arb.v
+rtl/l2/grf_l2_up_rd.v
+rtl/l2/grf_l2_up_wb.v
+rtl/l2/grf_l2_up_ans.v
+rtl/l2/grf_l2_up_snpq.v
+rtl/l2/grf_l2_up.v
+rtl/l2/grf_l2_coh_slot.v
+rtl/l2/grf_l2_coh_park.v
+rtl/l2/grf_l2_coh_rsp.v
+rtl/l2/grf_l2_coh_dat.v
+rtl/l2/grf_l2_coh.v
