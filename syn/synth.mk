@@ -13,7 +13,7 @@ SYNTH_LIB_DIR  := $(SYNTH_PLATFORM)/lib/NLDM
 # RVT cells at the slow corner, then the macros. The cell libraries give the
 # time unit (ps), so they must come first.
 SYNTH_CELL_GROUPS := AO INVBUF OA SEQ SIMPLE
-SYNTH_MACROS      := fakeram_512x8 fakeram7_64x256
+SYNTH_MACROS      := fakeram_512x8 fakeram7_64x256 fakeram7_256x256
 SYNTH_CELL_LIBS    = $(foreach group,$(SYNTH_CELL_GROUPS), \
                        $(wildcard $(SYNTH_LIB_DIR)/asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib*))
 SYNTH_LIBS         = $(strip $(SYNTH_CELL_LIBS) $(foreach macro,$(SYNTH_MACROS),$(SYNTH_LIB_DIR)/$(macro).lib))

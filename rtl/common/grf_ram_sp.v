@@ -38,7 +38,8 @@ module grf_ram_sp #(
   localparam SHAPE_512X8 = (DEPTH == 512) && (WIDTH == 8);
   localparam SHAPE_64X256 = (DEPTH == 64) && (WIDTH == 256);
   localparam SHAPE_128X64 = (DEPTH == 128) && (WIDTH == 64);
-  localparam SHAPE_MACRO = SHAPE_512X8 || SHAPE_64X256 || SHAPE_128X64;
+  localparam SHAPE_256X256 = (DEPTH == 256) && (WIDTH == 256);
+  localparam SHAPE_MACRO = SHAPE_512X8 || SHAPE_64X256 || SHAPE_128X64 || SHAPE_256X256;
 
   // --------------------------------------------------------------------------
   // Parameter checks
@@ -84,6 +85,15 @@ module grf_ram_sp #(
       );
     end else if (SHAPE_128X64) begin : g_fakeram7_128x64
       fakeram7_128x64 u_macro (
+          .clk    (clk),
+          .ce_in  (ce),
+          .we_in  (we[0]),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (SHAPE_256X256) begin : g_fakeram7_256x256
+      fakeram7_256x256 u_macro (
           .clk    (clk),
           .ce_in  (ce),
           .we_in  (we[0]),

@@ -5,7 +5,7 @@
 
 module tb_grf_ram_sp;
 
-  localparam int CASES = 6;
+  localparam int CASES = 7;
   localparam int TIMEOUT_CYCLES = 20000;
 
   logic             clk;
@@ -90,6 +90,18 @@ module tb_grf_ram_sp;
       .done  (done[5]),
       .errors(errors[5]),
       .checks(checks[5])
+  );
+
+  tb_grf_ram_sp_case #(
+      .DEPTH(256),
+      .WIDTH(256),
+      .LANES(1),
+      .SALT (7)
+  ) u_macro_256x256 (
+      .clk   (clk),
+      .done  (done[6]),
+      .errors(errors[6]),
+      .checks(checks[6])
   );
 
   // --------------------------------------------------------------------------
