@@ -58,3 +58,28 @@ synth-top:
 	for section in $(SYNTH_SECTIONS); do \
 	  grep -q "$$section" $$dir/summary.txt || { echo "synth: grf_top summary lacks $$section"; exit 1; }; \
 	done
+
+# ----------------------------------------------------------------------------
+# L2 units
+# ----------------------------------------------------------------------------
+
+# Each L2 unit is synthesized alone from rtl/l2.f into BUILD/syn/l2_UNIT,
+# with the budgets of syn/grf_l2_unit.sdc on its ports.
+SYNTH_L2_UNITS := data mshr regs
+
+.PHONY: synth-l2 $(addprefix synth-l2-,$(SYNTH_L2_UNITS))
+synth-l2: $(addprefix synth-l2-,$(SYNTH_L2_UNITS))
+
+$(addprefix synth-l2-,$(SYNTH_L2_UNITS)): SYNTH_SDC = syn/grf_l2_unit.sdc
+
+$(addprefix synth-l2-,$(SYNTH_L2_UNITS)): synth-l2-%:
+	@dir=$(BUILD)/syn/l2_$*; \
+	rm -rf $$dir; mkdir -p $$dir; \
+	echo "synth: rtl/l2.f grf_l2_$*"; \
+	if ! timeout $(SYNTH_LIMIT) $(call syn_run,grf_l2_$*,rtl/l2.f,$$dir) > $$dir/summary.log 2> $$dir/synth.log; then \
+	  tail -n 30 $$dir/synth.log; echo "synth: grf_l2_$* failed"; exit 1; \
+	fi; \
+	cat $$dir/summary.txt; \
+	for section in $(SYNTH_SECTIONS); do \
+	  grep -q "$$section" $$dir/summary.txt || { echo "synth: grf_l2_$* summary lacks $$section"; exit 1; }; \
+	done

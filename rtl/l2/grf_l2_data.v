@@ -165,9 +165,20 @@ module grf_l2_data (
     end
   end
 
-  // The source line is valid only in t2, so it is kept for d1
-  always @(posedge clk) begin
-    if (l2p_t2_out && l2p_t2_out_src) d1_line <= t2_source;
+  // The source line is valid only in t2, so it is kept for d1. The 512 flops
+  // take a clock gate rather than a load enable, which would put a mux and a
+  // second wide fan-out on the path of l2p_t2_wsrc.
+  wire clk_line;
+
+  grf_clkgate u_line_gate (
+      .clk        (clk),
+      .enable     (l2p_t2_out && l2p_t2_out_src),
+      .test_enable(1'b0),
+      .clk_gated  (clk_line)
+  );
+
+  always @(posedge clk_line) begin
+    d1_line <= t2_source;
   end
 
   // One-hot group and way select of the macro outputs

@@ -169,26 +169,43 @@ module grf_l2_mshr_wbb (
   // --------------------------------------------------------------------------
 
   reg [WBT-1:0] t1_match;
-  reg [WBT_W-1:0] t1_tracker;
+  reg [WBT-1:0] queued;
+  reg [WBT-1:0] in_d1;
+  reg [WBT-1:0] in_d2;
+  reg [WBT-1:0] loading;
+  reg [SLOTS-1:0] t1_slot_hit;
   reg [LINE_W-1:0] t1_slot_data;
+  integer index;
 
   always @(*) begin
-    t1_tracker = {WBT_W{1'b0}};
     for (entry = 0; entry < WBT; entry = entry + 1) begin
       t1_match[entry] = t1_valid && busy[entry] && (line[entry] == t1_line);
-      if (t1_match[entry]) t1_tracker = entry[WBT_W-1:0];
+      queued[entry]   = (state[entry] == WB_FILL) || (state[entry] == WB_QUEUED);
+      in_d1[entry]    = d1_claim && d1_keep && (d1_tracker == entry[WBT_W-1:0]);
+      in_d2[entry]    = d2_claim && d2_keep && (d2_tracker == entry[WBT_W-1:0]);
+      loading[entry]  = cand_load && (cand_tracker == entry[WBT_W-1:0]);
     end
-    t1_slot_data = slot_data[slot[t1_tracker]];
+    t1_slot_data = {LINE_W{1'b0}};
+    for (index = 0; index < SLOTS; index = index + 1) begin
+      t1_slot_hit[index] = 1'b0;
+      for (entry = 0; entry < WBT; entry = entry + 1) begin
+        if (t1_match[entry] && queued[entry] && slot[entry] == index[SLOT_W-1:0]) begin
+          t1_slot_hit[index] = 1'b1;
+        end
+      end
+      if (t1_slot_hit[index]) t1_slot_data = t1_slot_data | slot_data[index];
+    end
   end
 
-  wire t1_filling = (state[t1_tracker] == WB_FILL);
-  wire t1_queued = (|t1_match) && (t1_filling || state[t1_tracker] == WB_QUEUED);
+  // A WriteBack loaded for the home in the t1 cycle is sent by t2, and the
+  // snoop sees it so.
+  wire t1_queued = |(t1_match & queued & ~loading);
 
   // A claimed line reaches its slot in d2. A snoop whose t1 meets that cycle
   // takes the line from d2, and one whose t1 is a cycle earlier takes it from
   // d2 in its t2.
-  wire t1_from_d2 = t1_filling && d2_claim && (d2_tracker == t1_tracker);
-  wire t1_from_d1 = t1_filling && d1_claim && (d1_tracker == t1_tracker);
+  wire t1_from_d2 = |(t1_match & in_d2);
+  wire t1_from_d1 = |(t1_match & in_d1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,13 +233,13 @@ module grf_l2_mshr_wbb (
   // WriteBack candidate
   // --------------------------------------------------------------------------
 
-  // A WriteBack whose line a snoop is checking in t1 or t2 stays queued, so
-  // that the snoop can still cancel it.
+  // A WriteBack whose line a snoop is checking in t2 stays queued, so that
+  // the snoop can still cancel it.
   reg  [WBT-1:0] queued_free;
 
   always @(*) begin
     for (entry = 0; entry < WBT; entry = entry + 1) begin
-      queued_free[entry] = (state[entry] == WB_QUEUED) && !t1_match[entry] && !t2_match[entry];
+      queued_free[entry] = (state[entry] == WB_QUEUED) && !t2_match[entry];
     end
   end
 

@@ -277,6 +277,25 @@ module grf_l2_regs (
     end
   end
 
+  // The three 16-bit segments increment side by side, and the carries only
+  // pick the results, which keeps a 48-bit carry chain off the enable path.
+  localparam integer SEG_W = 16;
+
+  function [CNT_W-1:0] count_step;
+    input [CNT_W-1:0] value;
+    reg low_full;
+    reg mid_full;
+    begin
+      low_full = &value[SEG_W-1:0];
+      mid_full = &value[2*SEG_W-1:SEG_W];
+      count_step[SEG_W-1:0] = value[SEG_W-1:0] + 1'b1;
+      count_step[2*SEG_W-1:SEG_W] = low_full ? value[2*SEG_W-1:SEG_W] + 1'b1 :
+                                               value[2*SEG_W-1:SEG_W];
+      count_step[CNT_W-1:2*SEG_W] = (low_full && mid_full) ? value[CNT_W-1:2*SEG_W] + 1'b1 :
+                                                              value[CNT_W-1:2*SEG_W];
+    end
+  endfunction
+
   genvar ev;
 
   generate
@@ -287,7 +306,7 @@ module grf_l2_regs (
         end else if (cnt_clear_q) begin
           count_q[ev*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
         end else if (count_inc[ev]) begin
-          count_q[ev*CNT_W+:CNT_W] <= count_q[ev*CNT_W+:CNT_W] + 1'b1;
+          count_q[ev*CNT_W+:CNT_W] <= count_step(count_q[ev*CNT_W+:CNT_W]);
         end
       end
     end

@@ -481,9 +481,36 @@ endfunction
 function automatic void observe();
   int idx;
   int tracker;
-  answers_t want = op_t2.answers;
+  answers_t want;
+
+  // A REQ loaded at the last edge
+  if (l2m_req_valid && (!req_valid_before || req_ready_before)) begin
+    if (l2m_req_opcode == REQ_WRITEBACK) begin
+      tracker = l2m_req_txn[2:0];
+      if (m_wb[tracker].state != T_QUEUED || m_wb[tracker].line !== l2m_req_line) begin
+        fail($sformatf(
+             "WriteBack of tracker %0d loaded in state %s", tracker, m_wb[tracker].state.name()));
+      end
+      // Loaded in the t1 cycle of a pass, it is sent for that pass in t2;
+      // loaded in the t2 cycle, it could no longer be cancelled
+      if (hist_valid[(cycle-2)%4] && hist_line[(cycle-2)%4] == l2m_req_line)
+        fail("WriteBack loaded in the t2 cycle of a pass on its line");
+      if (op_t2.answers.tracker == tracker) op_t2.answers.wbq_queued = 0;
+      m_wb[tracker].state = T_SENT;
+    end else begin
+      idx = l2m_req_txn[2:0];
+      if (l2m_req_txn[3] || !m_miss[idx].active || m_miss[idx].req_loaded || m_compack[idx]) begin
+        fail($sformatf("read of miss %0d loaded out of turn", idx));
+      end else if (l2m_req_line !== m_miss[idx].line ||
+                   l2m_req_opcode !== (m_miss[idx].read_unique ? REQ_RD_UNIQUE : REQ_RD_SHARED)) begin
+        fail($sformatf("read of miss %0d has wrong fields", idx));
+      end
+      m_miss[idx].req_loaded = 1;
+    end
+  end
 
   // Busy answers of the op now in t2
+  want = op_t2.answers;
   if ({l2m_t2_victim, l2m_t2_recall_out, l2m_t2_reserved, l2m_t2_wbq_hit, l2m_t2_wbq_queued} !==
       {want.victim, want.recall_out, want.reserved, want.wbq_hit, want.wbq_queued}) begin
     fail($sformatf(
@@ -527,31 +554,6 @@ function automatic void observe();
     end else if (l2m_vic_evict && (l2m_vic_ans_valid !== (m_miss[idx].ans_data && m_miss[idx].dat_seen) ||
                                    (l2m_vic_ans_valid && l2m_vic_ans_idx !== m_miss[idx].ans_idx))) begin
       fail($sformatf("eviction offer of miss %0d names the wrong answer line", idx));
-    end
-  end
-
-  // A REQ loaded at the last edge
-  if (l2m_req_valid && (!req_valid_before || req_ready_before)) begin
-    if (l2m_req_opcode == REQ_WRITEBACK) begin
-      tracker = l2m_req_txn[2:0];
-      if (m_wb[tracker].state != T_QUEUED || m_wb[tracker].line !== l2m_req_line) begin
-        fail($sformatf(
-             "WriteBack of tracker %0d loaded in state %s", tracker, m_wb[tracker].state.name()));
-      end
-      for (int back = 1; back <= 2; back++) begin
-        if (hist_valid[(cycle-back)%4] && hist_line[(cycle-back)%4] == l2m_req_line)
-          fail("WriteBack loaded while a pass checks its line");
-      end
-      m_wb[tracker].state = T_SENT;
-    end else begin
-      idx = l2m_req_txn[2:0];
-      if (l2m_req_txn[3] || !m_miss[idx].active || m_miss[idx].req_loaded || m_compack[idx]) begin
-        fail($sformatf("read of miss %0d loaded out of turn", idx));
-      end else if (l2m_req_line !== m_miss[idx].line ||
-                   l2m_req_opcode !== (m_miss[idx].read_unique ? REQ_RD_UNIQUE : REQ_RD_SHARED)) begin
-        fail($sformatf("read of miss %0d has wrong fields", idx));
-      end
-      m_miss[idx].req_loaded = 1;
     end
   end
 
