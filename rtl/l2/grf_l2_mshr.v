@@ -526,7 +526,7 @@ module grf_l2_mshr (
   // --------------------------------------------------------------------------
 
   wire [LW-1:0] wb_cand_line;
-  wire [WBT_W-1:0] wb_cand_tracker;
+  wire [TXN_W-1:0] wb_cand_txn;
   wire req_wb_taken = req_take && (l2m_req_opcode == GRF_REQ_WRITEBACK);
 
   assign wbb_claim_line = l2p_t2_miss_valid ? l2p_t2_miss_vic_line :
@@ -549,7 +549,7 @@ module grf_l2_mshr (
       .t2_cancel        (l2p_t2_wbq_cancel),
       .room             (l2m_wbb_room),
       .cand_valid       (wb_found),
-      .cand_tracker     (wb_cand_tracker),
+      .cand_txn         (wb_cand_txn),
       .cand_line        (wb_cand_line),
       .cand_load        (wb_load),
       .req_taken        (req_wb_taken),
@@ -571,14 +571,6 @@ module grf_l2_mshr (
   // --------------------------------------------------------------------------
 
   // Reads and WriteBacks take the REQ register in turn
-  reg [TXN_W-1:0] wb_txn;
-
-  always @(*) begin
-    wb_txn            = {TXN_W{1'b0}};
-    wb_txn[WBT_W-1:0] = wb_cand_tracker;
-    wb_txn[TXN_W-1]   = 1'b1;
-  end
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       l2m_req_valid       <= 1'b0;
@@ -598,7 +590,7 @@ module grf_l2_mshr (
       if (wb_load) begin
         l2m_req_valid  <= 1'b1;
         l2m_req_opcode <= GRF_REQ_WRITEBACK;
-        l2m_req_txn    <= wb_txn;
+        l2m_req_txn    <= wb_cand_txn;
         l2m_req_line   <= wb_cand_line;
       end else if (rd_load) begin
         l2m_req_valid  <= 1'b1;

@@ -19,7 +19,7 @@ module grf_l2_mshr_wbb (
     t2_cancel,
     room,
     cand_valid,
-    cand_tracker,
+    cand_txn,
     cand_line,
     cand_load,
     req_taken,
@@ -81,7 +81,7 @@ module grf_l2_mshr_wbb (
 
   // WriteBack REQ
   output cand_valid;
-  output [WBT_W-1:0] cand_tracker;
+  output [GRF_TXN_W-1:0] cand_txn;
   output [LW-1:0] cand_line;
   input cand_load;
   input req_taken;
@@ -135,6 +135,16 @@ module grf_l2_mshr_wbb (
   reg [WBT_W-1:0] wbdat_tracker;
 
   integer entry;
+  wire [WBT_W-1:0] cand_tracker;
+
+  function [GRF_TXN_W-1:0] writeback_txn;
+    input [WBT_W-1:0] number;
+    begin
+      writeback_txn              = {GRF_TXN_W{1'b0}};
+      writeback_txn[WBT_W-1:0]   = number;
+      writeback_txn[GRF_TXN_W-1] = 1'b1;
+    end
+  endfunction
 
   function [SLOT_W-1:0] next_slot;
     input [SLOT_W-1:0] value;
@@ -256,6 +266,7 @@ module grf_l2_mshr_wbb (
   );
 
   assign cand_line = line[cand_tracker];
+  assign cand_txn  = writeback_txn(cand_tracker);
 
   // --------------------------------------------------------------------------
   // Beats
@@ -305,15 +316,7 @@ module grf_l2_mshr_wbb (
     if (beat_load) wbdat_data <= head_data[wbdat_beat_next*BEAT_W+:BEAT_W];
   end
 
-  reg [GRF_TXN_W-1:0] beat_txn;
-
-  always @(*) begin
-    beat_txn              = {GRF_TXN_W{1'b0}};
-    beat_txn[WBT_W-1:0]   = wbdat_tracker;
-    beat_txn[GRF_TXN_W-1] = 1'b1;
-  end
-
-  assign wbdat_txn = beat_txn;
+  assign wbdat_txn = writeback_txn(wbdat_tracker);
 
   // --------------------------------------------------------------------------
   // Trackers and slots
