@@ -226,7 +226,10 @@ The features below are specified and not yet built.
      - Reason
    * - Private L2 and configuration 1 of the LSU
      - Specified in the Griffin-L2 specification and its microarchitecture
-       document. The L2 units, the GRF_L2 parameter of ``grf_top`` and
+       document. Of the L2 units, grf_l2_data, grf_l2_mshr and grf_l2_regs
+       are written and pass their unit tests (test plan, section 9.5). The
+       other units, ``grf_l2_top``, the GRF_L2 parameter of ``grf_top`` and
        ``grf_cluster`` are not written, so the cluster tests, the unit test
-       and the cover points of the test plan, section 9, and the tests
-       named for DR-32 to DR-36 in the design review do not exist yet.
+       of section 9.3 and the cover points of section 9.4 of the test plan,
+       and the tests named for DR-32 to DR-36 in the design review do not
+       exist yet.

@@ -329,7 +329,7 @@ l2p_t2_miss_line          LINE_ADDR_W       mshr         t2     line
 l2p_t2_miss_unique        1                 mshr         t2     ReadUnique
 l2p_t2_miss_way           L2_WAY_W          mshr         t2     reserved way
 l2p_t2_miss_vic           L2_VIC_W          mshr         t2     GRF_L2_VIC_*
-l2p_t2_miss_vic_line      LINE_ADDR_W       mshr         t2     victim line (RECALL, SENT)
+l2p_t2_miss_vic_line      LINE_ADDR_W       mshr         t2     victim line (GONE, RECALL, SENT)
 l2p_t2_vic_valid          1                 mshr         t2     victim pass decided
 l2p_t2_vic_idx            L2_MSHR_IDX_W     mshr         t2     its miss
 l2p_t2_vic_out            L2_VIC_W          mshr         t2     GONE, SENT, or RECALL when held
@@ -387,6 +387,15 @@ Its inputs are ``l2p_t1_group_use``, ``l2p_t2_acc*``, ``l2p_t2_wr``,
 ``l2p_t2_wsrc``, ``l2p_t2_out*``, the t2 source lines ``l2m_t2_fill_data``,
 ``l2m_t2_wbb_data``, ``l2u_t2_wb_data`` and ``l2u_t2_ans_data``,
 ``l2r_en_clkgate`` and ``l2r_force_on``.
+
+A group's clock is gated from the 18th cycle after the last cycle in which
+``l2p_t1_group_use`` named the group, that is after 16 cycles without an
+access, and it runs for the first 16 cycles after reset. ``l2d_group_gated``
+follows the gate's enable in the same cycle, and ENABLE.CLKGATE and POWER[0]
+act on it at once. Because each macro has one port, an op that writes the
+array may deliver only its source line (``l2p_t2_out_src`` set). The source
+line is held for d1 in a register bank behind a clock gate of its own, so the
+unit places five clock gates.
 
 6.3 grf_l2_up
 -------------
@@ -539,6 +548,41 @@ Its inputs are ``l2p_fill_ready``, ``l2p_vic_ready``, ``l2p_t1_*``,
 ``l2u_ans*``, ``l2c_req_ready``, ``l2c_wbdat_ready``,
 ``l2c_compack_ready``, ``l2c_fill_*`` and ``l2c_wback_*``.
 
+The rules below complete the signal table.
+
+========================  ===========================================================================
+Case                      Rule
+========================  ===========================================================================
+Victim line               ``l2p_t2_miss_vic_line`` names the victim for GONE as well, because a dirty
+                          victim that leaves in the miss pass needs its line for the WriteBack.
+Held fill pass            The pipe does not stall, so a fill granted in t0 and not reported by
+                          ``l2p_t2_fill_done`` two cycles later was held. It is offered again.
+Held victim pass          ``l2p_t2_vic_out`` of GRF_L2_VIC_RECALL offers the same pass again, a
+                          recall pass before the recall is sent and an eviction pass after its answer.
+Recall answer             The answer flit and its data line may arrive in either order. The eviction
+                          pass is offered once both are in, or once the flit is in for an answer
+                          without data.
+Clean claim               A claim with ``l2p_t2_wbb_dirty`` clear takes no entry, and the line
+                          delivered for it is dropped. Victim lines are matched to their claims by
+                          order, so ``l2d_d2_tag`` is not used.
+Order of reads            The read of miss n waits until the CompAck of the previous fill of txn n
+                          has been taken by grf_l2_coh, and while a WriteBack of its line waits for
+                          its WbAck (section 12, rule 8, of the specification).
+Error fill                ``l2m_err_valid`` is a pulse of one cycle, sent once both beats are in and
+                          the victim has left. It frees the miss, and its CompAck follows.
+Snoop of a WriteBack      A queued WriteBack whose line is in t2 is not loaded into the REQ flop, so a
+                          snoop can still cancel it. One loaded in the t1 cycle of an op on its line is
+                          reported to that op as sent. When the snoop meets the claim in d1 or d2,
+                          ``l2m_t2_wbb_data`` is taken from ``l2d_d2_data``.
+Early WbAck               A WbAck that arrives before the second beat is sent is kept, and the
+                          tracker is freed after that beat.
+Turns                     The REQ flop takes reads and WriteBacks in turn when both wait. Fills,
+                          victim passes, reads and CompAcks are picked round robin among the misses,
+                          and WriteBacks among the trackers.
+Fill beats                ``l2m_fill_beat_ready`` is high from the second cycle after reset, because
+                          every miss has its own fill line.
+========================  ===========================================================================
+
 6.6 grf_l2_chk
 --------------
 
@@ -585,4 +629,10 @@ l2r_force_on              1                 data, chk    reg    POWER[0]
 Its inputs are every ``*_ev_*`` pulse, ``l2p_proto_*``, ``l2u_proto_*``,
 ``l2u_compack_valid``, ``l2m_err_*``, ``l2d_group_gated`` and
 ``l2k_clk_gated``. Two errors in one cycle set both ERR_STATUS bits, and
-ERR_ADDR takes the fill error's line.
+ERR_ADDR takes the fill error's line, and of two protocol errors in one
+cycle that of ``l2p_proto_line``. ``l2u_compack_valid`` and ``l2m_err_txn``
+are taken and not used, because no register of the specification, section
+10, counts CompAcks or records a txn. An event pulse is registered and added
+at the next edge if CNT_CTRL[0] is set in that cycle, so it is seen by a read
+whose setup phase is two cycles after the pulse. An address that is not a
+multiple of four is unmapped.

@@ -1486,3 +1486,41 @@ l2_miss_no_victim                       A miss held with no victim way
 l2_hit_stream                           Hits granted in consecutive cycles
 l2_first_cycle_access                   Request, entry request and APB access in the first cycle
 ======================================  =============================================================
+
+9.5 Unit testbenches of grf_l2_data, grf_l2_mshr and grf_l2_regs
+-----------------------------------------------------------------
+
+Each of these units has a self-checking testbench in ``dv/unit/l2_NAME``,
+run by ``make test-l2_NAME`` in the simulator and ``make test-l2_NAME_vlt``
+in Verilator, each on seeds 1 and 2. The unit's bound checker is part of
+every run. The testbenches are listed below.
+
+=========  =================================================================================
+Target     Stimulus and checks
+=========  =================================================================================
+l2_data    Pipe model with one op in t1 and one in t2 each cycle: reads, writes from each
+           source, fills that write and deliver, and deliveries of a source line alone,
+           in bursts with idle stretches, on random and on a few hot sets. A line model
+           checks every delivery (destination, tag and data), and a gate model checks
+           ``l2d_group_gated`` every cycle and that no gated group's clock ticks. The run
+           covers every way of a set in each group, a read of a macro in the cycle after
+           its write, gating off and forced on, and a reset between ops after which the
+           macros keep their lines.
+l2_mshr    Pipe, home, LSU and data models around the unit. Misses with every victim kind,
+           recall passes and eviction passes that are held at random, fills that are
+           held, recall answers I, I_D and I_WB with their data before or after the flit,
+           error fills, snoop checks in t1 that cancel queued WriteBacks, reads of lines
+           whose WriteBack waits for its WbAck, and early WbAcks. The home starves REQ,
+           DAT out and CompAck in turn, and the pipe starves the offers. A model of the
+           misses and trackers checks every offer, every flit and beat, the t2 answers,
+           the room flag and the events, and a drain after each phase checks that every
+           miss completes. A reset lands in the middle of traffic.
+l2_regs    APB master with random gaps and back-to-back transfers. Reset values against
+           the specification, unmapped and unaligned addresses, writes to read-only
+           registers, W1C with errors in the same cycle, the first error's line, the
+           interrupt, counters stopped, cleared and carried into the high half, and a
+           reset in the middle of an access followed by an access in the first cycle.
+=========  =================================================================================
+
+The data unit has no flow control, so its testbench varies the load with
+bursts and idle stretches instead of backpressure.
