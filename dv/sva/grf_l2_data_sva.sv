@@ -42,7 +42,7 @@ module grf_l2_data_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) l2p_t2_out |-> !$isunknown(l2p_t2_out_src))
   else $error("grf_l2_data: delivery source unknown");
 
-  // One macro port: an op that writes delivers its source, not a read
+  // An op that writes delivers its source, since each macro has one port
   a_single_port :
   assert property (@(posedge clk) disable iff (!rst_n) l2p_t2_acc && l2p_t2_wr && l2p_t2_out |->
                    l2p_t2_out_src)

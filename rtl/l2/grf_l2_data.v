@@ -77,7 +77,7 @@ module grf_l2_data (
   output [GROUPS-1:0] l2d_group_gated;
 
   // --------------------------------------------------------------------------
-  // t2: macro controls and write data
+  // t2 macro controls and write data
   // --------------------------------------------------------------------------
 
   wire [GROUP_W-1:0] t2_group = l2p_t2_acc_set[SET_W-1-:GROUP_W];
@@ -134,7 +134,7 @@ module grf_l2_data (
   endgenerate
 
   // --------------------------------------------------------------------------
-  // d1: read line or source line
+  // d1 read line or source line
   // --------------------------------------------------------------------------
 
   reg d1_valid;
@@ -197,7 +197,7 @@ module grf_l2_data (
   end
 
   // --------------------------------------------------------------------------
-  // d2: delivery
+  // d2 delivery
   // --------------------------------------------------------------------------
 
   always @(posedge clk or negedge rst_n) begin

@@ -109,7 +109,7 @@ module grf_l2_mshr (
   input clk;
   input rst_n;
 
-  // Pipe: grants, busy checks and decisions
+  // Pipe grants, busy checks and decisions
   input l2p_fill_ready;
   input l2p_vic_ready;
   input l2p_t1_valid;

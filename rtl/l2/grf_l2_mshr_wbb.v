@@ -112,7 +112,7 @@ module grf_l2_mshr_wbb (
   reg [SLOTS-1:0] slot_busy;
   reg [LINE_W-1:0] slot_data[0:SLOTS-1];
 
-  // Claims on their way to d2: valid, kept, tracker, slot
+  // Claims on their way to d2
   reg d1_claim;
   reg d1_keep;
   reg [WBT_W-1:0] d1_tracker;
@@ -175,7 +175,7 @@ module grf_l2_mshr_wbb (
   wire take_claim = claim && claim_keep;
 
   // --------------------------------------------------------------------------
-  // Snoop checks: t1 compare, t2 answer
+  // Snoop checks of t1 and t2
   // --------------------------------------------------------------------------
 
   reg [WBT-1:0] t1_match;

@@ -61,7 +61,7 @@ module grf_l2_regs (
 
   localparam [ENABLE_W-1:0] ENABLE_RESET = 2'b11;
 
-  // Counter window: 0x100 + 8n for n below GRF_L2_EV_COUNT
+  // Counter window, 0x100 + 8n for n below GRF_L2_EV_COUNT
   localparam integer CNT_END_INT = {20'd0, GRF_L2_REG_CNT_BASE} + EVENTS * 8;
   localparam [PAW-1:0] CNT_END = CNT_END_INT[PAW-1:0];
 

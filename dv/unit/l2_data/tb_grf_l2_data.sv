@@ -140,7 +140,7 @@ module tb_grf_l2_data;
     return op;
   endfunction
 
-  // Clock of each group: closed from the 18th cycle after a wake in t1
+  // A group's clock closes from the 18th cycle after a wake in t1
   function automatic void model_gates();
     for (int group = 0; group < GROUPS; group++) begin
       m_gated[group] = l2r_en_clkgate && !l2r_force_on && (cycle - m_last_wake[group] >= IDLE_GATE + 2);
@@ -153,7 +153,7 @@ module tb_grf_l2_data;
   endfunction
 
   // --------------------------------------------------------------------------
-  // Pipe model: one op in t1 and one in t2 each cycle
+  // Pipe model with one op in t1 and one in t2 each cycle
   // --------------------------------------------------------------------------
 
   function automatic void drive_t2(op_t op);

@@ -199,7 +199,7 @@ module tb_grf_l2_mshr;
     grant_pct = 70;
     drain("traffic drain");
 
-    // Few sets and lines: reserved ways, reads behind WriteBacks, cancels
+    // Few sets and lines, for reserved ways, reads behind WriteBacks and cancels
     hot_sets = 2;
     cancel_pct = 60;
     wb_line_pct = 30;

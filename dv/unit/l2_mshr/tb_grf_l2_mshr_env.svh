@@ -533,7 +533,7 @@ function automatic void observe();
   if (l2m_ev_miss !== expect_ev_miss || l2m_ev_wb_out !== expect_ev_wb_out) fail("event pulses");
   if (l2m_fill_beat_ready !== 1'b1 && cycle > reset_cycle + 1) fail("fill beat not ready");
 
-  // Fill offer: both beats in, no error, victim gone
+  // A fill is offered with both beats in, no error and its victim gone
   if (l2m_fill_valid) begin
     idx = l2m_fill_idx;
     if (!fill_ready(idx) || m_miss[idx].fill_busy)
@@ -543,7 +543,7 @@ function automatic void observe();
       fail($sformatf("fill offer of miss %0d has wrong fields", idx));
   end
 
-  // Victim offer: recall or eviction still to come
+  // A victim pass is offered for a recall or an eviction still to come
   if (l2m_vic_valid) begin
     idx = l2m_vic_idx;
     if (!m_miss[idx].active || m_miss[idx].vic_busy ||
@@ -709,7 +709,7 @@ function automatic void step(bit fill_grant, bit vic_grant, op_t granted);
     end
   end
 
-  // t2: cancel, victim line into its entry, claim, then the pass itself
+  // t2 cancel, victim line into its entry, claim, then the pass itself
   if (dec.cancel) begin
     m_wb[dec.cancel_tracker].state = T_FREE;
     m_wb[dec.cancel_tracker].acked = 0;

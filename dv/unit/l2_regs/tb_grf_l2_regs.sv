@@ -274,7 +274,7 @@ module tb_grf_l2_regs;
     end
   endfunction
 
-  // Every cycle: check, drive the APB and side inputs, then step the model
+  // Every cycle the outputs are checked, the inputs driven and the model stepped
   always @(negedge clk) begin
     if (!rst_n) begin
       apb_psel    = 1'b0;
@@ -444,7 +444,7 @@ module tb_grf_l2_regs;
     push(1, A_CNT_CTRL, 32'h1);
     drain();
 
-    // Carry into the high half: stopped counters are loaded close to 2^32
+    // Stopped counters loaded close to 2^32 carry into the high half
     push(1, A_CNT_CTRL, 32'h0);
     drain();
     repeat (2) @(posedge clk);
