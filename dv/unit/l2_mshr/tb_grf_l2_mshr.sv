@@ -220,7 +220,7 @@ module tb_grf_l2_mshr;
     drain("final drain");
 
     $display(
-        "tb_grf_l2_mshr: %0d misses, %0d fills, %0d errors, %0d recalls, %0d WriteBacks, %0d cancels, %0d checks, %0d failures",
+        "tb_grf_l2_mshr: %0d misses, %0d fills, %0d error fills, %0d recalls, %0d WriteBacks, %0d cancels, %0d checks, %0d failures",
         stat_misses, stat_fills, stat_error_fills, stat_recalls, stat_writebacks, stat_cancels,
         checks, errors);
     if (errors != 0 || stat_fills == 0 || stat_writebacks == 0 || stat_cancels == 0 ||

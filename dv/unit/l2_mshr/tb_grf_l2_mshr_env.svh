@@ -610,9 +610,9 @@ function automatic void step(bit fill_grant, bit vic_grant, op_t granted);
       if (tracker_of(m_miss[idx].line) >= 0)
         fail($sformatf("read of miss %0d sent behind a WriteBack", idx));
       if (m_compack[idx]) fail($sformatf("read of miss %0d sent before the last CompAck", idx));
+      if (m_miss[idx].req_sent) fail($sformatf("read of miss %0d sent twice", idx));
       m_miss[idx].req_sent = 1;
       m_miss[idx].data     = random_line();
-      m_miss[idx].since    = cycle;
       expect_ev_miss       = 1;
       stat_misses++;
       beat.idx = idx;
@@ -754,7 +754,6 @@ function automatic void step(bit fill_grant, bit vic_grant, op_t granted);
     m_miss[idx].beats = 2'b00;
     m_miss[idx].error = 0;
     m_miss[idx].fill_busy = 0;
-    m_miss[idx].since = cycle;
     if (dec.miss_vic == VIC_SENT) schedule_recall_answer(idx);
     progress();
   end

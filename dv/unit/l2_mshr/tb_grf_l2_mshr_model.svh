@@ -34,7 +34,6 @@ typedef struct {
   bit                error;
   logic [LINE_W-1:0] data;
   bit                fill_busy;
-  int                since;
 } miss_t;
 
 typedef enum int {
