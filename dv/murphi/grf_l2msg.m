@@ -10,8 +10,7 @@ const
   RRB_ENTRIES         : 1;
   VALUE_MAX           : 1;
   TEST_COUNT          : 2;
-  L1_EVICTIONS        : 1;
-  L2_EVICTIONS        : 1;
+  EVICTIONS           : 1;
 
   -- Rule switches (false brings back the failure each one fixes)
   ENTRY_REQUEST_PINS      : true;
@@ -31,8 +30,7 @@ type
   Value       : 0..VALUE_MAX;
   Test        : 0..TEST_COUNT-1;
   EntryCount  : 0..LINE_COUNT;
-  L1Evictions : 0..L1_EVICTIONS;
-  L2Evictions : 0..L2_EVICTIONS;
+  EvictCount  : 0..EVICTIONS;
 
   CacheState  : enum {CacheI, CacheS, CacheE, CacheM};
   HeldState   : enum {HeldI, HeldS, HeldE};
@@ -99,7 +97,7 @@ type
     upKind    : ReqKind;
     ackDue    : boolean;
     mshr      : MshrState;
-    wb        : WbEntry;
+    wb        : WbState;
     snoop     : SnoopKind;
     marked    : boolean;
     park      : DataMsg;
@@ -146,7 +144,6 @@ type
     req       : ReqKind;
     wb        : DataMsg;
     rsp       : RspMsg;
-    ack       : boolean;
     snp       : SnoopKind;
     fill      : FillMsg;
     wbAck     : boolean;
@@ -174,8 +171,7 @@ var
   outer       : array [Core] of array [Line] of OuterLink;
 
   latest      : array [Line] of Value;
-  l1Evictions : L1Evictions;
-  l2Evictions : L2Evictions;
+  evictions   : EvictCount;
   idle        : boolean;
 
 -- ============================================================================
@@ -403,7 +399,7 @@ end;
 function L2LineIdle(c: Core; l: Line): boolean;
 begin
   return l2[c][l].upKind = ReqNone & !l2[c][l].ackDue &
-         l2[c][l].mshr = MshrIdle & l2[c][l].wb.state = WbNone &
+         l2[c][l].mshr = MshrIdle & l2[c][l].wb = WbNone &
          l2[c][l].snoop = SnpNone & !l2[c][l].recall &
          l2[c][l].mirror = KindNone;
 end;
@@ -416,7 +412,7 @@ begin
          inner[c][l].snp.kind = SnpNone & !inner[c][l].fill.valid &
          !inner[c][l].wbAck & inner[c][l].answer = AnswerNone &
          outer[c][l].req = ReqNone & !outer[c][l].wb.valid &
-         outer[c][l].rsp.kind = RspNone & !outer[c][l].ack &
+         outer[c][l].rsp.kind = RspNone &
          outer[c][l].snp = SnpNone & !outer[c][l].fill.valid &
          !outer[c][l].wbAck;
 end;
@@ -709,6 +705,18 @@ begin
   l2[c][l].ackDue := true;
 end;
 
+procedure RequestHome(c: Core; l: Line);
+begin
+  assert "L2 request slot in use" outer[c][l].req = ReqNone;
+  if l2[c][l].upKind = ReqUnique then
+    outer[c][l].req := ReqUnique;
+    l2[c][l].mshr := MshrUnique;
+  else
+    outer[c][l].req := ReqShared;
+    l2[c][l].mshr := MshrShared;
+  end;
+end;
+
 procedure L2Respond(c: Core; l: Line; kind: RspKind);
 begin
   if outer[c][l].rsp.kind != RspNone then
@@ -725,13 +733,17 @@ begin
   outer[c][l].rsp.data := data;
 end;
 
+-- The WriteBack leaves with the eviction, so the L2 buffer is never seen
+-- queued by a snoop
 procedure L2Evict(c: Core; l: Line);
 begin
   assert "L2 evicts a pinned line" l2[c][l].mirror = KindNone;
-  assert "L2 write-back entry already in use" l2[c][l].wb.state = WbNone;
+  assert "L2 write-back entry already in use" l2[c][l].wb = WbNone;
   if l2[c][l].state = CacheM then
-    l2[c][l].wb.state := WbQueued;
-    l2[c][l].wb.data := l2[c][l].data;
+    assert "L2 WriteBack slot in use" !outer[c][l].wb.valid;
+    l2[c][l].wb := WbTracked;
+    outer[c][l].wb.valid := true;
+    outer[c][l].wb.data := l2[c][l].data;
   end;
   l2[c][l].state := CacheI;
   undefine l2[c][l].data;
@@ -797,13 +809,7 @@ begin
     l2[c][l].state := CacheI;
     undefine l2[c][l].data;
   case CacheI:
-    switch l2[c][l].wb.state
-    case WbQueued:
-      cover "L2 answers from a queued WriteBack" true;
-      L2RespondData(c, l, RspInvalidData, l2[c][l].wb.data);
-      l2[c][l].wb.state := WbNone;
-      undefine l2[c][l].wb.data;
-    case WbTracked:
+    if l2[c][l].wb = WbTracked then
       cover "L2 answers data in WriteBack" true;
       L2Respond(c, l, RspInWriteBack);
     else
@@ -916,8 +922,7 @@ ruleset t: Test do
   startstate "litmus"
   begin
     test := t;
-    l1Evictions := 0;
-    l2Evictions := 0;
+    evictions := 0;
     idle := false;
     for c: Core do
       for i: OpIndex do
@@ -944,8 +949,7 @@ ruleset t: Test do
         l2[c][l].upKind := ReqNone;
         l2[c][l].ackDue := false;
         l2[c][l].mshr := MshrIdle;
-        l2[c][l].wb.state := WbNone;
-        undefine l2[c][l].wb.data;
+        l2[c][l].wb := WbNone;
         ClearSnoop(c, l);
         l2[c][l].recall := false;
         l2[c][l].down := false;
@@ -974,7 +978,6 @@ ruleset t: Test do
         undefine outer[c][l].wb.data;
         outer[c][l].rsp.kind := RspNone;
         undefine outer[c][l].rsp.data;
-        outer[c][l].ack := false;
         outer[c][l].snp := SnpNone;
         outer[c][l].fill.valid := false;
         undefine outer[c][l].fill.grant;
@@ -1170,7 +1173,7 @@ ruleset c: Core do
     end;
 
     rule "L1 evicts"
-      l1Evictions < L1_EVICTIONS &
+      evictions < EVICTIONS &
       l1[c].cache[l].state != CacheI & l1[c].mshr[l] = MshrIdle &
       l1[c].rrb[l].state != EntryLive &
       (!ENTRY_REQUEST_PINS | l1[c].rrb[l].state = EntryFree)
@@ -1178,7 +1181,7 @@ ruleset c: Core do
     begin
       cover "L1 evicts a line with an entry request out"
         l1[c].rrb[l].state = EntryAsked;
-      l1Evictions := l1Evictions + 1;
+      evictions := evictions + 1;
       L1Evict(c, l);
     end;
 
@@ -1303,6 +1306,11 @@ ruleset c: Core do
         cover "L1 asks again after a silent drop" true;
         l2[c][l].held := HeldI;
       end;
+      if l2[c][l].mshr = MshrIdle & L2Permits(c, l, l2[c][l].upKind) then
+        FillL1(c, l);
+      elsif l2[c][l].mshr = MshrIdle & l2[c][l].wb = WbNone then
+        RequestHome(c, l);
+      end;
     end;
 
     rule "L2 fills L1"
@@ -1316,18 +1324,11 @@ ruleset c: Core do
 
     rule "L2 requests from home"
       l2[c][l].upKind != ReqNone & !l2[c][l].ackDue &
-      l2[c][l].mshr = MshrIdle & l2[c][l].wb.state = WbNone &
+      l2[c][l].mshr = MshrIdle & l2[c][l].wb = WbNone &
       !L2Permits(c, l, l2[c][l].upKind)
     ==>
     begin
-      assert "L2 request slot in use" outer[c][l].req = ReqNone;
-      if l2[c][l].upKind = ReqUnique then
-        outer[c][l].req := ReqUnique;
-        l2[c][l].mshr := MshrUnique;
-      else
-        outer[c][l].req := ReqShared;
-        l2[c][l].mshr := MshrShared;
-      end;
+      RequestHome(c, l);
     end;
 
     rule "L2 takes CompAck"
@@ -1491,9 +1492,12 @@ ruleset c: Core do
       undefine outer[c][l].fill.grant;
       undefine outer[c][l].fill.data;
 
-      -- The L1 fill and the CompAck to the home leave with the install
-      assert "L2 CompAck slot in use" !outer[c][l].ack;
-      outer[c][l].ack := true;
+      -- The L1 fill and the CompAck leave with the install. The home takes
+      -- the CompAck at once, and its later steps may still wait any time.
+      if !home[l].busy | !home[l].ackDue | home[l].requester != c then
+        error "unexpected CompAck at the home";
+      end;
+      EndTransaction(l);
       if l2[c][l].upKind != ReqNone & !l2[c][l].ackDue &
          l2[c][l].snoop = SnpNone & !l2[c][l].recall then
         FillL1(c, l);
@@ -1535,13 +1539,13 @@ ruleset c: Core do
     -- The victim choice skips pinned lines, so the L2 never parks its own
     -- replacement
     rule "L2 evicts"
-      l2Evictions < L2_EVICTIONS & l2[c][l].state != CacheI &
+      evictions < EVICTIONS & l2[c][l].state != CacheI &
       l2[c][l].mirror = KindNone & l2[c][l].upKind = ReqNone &
       !l2[c][l].ackDue & l2[c][l].snoop = SnpNone & !l2[c][l].recall &
-      l2[c][l].mshr = MshrIdle & l2[c][l].wb.state = WbNone
+      l2[c][l].mshr = MshrIdle & l2[c][l].wb = WbNone
     ==>
     begin
-      l2Evictions := l2Evictions + 1;
+      evictions := evictions + 1;
       if l2[c][l].held != HeldI then
         cover "L2 recalls a line from the L1" true;
         l2[c][l].recall := true;
@@ -1551,25 +1555,14 @@ ruleset c: Core do
       end;
     end;
 
-    rule "L2 sends WriteBack"
-      l2[c][l].wb.state = WbQueued
-    ==>
-    begin
-      assert "L2 WriteBack slot in use" !outer[c][l].wb.valid;
-      outer[c][l].wb.valid := true;
-      outer[c][l].wb.data := l2[c][l].wb.data;
-      l2[c][l].wb.state := WbTracked;
-      undefine l2[c][l].wb.data;
-    end;
-
     rule "L2 WbAck arrives"
       outer[c][l].wbAck
     ==>
     begin
-      if l2[c][l].wb.state != WbTracked then
+      if l2[c][l].wb != WbTracked then
         error "unexpected L2 WbAck";
       end;
-      l2[c][l].wb.state := WbNone;
+      l2[c][l].wb := WbNone;
       outer[c][l].wbAck := false;
     end;
 
@@ -1679,17 +1672,6 @@ ruleset l: Line do
         error "L2 WbAck slot in use";
       end;
       outer[c][l].wbAck := true;
-    end;
-
-    rule "home takes CompAck"
-      outer[c][l].ack
-    ==>
-    begin
-      if !home[l].busy | !home[l].ackDue | home[l].requester != c then
-        error "unexpected CompAck at the home";
-      end;
-      outer[c][l].ack := false;
-      EndTransaction(l);
     end;
 
   end;
