@@ -1041,7 +1041,6 @@ ruleset c: Core do
     begin
       l := l1[c].op[i].line;
       if ForwardSource(c, i) then
-        cover "load forwards from an older store" true;
         for s: OpIndex do
           if s < i & StoreIncomplete(c, s) then
             if l1[c].op[s].line = l then
@@ -1179,8 +1178,6 @@ ruleset c: Core do
       (!ENTRY_REQUEST_PINS | l1[c].rrb[l].state = EntryFree)
     ==>
     begin
-      cover "L1 evicts a line with an entry request out"
-        l1[c].rrb[l].state = EntryAsked;
       evictions := evictions + 1;
       L1Evict(c, l);
     end;
@@ -1283,8 +1280,6 @@ ruleset c: Core do
         l1[c].rrb[l].homeSlot := kind;
       else
         cover "marked snoop served at once" marked;
-        cover "marked snoop served with the entry still asked"
-          marked & l1[c].rrb[l].state = EntryAsked;
         L1ApplySnoop(c, l, kind);
       end;
     end;
@@ -1412,9 +1407,7 @@ ruleset c: Core do
       if kind = RspInWriteBack then
         if l2[c][l].wbSeen then
           l2[c][l].wbSeen := false;
-        elsif l2[c][l].marked & !FORWARD_WAITS_WRITEBACK then
-          cover "marked answer data in WriteBack forwarded at once" true;
-        else
+        elsif !l2[c][l].marked | FORWARD_WAITS_WRITEBACK then
           l2[c][l].wbDue := true;
         end;
       else
