@@ -5,26 +5,30 @@ Griffin-LSU Protocol Models
 1 Models
 ========
 
-Two Murphi models, checked with rumur, cover the coherence protocol of the
-unit and the pipeline that applies it to the cache. The message model
-(``dv/murphi/grf_msg.m``) has two agents, a directory home and the channels
-between them, and checks ownership, data, TSO order and progress. The pipe
-model (``dv/murphi/grf_pipe.m``) follows one agent cycle by cycle through the
-maintenance pipe and the drain path, and checks that snoops, drains,
-evictions and RRB entries that meet on one line keep every store and every
-snoop answer correct within the 8-cycle bound. Its home returns RSP-out and
-DAT-out credits after any delay, and the credit reservation of section 3.4
-keeps the bound against it.
+Three Murphi models, checked with rumur, cover the coherence protocol of the
+unit, the pipeline that applies it to the cache and the private L2 of
+configuration 1. The message model (``dv/murphi/grf_msg.m``) has two agents, a
+directory home and the channels between them, and checks ownership, data, TSO
+order and progress. The pipe model (``dv/murphi/grf_pipe.m``) follows one
+agent cycle by cycle through the maintenance pipe and the drain path, and
+checks that snoops, drains, evictions and RRB entries that meet on one line
+keep every store and every snoop answer correct within the 8-cycle bound. Its
+home returns RSP-out and DAT-out credits after any delay, and the credit
+reservation of section 3.4 keeps the bound against it. The cluster model
+(``dv/murphi/grf_l2msg.m``) puts a private inclusive L2 between each of two
+agents and the home, with the reorder check at the L2's snoop port, and checks
+ownership, inclusion, data, TSO order and progress (section 6).
 
-Both models were first run with the rules as the architecture states them.
-Every failure found is listed in section 5 with the rule it adds to the
-specification, and each one is kept as a directed-test description in
-``dv/tests/cases/murphi_*.txt``. Each added rule has a switch at the top of its
-model, and setting the switch to false brings the failure back. The credit
+The message and pipe models were first run with the rules as the architecture
+states them. Every failure found is listed in section 5 with the rule it adds
+to the specification, and each one is kept as a directed-test description in
+``dv/tests/cases/murphi_*.txt``. Each added rule has a switch at the top of
+its model, and setting the switch to false brings the failure back. The credit
 reservation of the pipe model and its rules R-1 and R-2 have no switch and no
 case file yet. They were checked by a fault applied to a copy (section 4.2).
+The rules found by the cluster model are listed in section 6.9.
 
-``make model`` builds and runs both models. It is not part of CI.
+``make model`` builds and runs every model. It is not part of CI.
 
 2 Message model
 ===============
@@ -615,15 +619,320 @@ settle are listed below. Each is a rule of the specification.
   maintenance pipe. A fill reuses the way of its line if the line is present
   and otherwise takes a free way that no fill in flight has taken.
 
-6 Running
+6 Cluster model
+===============
+
+6.1 Design
+----------
+
+The cluster model (``dv/murphi/grf_l2msg.m``) places a private inclusive L2
+between the L1 of each of two cores and the home, as configuration 1 does.
+The L1 is the agent of the message model, with its program, SB and RRB
+entries and their home slots. The L2 is the home of its L1 and the agent of
+the home. It keeps an inclusion record for each line (I, S, or E and M
+together), the mirror of the L1's RRB entries, the home snoop in service and
+the recall of its victim. The home is the directory of the message model,
+with the two L2s as its agents.
+
+6.2 Entries and the reorder check
+---------------------------------
+
+An operation that would make an entry asks the L2 first. The L1 allocates
+the entry in an asked state, with its pointer and type, and the operation
+waits for the answer. The L2 takes the request in order with home snoops and
+grants it when all of the following hold:
+
+* The inclusion record says that the L1 holds the line, in E or M for a
+  store.
+* No home snoop or recall of the line is in service in the L2.
+* The L1 has acknowledged its last fill of the line (rule C-1).
+
+Room in the L2 set is taken as given. On a grant the L2 writes its mirror
+entry, and the L1 makes the entry and writes the store or completes the
+load. A refused operation does not ask again, so a refused store drains in
+order and a refused load waits for its fence. An operation that joins an
+entry without changing its type needs no request. The L1 reports every entry
+it frees, and the L2 then clears the mirror entry.
+
+A home snoop that matches a mirror entry (SnpUnique any entry, SnpShared a
+store entry) on a line that the record says the L1 holds is sent to the L1
+marked (rule C-2). The L1 parks a marked snoop in the home slot of its entry
+for the line, whether the entry is made or only asked for (rule C-4), and
+serves it at once when it has no entry. The release is that of the message
+model. When the L2 sends a marked snoop it reads its own data if its line is
+dirty. It forwards the L1's answer with the L1's data, else with the data it
+read, else with none. An answer "data in WriteBack" is forwarded with the
+data of that WriteBack, which the L2 waits for if it has not yet arrived
+(rule C-5). A home snoop that matches no entry goes to the L1 only where the
+record says the L1 holds the line (any state for SnpUnique, E or M for
+SnpShared). Otherwise the L2 answers it alone.
+
+6.3 The L2 as home of the L1
+----------------------------
+
+The L2 serves one L1 request per line at a time. It fills the L1 from its
+own line when it holds the line with the permission asked for, in E when it
+owns the line and in S otherwise. Otherwise it first sends ReadShared or
+ReadUnique to the home. The L1 fill and the L2's CompAck leave in the step
+that installs the home's fill. The L2 gives the L1 the guarantees of the
+home. It sends no snoop or recall of a line whose L1 fill is unacknowledged,
+never two at a time, and it neither takes an L1 request nor fills the L1
+while a snoop or recall of the line is in service. It takes every L1
+WriteBack whatever the state of the line, as the home does under rule M-2,
+and answers it with WbAck.
+
+The L1 drops clean lines without a message, and the L2 clears its record when
+the L1 asks for the line again. The L1 never evicts a line that has an entry,
+made or asked for (rule C-3). The L2 chooses its victim among lines without a
+mirror entry, so it never parks its own replacement. When the record says the
+L1 holds the victim, the L2 recalls it with an unmarked SnpUnique, and a home
+snoop of the line waits until the recall is answered. The WriteBack of a
+dirty L2 victim leaves in the step that evicts it.
+
+6.4 Channels
+------------
+
+The messages of the model are listed below. As in the message model, each
+kind has one slot per core and line, and the receiver takes the slots in any
+order. The free report and the entry request of one line travel in order, as
+on one REQ channel, so a new request never overtakes the free report of the
+previous entry.
+
+============  =============================================================
+Direction     Messages in the model
+============  =============================================================
+L1 to L2      ReadShared, ReadUnique, WriteBack with its data, entry request
+              (load or store), free report, snoop answer, CompAck
+L2 to L1      SnpShared or SnpUnique (marked or unmarked, a recall is an
+              unmarked SnpUnique), fill, WbAck, entry grant or refusal
+L2 to home    ReadShared, ReadUnique, WriteBack with its data, snoop answer,
+              CompAck
+home to L2    SnpShared, SnpUnique, fill, WbAck
+============  =============================================================
+
+6.5 Programs
+------------
+
+The programs are given in the start states and are listed below. Line x is
+below line y, and both start at 0. Core 0 starts with y in M in its L1 and in
+E in its L2, with the home recording core 0 as the owner, so that its entry
+request, a home snoop and its L1 WriteBack can meet on y.
+
+====  ======================  ======================  ====================
+Test  Core 0                  Core 1                  Outcome forbidden
+====  ======================  ======================  ====================
+0     sw x=1; sw y=1          lw y; lw x              y=1 and x=0
+1     sw x=1; fence; lw y     sw y=1; fence; lw x     both loads 0
+====  ======================  ======================  ====================
+
+In test 0 the store to y asks for a store entry while x misses, and the
+SnpShared caused by core 1's ReadShared of y parks on it. In test 1 core 0's
+load of y asks for a load entry, and the SnpUnique caused by core 1's
+ReadUnique of y parks on it. Each run has one eviction, of an L1 line or of
+an L2 line, in either core.
+
+6.6 Sizes and limits
+--------------------
+
+The model has 2 cores, 2 lines, programs of up to 3 operations, 1 RRB entry
+per core, data values 0 and 1, and one eviction a run. Only y can have an
+entry, because an entry needs an older incomplete store at a lower line. The
+model leaves out the following:
+
+* Everything that the message model leaves out (section 2.5), and the L1's
+  replacement slot. Evictions are voluntary and no fill parks.
+* Cycles, the 8-cycle bound, credits and the answer reservation at either
+  level. The one-cycle forward of a released answer is checked only for the
+  data it carries.
+* Room in the L2 set. The grant takes it as given, and the L2 victim is
+  voluntary, so the pinned-way case of design review finding DR-35 is not
+  reached.
+* A load entry that a store turns into a store entry, which needs a request
+  of its own. A store to a line with a load entry drains in order, and no
+  program reaches the case.
+* A second entry for a line, and an entry index reused for another line, so
+  a marked snoop of an earlier entry never reaches a later one.
+* The L2's queued WriteBack and the home's wait for the L2's CompAck. Both
+  leave in the step that makes them, and the home's later steps can still be
+  delayed at will, so no behaviour of the cores is lost.
+* Fill errors and the hold of a snoop after an LR.
+
+6.7 Properties
+--------------
+
+The properties checked are listed below. A message that its receiver does not
+expect in its current state stops the model with an error.
+
+==============================================================  ===========
+Property                                                        Checked by
+==============================================================  ===========
+At most one core holds a line in E or M, in its L1 or its L2    invariant
+The L2 holds every line of its L1, in E or M when the L1 does,  invariants
+and its record covers the L1 state
+Every valid L1 copy, fill, WriteBack, snoop answer and load     invariants,
+value equals the latest write of the line. An L2 copy does so   assertions
+whenever the L1 cannot hold newer data
+Only TSO outcomes for the programs of section 6.5               invariants
+No snoop or eviction takes data that holds a store written      assertion
+past an older incomplete store
+No line is invalidated under an RRB entry, or downgraded under  assertion
+a store entry
+Every RRB entry is mirrored with its type, covers a line held   invariants
+by the L1 and the L2, and has an older incomplete store
+A grant finds the line held by the L1, as owner for a store     assertion
+The L2 never evicts a line with a mirror entry                  assertion
+A marked snoop forwarded without L1 data finds the L2 line as   assertion
+it was when the data was read
+No stuck state with work pending (deadlock)                     search
+Every state can reach the end of both programs                  liveness
+==============================================================  ===========
+
+The liveness property runs in rumur's pass after the search, on one thread,
+and CHECK_PROGRESS set to false leaves it out.
+
+6.8 Results
+-----------
+
+The model passes with the rules of section 6.9 in place. The result of
+``make model-grf_l2msg`` is listed below. It was run on 2 threads at a load
+average of 12 to 16.
+
+=======  ==========  ============  ========  ========  ============================
+Model    States      Rules fired   Wall      CPU       Result
+=======  ==========  ============  ========  ========  ============================
+Cluster  1,206,716   5,084,830     145 s     195 s     no error, all covers reached
+=======  ==========  ============  ========  ========  ============================
+
+Rules C-1 and C-2 were found by the search. Rules C-3, C-4 and C-5 were
+written into the model before its first run, from the architecture's
+description of the check, and the runs below show the failure each one
+prevents. Each rule was checked by a run with only its switch set to false,
+with CHECK_PROGRESS set to false and the flags of ``make model``. Every such
+run fails, and the trace it prints is the case of section 6.9.
+
+========================  =====  ============================================  =========
+Switch set to false       Rule   First failure                                 States
+========================  =====  ============================================  =========
+GRANT_AFTER_COMPACK       C-1    grant for a line the L1 does not own, after   18,067
+                                 a recall (test 0)
+MARK_WHERE_HELD           C-2    deadlock in test 0                            636,563
+ENTRY_REQUEST_PINS        C-3    grant for a line the L1 does not own, after   178
+                                 an L1 eviction (test 0)
+MARKED_PARKS_ON_REQUEST   C-4    entry for a line that is not in the cache     3,042
+                                 (test 1)
+FORWARD_WAITS_WRITEBACK   C-5    L2 line made dirty after the park read, so    98,832
+                                 the forward carries no data (test 0)
+========================  =====  ============================================  =========
+
+The search grew from the first form of the model. With one L1 and one L2
+eviction allowed in every run, 6.4 million states had been searched after
+300 s without an end. The two tests searched one at a time with one kind of
+eviction each came to 5.0 million states together. Taking the L1's request
+at the L2 in the same step as the fill or the request to the home, one
+eviction a run of either kind, and the L2's WriteBack and CompAck sent in
+the steps that make them brought the search to its present size.
+
+6.9 Rules found
+---------------
+
+Each failure found with the check as first described is listed below with
+the rule that fixes it. The cluster tests named are planned and are not yet
+written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 34 20
+
+   * - ID
+     - Failing case
+     - Rule added
+     - Cluster test
+   * - C-1
+     - Core 0's store to y asked for a store entry while y was in M. The L2
+       chose y as its victim and recalled it, the L1 answered with its data,
+       and the store's ReadUnique brought y back through the home. The entry
+       request was still in flight. It reached the L2 after the new L1 fill
+       had left and set the record to E, and it was granted before the L1 had
+       installed the fill.
+     - The L2 refuses an entry request while the L1's fill of the line is
+       unacknowledged.
+     - ``test-cl-entry-request-after-refill``
+   * - C-2
+     - Core 0's store entry for y was released and freed, and the L1 wrote y
+       back. The L2 took the WriteBack before the free report, so the mirror
+       entry was still there when core 1's ReadShared caused a SnpShared. The
+       L2 marked it and sent it to the L1, which answered "data in
+       WriteBack". The L2 waited for a WriteBack it had already taken, and
+       both cores stopped.
+     - A home snoop is marked only where the inclusion record says the L1
+       holds the line. Otherwise the L2 answers it alone, from the data the
+       WriteBack brought.
+     - ``test-cl-snoop-after-free-and-writeback``
+   * - C-3
+     - Core 0's store to y asked for a store entry, and the L1 then evicted
+       y, which was dirty. The L2 granted the request before the WriteBack
+       arrived, because its record still said E, and the grant reached an L1
+       that no longer held y.
+     - A line with an asked entry is pinned like one with a made entry. The
+       L1 neither evicts it nor drops it.
+     - ``test-cl-evict-during-entry-request``
+   * - C-4
+     - Core 0's load of y asked for a load entry, which was granted. Core
+       1's ReadUnique of y caused a SnpUnique, which the L2 marked and which
+       overtook the grant. The L1 had no entry yet, so it served the snoop at
+       once and lost y. The grant then made an entry for a line the L1 no
+       longer held.
+     - A marked snoop parks in the home slot of an asked entry as in a made
+       one. A refusal serves whatever is parked in the entry.
+     - ``test-cl-marked-snoop-before-grant``
+   * - C-5
+     - Core 0's store entry for y was released with nothing parked, and the
+       L1 wrote y=1 back. Core 1's SnpShared of y was marked because the free
+       report had not yet arrived, and the L2 read no data because its line
+       was clean. The L1 answered "data in WriteBack". The L2 took the
+       WriteBack, then forwarded the answer as one without data on a clean
+       line, so the home kept y=0.
+     - A marked snoop answered "data in WriteBack" waits for that WriteBack
+       and forwards its data. The one-cycle forward with the data read at
+       park holds only for other answers.
+     - ``test-cl-marked-answer-in-writeback``
+
+6.10 Decisions
+--------------
+
+The points that the architecture leaves open for the L2 and that the model
+had to settle are listed below.
+
+* The L1 allocates its entry when it asks, with the pointer and type, and
+  the operation neither drains nor completes in order until the answer
+  arrives.
+* A refused operation does not ask again.
+* An operation that joins an entry without changing its type does not ask.
+* The free report and the entry request of one line travel in order.
+* The L2 grants E to a ReadShared of the L1 when the L2 owns the line.
+* The L1 fill and the L2's CompAck leave in the step that installs the home's
+  fill.
+* The L2 takes an L1 WriteBack whatever the state of the line, and a snoop or
+  recall that waits for it is finished with its data.
+* A recall is an unmarked SnpUnique, never for a line with a mirror entry,
+  and a home snoop of the line waits until it is answered.
+* A home snoop that must reach the L1 waits while the L1's fill of the line
+  is unacknowledged.
+* The L2 neither takes an L1 request nor fills the L1 while a snoop or recall
+  of the line is in service.
+* A clean L1 line is dropped without a message, and the L2 clears its record
+  when the L1 asks for the line again.
+
+7 Running
 =========
 
 ``make model`` builds each model into ``build/``, compiles the C output with
 ``-O2 -mcx16`` and runs it on ``MODEL_THREADS`` threads (2 by default) with
 rumur's default deadlock detection, under a limit of 300 s of wall time. On a
-heavily loaded machine the message model can reach that limit (section 4.2). Both
-models toggle a ghost bit in their final state, so that only a state with work
-left can count as a deadlock. A model passes when rumur reports no error, every
-cover point is reached and the verifier exits with status 0. To see a
-counterexample of section 5 again, set its switch to false and run the model
-once more. rumur prints the trace of the first failure.
+heavily loaded machine the message model can reach that limit (section 4.2).
+Every model toggles a ghost bit in its final state, so that only a state with
+work left can count as a deadlock. A model passes when rumur reports no error,
+every cover point is reached and the verifier exits with status 0. rumur
+counts an unreached cover point as an error. To see a counterexample of
+section 5 or 6.9 again, set its switch to false and run the model once more.
+rumur prints the trace of the first failure.
