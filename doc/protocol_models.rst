@@ -803,6 +803,10 @@ Model    States      Rules fired   Wall      CPU       Result
 Cluster  1,206,716   5,084,830     145 s     195 s     no error, all covers reached
 =======  ==========  ============  ========  ========  ============================
 
+In a run of the whole ``make model`` at a load average of 12 to 15 the same
+search took 160 s of wall time (187 s of CPU), and the liveness pass was part
+of both runs.
+
 Rules C-1 and C-2 were found by the search. Rules C-3, C-4 and C-5 were
 written into the model before its first run, from the architecture's
 description of the check, and the runs below show the failure each one
@@ -824,13 +828,13 @@ FORWARD_WAITS_WRITEBACK   C-5    L2 line made dirty after the park read, so    9
                                  the forward carries no data (test 0)
 ========================  =====  ============================================  =========
 
-The search grew from the first form of the model. With one L1 and one L2
-eviction allowed in every run, 6.4 million states had been searched after
-300 s without an end. The two tests searched one at a time with one kind of
-eviction each came to 5.0 million states together. Taking the L1's request
-at the L2 in the same step as the fill or the request to the home, one
-eviction a run of either kind, and the L2's WriteBack and CompAck sent in
-the steps that make them brought the search to its present size.
+The first form of the model allowed one L1 and one L2 eviction in every run,
+and its search had passed 6.4 million states after 300 s without an end. The
+two tests searched one at a time, with one kind of eviction each, came to 5.0
+million states together. Taking the L1's request at the L2 in the same step as
+the fill or the request to the home, one eviction a run of either kind, and
+the L2's WriteBack and CompAck sent in the steps that make them brought the
+search to its present size.
 
 6.9 Rules found
 ---------------
