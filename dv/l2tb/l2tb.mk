@@ -40,8 +40,8 @@ endef
 # Compiles the testbench and its checkers against L2TB_RTL
 l2tb-lint:
 	@test -f $(L2TB_RTL) || { echo "l2tb: $(L2TB_RTL) not found"; exit 1; }
-	slang -Wextra -Wno-shadow-value --quiet --top tb_grf_l2_top $(addprefix -I ,$(INCLUDE_DIRS)) $(addprefix -v ,$(MACRO_MODELS)) \
-	  -f $(L2TB_RTL) $(L2TB_SVA) -f dv/l2tb/tb.f
+	slang -Wextra -Wno-shadow-value --quiet --top tb_grf_l2_top $(addprefix -I ,$(INCLUDE_DIRS)) \
+	  $(addprefix -v ,$(MACRO_MODELS)) -f $(L2TB_RTL) $(L2TB_SVA) -f dv/l2tb/tb.f
 
 # ----------------------------------------------------------------------------
 # Directed cases

@@ -73,8 +73,10 @@ class tb_l2_board;
     latest_data[line] = data;
   endfunction
 
-  static function string line_name(tb_l2_line_t line);
-    return $sformatf("%h", line);
+  // Text of one of two names; a conditional of two literals of different
+  // lengths pads the shorter one in Verilator
+  static function string choose(bit condition, string when_true, string when_false);
+    return condition ? when_true : when_false;
   endfunction
 
 endclass

@@ -36,6 +36,7 @@ class tb_l2_home_knobs;
   int       agent_rate     = 0;    // requests of other agents per 1000 cycles
   int       agent_write    = 60;   // percent of them that write
   int       probe_rate     = 20;   // percent of snoops sent for a line the L2 does not hold
+  int       entry_bias     = 0;    // percent of those requests aimed at a line with an RRB entry
   bit [2:0] starve         = '0;   // REQ, RSP and DAT credit returns held in windows
   int       starve_on      = 150;
   int       starve_off     = 300;
@@ -285,6 +286,7 @@ class tb_l2_home;
   endfunction
 
   function bit idle();
+    foreach (returns[ch]) if (returns[ch].size() != 0) return 1'b0;
     if (active.size() != 0 || wbs.size() != 0 || snoops.size() != 0) return 1'b0;
     if (snp_out.size() != 0 || rspin_out.size() != 0 || datin_out.size() != 0) return 1'b0;
     return 1'b1;
@@ -1011,6 +1013,11 @@ class tb_l2_home;
     tb_l2_line_t line;
     if (knobs.agent_rate == 0 || pool.size() == 0 || !rng.chance(knobs.agent_rate, 1000)) return;
     line = pool[rng.below(pool.size())];
+    if (rng.chance(knobs.entry_bias, 100)) begin
+      tb_l2_line_t held[$];
+      foreach (lsu.entries[i]) if (lsu.entries[i].valid) held.push_back(lsu.entries[i].line);
+      if (held.size() > 0) line = held[rng.below(held.size())];
+    end
     if (!line_idle(line)) return;
     void'(agent_request(line, rng.chance(knobs.agent_write, 100)));
   endfunction

@@ -212,6 +212,7 @@ class tb_l2_lsu;
   longint              block_load        [tb_l2_line_t];
   longint              block_store       [tb_l2_line_t];
   longint              last_read         [tb_l2_line_t];
+  longint              last_fill         [tb_l2_line_t];
   bit                  may_hold          [tb_l2_line_t];
   longint              marked_answer     [tb_l2_line_t];
   bit                  resv_ok;
@@ -298,6 +299,7 @@ class tb_l2_lsu;
     block_load.delete();
     block_store.delete();
     last_read.delete();
+    last_fill.delete();
     may_hold.delete();
     marked_answer.delete();
     resv_ok         = 1'b0;
@@ -323,8 +325,12 @@ class tb_l2_lsu;
     return null;
   endfunction
 
+  // Entry of the line, counting one granted and made in the next cycle
   function int entry_of(tb_l2_line_t line);
     foreach (entries[i]) if ((entries[i].valid || entries[i].releasing) && entries[i].line == line) return i;
+    foreach (make_idx[i]) begin
+      foreach (grants[k]) if (grants[k].idx == make_idx[i] && grants[k].line == line) return make_idx[i];
+    end
     return TB_L2_NONE;
   endfunction
 
@@ -344,7 +350,8 @@ class tb_l2_lsu;
   endfunction
 
   function bit entry_free(int idx);
-    return !entries[idx].valid && !entries[idx].releasing && !free_pending(idx) && !(ent_pending && ent_idx == idx);
+    return !entries[idx].valid && !entries[idx].releasing && !free_pending(idx) && !(ent_pending && ent_idx == idx) &&
+        !(idx inside {make_idx});
   endfunction
 
   function int held_lines();
@@ -359,6 +366,7 @@ class tb_l2_lsu;
   endfunction
 
   function bit idle();
+    foreach (return_due[ch]) if (return_due[ch].size() != 0) return 1'b0;
     foreach (reads[i]) if (reads[i].busy) return 1'b0;
     foreach (wbs[i]) if (wbs[i].busy) return 1'b0;
     if (snoops.size() != 0 || waiting_marked.size() != 0 || ent_pending || frees.size() != 0) return 1'b0;
@@ -480,6 +488,7 @@ class tb_l2_lsu;
     tb_l2_lsu_wb  wb;
     state = state_of(line);
     if (state == GRF_MESI_I || entry_of(line) != TB_L2_NONE || read_of(line) != null) return 1'b0;
+    if (ent_pending && ent_line == line) return 1'b0;
     if (state != GRF_MESI_M) begin
       l1_state[line] = GRF_MESI_I;
       return 1'b1;
@@ -565,7 +574,8 @@ class tb_l2_lsu;
       snoop.has_data       = 1'b1;
       data                 = l1_data[snoop.line];
       l1_state[snoop.line] = GRF_MESI_S;
-    end else if (state == GRF_MESI_I || rng.chance(knobs.drop_on_shared, 100) && entry_of(snoop.line) == TB_L2_NONE) begin
+    end else if (state == GRF_MESI_I ||
+                 rng.chance(knobs.drop_on_shared, 100) && entry_of(snoop.line) == TB_L2_NONE) begin
       snoop.resp           = GRF_SNPRESP_I;
       l1_state[snoop.line] = GRF_MESI_I;
     end else begin
@@ -573,8 +583,8 @@ class tb_l2_lsu;
       l1_state[snoop.line] = GRF_MESI_S;
     end
     snoop.decided = 1'b1;
-    board.hit($sformatf("lsu_answer_%s_%0d", snoop.mark ? "marked" : snoop.kind == GRF_L2_USNP_RECALL ?
-                        "recall" : "plain", snoop.resp));
+    board.hit($sformatf("lsu_answer_%s_%0d", snoop.mark ? "marked" :
+                        tb_l2_board::choose(snoop.kind == GRF_L2_USNP_RECALL, "recall", "plain"), snoop.resp));
 
     flit        = new_flit(TB_L2_UP_RSP, ready_at);
     flit.marked = snoop.mark;
@@ -627,7 +637,7 @@ class tb_l2_lsu;
     if (entry.parked != null) begin
       marked_inflight++;
       answer(entry.parked, board.cycle + rng.range(1, knobs.release_max));
-      board.hit(entry.store ? "release_store_entry" : "release_load_entry");
+      board.hit(tb_l2_board::choose(entry.store, "release_store_entry", "release_load_entry"));
     end else begin
       queue_free(idx, board.cycle + rng.range(1, 3));
     end
@@ -650,12 +660,15 @@ class tb_l2_lsu;
     return values.exists(line) ? values[line] : fallback;
   endfunction
 
+  // A record lowered at cycle B stays low until a read of the line is sent
+  // or a fill of it arrives from cycle B on.
   function void check_grant(int idx, tb_l2_line_t line, bit store_entry);
     longint decision;
     longint blocked;
     longint read_at;
     decision = board.cycle - 1;
     read_at  = get_or(last_read, line, -1);
+    if (get_or(last_fill, line, -1) > read_at) read_at = get_or(last_fill, line, -1);
     if (!grant_enabled && decision > grant_off_cycle) begin
       fail($sformatf("entry %0d of line %h granted with ENABLE.GRANT clear", idx, line));
     end
@@ -676,7 +689,7 @@ class tb_l2_lsu;
     end
     read_at = get_or(fill_acked, line, -1);
     if (fill_first.exists(line) && fill_first[line] <= decision &&
-        (read_at < fill_first[line] || read_at >= decision)) begin
+        (read_at < fill_first[line] || read_at > decision)) begin
       fail($sformatf("entry %0d of line %h granted while its fill from cycle %0d waits for the LSU's CompAck", idx,
                      line, fill_first[line]));
     end
@@ -751,11 +764,11 @@ class tb_l2_lsu;
           fail($sformatf("fill of line %h to the LSU before the home's fill reached the L2", pending.line));
         end else begin
           if (pending.home.error != vif.up_dat_error) begin
-            fail($sformatf("fill of line %h: error %0d from the home passed on as %0d", pending.line, pending.home.error,
-                           vif.up_dat_error));
+            fail($sformatf("fill of line %h: error %0d from the home passed on as %0d", pending.line,
+                           pending.home.error, vif.up_dat_error));
           end
-          if (!pending.home.error && vif.up_dat_grant != (pending.home.grant == GRF_GRANT_S ? GRF_GRANT_S : GRF_GRANT_E))
-          begin
+          if (!pending.home.error &&
+              vif.up_dat_grant != (pending.home.grant == GRF_GRANT_S ? GRF_GRANT_S : GRF_GRANT_E)) begin
             fail($sformatf("fill of line %h: home grant %0d passed on as %0d", pending.line, pending.home.grant,
                            vif.up_dat_grant));
           end
@@ -778,8 +791,8 @@ class tb_l2_lsu;
       hits++;
       board.count(GRF_L2_EV_HITS);
     end
-    board.hit(pending.error ? "lsu_fill_error" : $sformatf("lsu_fill_grant_%0d_%s", pending.grant, pending.home_read ?
-                                                        "miss" : "hit"));
+    board.hit(pending.error ? "lsu_fill_error" : $sformatf("lsu_fill_grant_%0d_%s", pending.grant,
+                                                        tb_l2_board::choose(pending.home_read, "miss", "hit")));
     if (pending.error) begin
       l1_state[pending.line] = GRF_MESI_I;
       block_store[pending.line] = board.cycle;
@@ -793,8 +806,9 @@ class tb_l2_lsu;
                        pending.line));
       end
       l1_state[pending.line] = pending.grant == GRF_GRANT_E ? GRF_MESI_E : GRF_MESI_S;
-      l1_data[pending.line]  = pending.data;
-      may_hold[pending.line] = 1'b1;
+      l1_data[pending.line]   = pending.data;
+      may_hold[pending.line]  = 1'b1;
+      last_fill[pending.line] = pending.first_beat;
     end
     pending.compack_due = board.cycle + rng.range(knobs.compack_min, knobs.compack_max);
   endfunction
@@ -856,7 +870,8 @@ class tb_l2_lsu;
     if (snoop.mark) begin
       if (!granted_before(snoop.entry, snoop.line, board.cycle, !snoop.is_unique)) begin
         fail($sformatf("marked %s of line %h for entry %0d, which was not granted %sfor it before", snoop.is_unique ?
-                       "SnpUnique" : "SnpShared", snoop.line, snoop.entry, snoop.is_unique ? "" : "as a store entry "));
+                       "SnpUnique" : "SnpShared", snoop.line, snoop.entry,
+                       tb_l2_board::choose(snoop.is_unique, "", "as a store entry ")));
       end
       home.marked_at_lsu(snoop.line);
       marked_taken++;
@@ -866,8 +881,8 @@ class tb_l2_lsu;
       live = live_entry(snoop.line, board.cycle, !snoop.is_unique);
       if (live != TB_L2_NONE) begin
         fail($sformatf("%s of line %h sent unmarked while entry %0d holds the line",
-                       snoop.kind == GRF_L2_USNP_RECALL ? "recall" : snoop.is_unique ? "SnpUnique" :
-                       "SnpShared", snoop.line, live));
+                       tb_l2_board::choose(snoop.kind == GRF_L2_USNP_RECALL, "recall",
+                                           snoop.is_unique ? "SnpUnique" : "SnpShared"), snoop.line, live));
       end
       if (snoop.kind == GRF_L2_USNP_RECALL) begin
         recalls_taken++;
@@ -899,8 +914,8 @@ class tb_l2_lsu;
         entries[snoop.entry].parked = snoop;
         parked_taken++;
         if (knobs.release_on_park) entries[snoop.entry].release_at = board.cycle;
-        board.hit(snoop.is_unique ? (entries[snoop.entry].store ? "l2_park_unique_store" : "l2_park_unique_load") :
-                  "l2_park_shared_store");
+        board.hit(snoop.is_unique ? tb_l2_board::choose(entries[snoop.entry].store, "l2_park_unique_store",
+                                                        "l2_park_unique_load") : "l2_park_shared_store");
       end else begin
         snoop.at_once = 1'b1;
         waiting_marked.push_back(snoop);
@@ -934,7 +949,8 @@ class tb_l2_lsu;
       check_grant(ent_idx, ent_line, ent_store);
       ent_grants++;
       board.count(GRF_L2_EV_ENT_GRANT);
-      board.hit(entries[ent_idx].valid ? "entry_upgraded" : ent_store ? "entry_store" : "entry_load");
+      board.hit(entries[ent_idx].valid ? "entry_upgraded" :
+                tb_l2_board::choose(ent_store, "entry_store", "entry_load"));
       grant       = new();
       grant.idx   = ent_idx;
       grant.line  = ent_line;
@@ -977,9 +993,12 @@ class tb_l2_lsu;
     credit_back[TB_L2_UP_REQ] = vif.up_req_credit;
     credit_back[TB_L2_UP_RSP] = vif.up_rsp_credit;
     credit_back[TB_L2_UP_DAT] = vif.up_dat_credit;
-    if (credits[TB_L2_UP_REQ] + credit_back[TB_L2_UP_REQ] > GRF_REQ_CREDITS) fail("REQ credit returned that the LSU never used");
-    if (credits[TB_L2_UP_RSP] + credit_back[TB_L2_UP_RSP] > GRF_RSP_CREDITS) fail("RSP credit returned that the LSU never used");
-    if (credits[TB_L2_UP_DAT] + credit_back[TB_L2_UP_DAT] > GRF_DAT_CREDITS) fail("DAT credit returned that the LSU never used");
+    if (credits[TB_L2_UP_REQ] + credit_back[TB_L2_UP_REQ] > GRF_REQ_CREDITS)
+      fail("REQ credit returned that the LSU never used");
+    if (credits[TB_L2_UP_RSP] + credit_back[TB_L2_UP_RSP] > GRF_RSP_CREDITS)
+      fail("RSP credit returned that the LSU never used");
+    if (credits[TB_L2_UP_DAT] + credit_back[TB_L2_UP_DAT] > GRF_DAT_CREDITS)
+      fail("DAT credit returned that the LSU never used");
 
     make_entries();
     resv_ok = vif.l2_resv_ok;
@@ -1006,6 +1025,7 @@ class tb_l2_lsu;
     // Releases
     serve_marked_at_once();
     foreach (entries[i]) begin
+      if (ent_pending && ent_idx == i) continue;
       if (entries[i].valid && board.cycle >= entries[i].release_at) begin
         if (entries[i].parked == null) release_now(i);
         else if (release_gate()) release_now(i);
@@ -1096,7 +1116,7 @@ class tb_l2_lsu;
       idx   = entry_of(line);
       store_entry = state inside {GRF_MESI_E, GRF_MESI_M} && rng.chance(knobs.store_entry_share, 100);
       if (idx != TB_L2_NONE) begin
-        if (entries[idx].valid && !entries[idx].store && store_entry) begin
+        if (entries[idx].valid && !entries[idx].store && store_entry && !(idx inside {make_idx})) begin
           void'(request_entry(idx, line, 1'b1, 0, 1'b1));
         end
       end else if (state != GRF_MESI_I && wb_of(line) == null && entries_in_set(line) < GRF_MAX_PINNED) begin

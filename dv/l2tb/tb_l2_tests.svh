@@ -24,7 +24,8 @@ class tb_l2_tests extends tb_l2_env;
   function void target(string name, real value, real limit, bit at_most);
     bit met;
     met = at_most ? value <= limit : value >= limit;
-    $display("TARGET %s %0.3f %s %0.3f %s", name, value, at_most ? "<=" : ">=", limit, met ? "met" : "MISSED");
+    $display("TARGET %s %0.3f %s %0.3f %s", name, value, at_most ? "<=" : ">=", limit,
+             tb_l2_board::choose(met, "met", "MISSED"));
     if (!met) fail($sformatf("target %s missed: %0.3f", name, value));
   endfunction
 
@@ -45,8 +46,9 @@ class tb_l2_tests extends tb_l2_env;
       fail($sformatf("%s: line %h granted %0d, expected %0d", what, line, read.grant, grant));
     end
     if (miss >= 0 && read.home_read != miss) begin
-      fail($sformatf("%s: line %h %s in the L2, expected a %s", what, line, read.home_read ? "missed" : "hit",
-                     miss != 0 ? "miss" : "hit"));
+      fail($sformatf("%s: line %h %s in the L2, expected a %s", what, line,
+                     tb_l2_board::choose(read.home_read, "missed", "hit"),
+                     tb_l2_board::choose(miss != 0, "miss", "hit")));
     end
   endtask
 
@@ -98,8 +100,8 @@ class tb_l2_tests extends tb_l2_env;
     end
     wait_entry_answer(what, granted);
     if (expected >= 0 && granted != expected) begin
-      fail($sformatf("%s: %s entry %0d of line %h %s", what, store ? "store" : "load", idx, line, granted ?
-                     "granted" : "refused"));
+      fail($sformatf("%s: %s entry %0d of line %h %s", what, tb_l2_board::choose(store, "store", "load"), idx,
+                     line, granted ? "granted" : "refused"));
     end
     wait_cycles(2);
   endtask
@@ -456,9 +458,7 @@ class tb_l2_tests extends tb_l2_env;
     wait_idle("recall behind a CompAck");
     if (lsu.recalls_taken != recalls + 1) fail("no recall for a miss into a full set");
     acked = lsu.fill_acked.exists(lsu.last_recall_line) ? lsu.fill_acked[lsu.last_recall_line] : -1;
-    if (lsu.last_recall_cycle <= acked) begin
-      board.hit("l2_recall_after_compack");
-    end
+    if (acked >= 0 && lsu.last_recall_cycle > acked) board.hit("l2_recall_after_compack");
     lsu.knobs.compack_max = 12;
     finish("recall");
   endtask
@@ -542,8 +542,8 @@ class tb_l2_tests extends tb_l2_env;
         if (d == -8 && !granted) fail($sformatf("request 8 cycles ahead of the snoop refused (pair %0d)", kind));
         if (d == 8 && granted) fail($sformatf("request 8 cycles behind the snoop granted (pair %0d)", kind));
       end
-      print_figure($sformatf("l2_pair_%s_%s_grants", is_unique ? "unique" : "shared", store_entry ? "store" : "load"),
-                   grants_seen);
+      print_figure($sformatf("l2_pair_%s_%s_grants", is_unique ? "unique" : "shared",
+                             tb_l2_board::choose(store_entry, "store", "load")), grants_seen);
     end
     lsu.knobs.answer_min = 1;
     lsu.knobs.answer_max = 12;
@@ -857,6 +857,7 @@ class tb_l2_tests extends tb_l2_env;
     lsu.knobs.entry_rate     = flavour == 1 ? 15 : 8;
     lsu.knobs.max_lines      = 24;
     home.knobs.agent_rate    = 25;
+    home.knobs.entry_bias    = 40;
     home.knobs.grant_s_alone = 20;
     home.knobs.grant_m       = 50;
     if (flavour == 2) begin
@@ -872,6 +873,7 @@ class tb_l2_tests extends tb_l2_env;
   task stop_random(string what);
     lsu.auto_run          = 1'b0;
     home.knobs.agent_rate = 0;
+    home.knobs.starve     = '0;
     release_all();
     wait_idle(what);
   endtask
