@@ -212,6 +212,11 @@ The runs below were not made.
      - make model ran the pipe model with the reservation and the
        credit-withholding home. The message model models no release groups
        and no reservation, and was not run again.
+   * - Tests of grf_l2_top (test plan, section 9.5)
+     - grf_l2_top is not in the tree yet. The tests compile against its port
+       list of the Griffin-L2 specification, section 3, and have not run
+       against the block. They are kept out of TESTS until they compile
+       against it.
 
 1.5 Not built
 -------------

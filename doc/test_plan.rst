@@ -1590,3 +1590,147 @@ l2_miss_no_victim                       A miss held with no victim way
 l2_hit_stream                           Hits granted in consecutive cycles
 l2_first_cycle_access                   Request, entry request and APB access in the first cycle
 ======================================  =============================================================
+
+9.5 Testbench of grf_l2_top
+---------------------------
+
+``tb_grf_l2_top`` (``dv/l2tb``) drives ``grf_l2_top`` alone, between an LSU
+model on the LSU-side channels and sideband and a home model on the home-side
+channels. Both models are written from the Griffin-L2 specification and the
+interface specification, section 5, and every expected value comes from
+them.
+
+The LSU model keeps an L1 shadow of line states and data. It reads with
+ReadShared and ReadUnique, upgrades lines it holds in S, stores into lines it
+owns, drops clean lines silently and writes dirty ones back, holding some
+WriteBacks queued before their REQ flit. It answers snoops and recalls from
+the shadow within a few cycles, cancelling a queued WriteBack or answering
+GRF_SNPRESP_I_WB for a sent one. It asks for RRB entries on the sideband with
+its own pin cap of seven per L1 set, makes each granted entry in the next
+cycle or returns the grant unused, and frees entries at a random age. A
+marked snoop parks in its entry when the entry holds the line and is served
+at once otherwise. A release writes the store of a store entry and then
+sends the parked answer within 6 cycles. Releases start only while
+``l2_resv_ok`` is high, with at most GRF_RRB_GROUP released answers in
+flight, as the in-order drain of configuration 1 allows.
+
+The home model keeps memory and a directory of the L2's copy. It grants S or
+E for ReadShared and E or M for ReadUnique, fails the fills of poisoned
+lines, answers every WriteBack with WbAck and keeps the home's guarantees.
+Other agents of the home read and write lines, snooping the L2 when the
+directory says it holds them and sometimes when it does not. Latencies and
+credit returns are random. Credit returns can be held for a set time or
+starved in windows.
+
+The testbench takes the first cycle in which ``apb_pready`` is high as the
+first cycle after reset. The checks are listed below.
+
+=====================================  ===========================================================
+Check                                  Rule
+=====================================  ===========================================================
+Data                                   every fill to the LSU, and every answer or WriteBack with
+                                       data to the home, carries the latest data of the line; at
+                                       the end of each test another agent takes every line, and
+                                       memory must then hold the latest data of each
+Single writer                          the LSU is granted E only while the home has given the L2
+                                       E or M; when the L2 answers a SnpUnique the L1 holds
+                                       nothing, and after a SnpShared at most S
+Home's guarantees at the LSU           no second snoop or recall of a line while one is out, none
+                                       while a fill of the line waits for the LSU's CompAck, no
+                                       fill of a line while a snoop of it is out, snoop ids reused
+                                       only after their answer, WbAck only after both beats
+Misses                                 the first read of a line after reset, and any read sent
+                                       after the L2 gave the line up (WriteBack, answer I, recall
+                                       or SnpUnique at the LSU), goes to the home; a read goes to
+                                       the home as txn n for LSU read n with its opcode, and its
+                                       fill is passed on with its error and with S as S and E or M
+                                       as E
+Marked snoops                          a marked snoop names an entry granted for its line before
+                                       it, as a store entry for a SnpShared; no SnpUnique, recall,
+                                       or SnpShared of a store entry reaches the LSU unmarked while
+                                       the mirror must hold an entry of the line
+Grants                                 none with ENABLE.GRANT clear, while a snoop of the line is
+                                       in progress at the LSU, while a fill of the line waits for
+                                       the LSU's CompAck, or while the L1 record must be below the
+                                       type asked for (after a WbAck, a SnpUnique or recall, a
+                                       SnpShared for a store entry, or a fill error) until the
+                                       next read or fill of the line
+Forward                                the answer to a marked snoop is at ``l2_rsp_*`` in the cycle
+                                       after it arrives, with the response of the specification,
+                                       section 5.3
+Reservation                            ``l2_resv_ok`` high only with min(P, GRF_RRB_GROUP) RSP-out
+                                       credits held; an RSP-out flit that answers no marked snoop
+                                       leaves at least that many
+Agent rules at the home                legal flits, read txns reused only after CompAck and
+                                       WriteBack txns only after WbAck, no read of a line whose
+                                       WriteBack waits for WbAck, CompAck within
+                                       GRF_L2_COMPACK_BOUND cycles with credits
+Credits                                no flit without a credit and no credit returned that was
+                                       not used, on all twelve counters; every credit back at the
+                                       end of each test
+Reset                                  no valid, credit or ready output high in reset; inputs
+                                       toggling at random in reset are ignored; a read, a home
+                                       snoop, an entry request and an APB read in the first cycle
+                                       after reset are accepted
+Counters                               each event counter equals the events seen at the ports at
+                                       the end of each test, SNP_FILTER as the home snoops that
+                                       never reached the LSU
+=====================================  ===========================================================
+
+P counts the marked snoops seen at the LSU port whose answer the LSU has not
+sent, which the L2 must count as well. Rules about one line at two ports
+allow for the cycles between a decision and the port, so that they fail only
+on an order the specification forbids.
+
+Each test is a make target, ``make test-l2-NAME`` in the simulator and
+``make test-l2-NAME-vlt`` in a shared Verilator build, on a fixed seed. The
+tests are listed below.
+
+=====================  ===========================================================================
+Target                 Test
+=====================  ===========================================================================
+l2-read                Hits and misses under each grant of the home, an upgrade from S, a read
+                       after another agent's write, eight reads in flight
+l2-writeback           WriteBack absorbed with WbAck, an entry request then refused and a snoop
+                       answered by the L2 alone; hits on written-back lines; eight WriteBacks in
+                       flight
+l2-snoop               Snoops answered with the LSU's data, with the L2's data and without data;
+                       queued and sent WriteBacks; a line never held; an LSU read and a home
+                       snoop of one line from 4 cycles apart in one order to 4 in the other
+l2-recall              Recalls answered I, I_D and I_WB; a victim whose LSU fill waits for its
+                       CompAck
+l2-ent-order           Entry answer 4 cycles after a request at an idle L2; free and request of
+                       one index in one cycle; request and snoop of one line from 8 cycles apart
+                       in one order to 8 in the other, for SnpUnique and SnpShared on load and
+                       store entries
+l2-park                Each row of the answer table of section 5.3 of the specification; a
+                       downgrade on a load entry; the free of an entry against its snoop; an
+                       entry index reused while its marked snoop waits for a SNP credit
+l2-dr32                Downgrade parked in the cycle the store of its entry is written, with the
+                       L2 copy clean and dirty (DR-32)
+l2-dr33                Parked invalidation while lines of its L1 and L2 sets are read, stored
+                       and evicted (DR-33)
+l2-dr34-credits        Releases while the home holds RSP-out credits back, with two and three
+                       marked snoops (DR-34)
+l2-dr35                Seven pins in one L2 set: an eighth request refused (one that the LSU's
+                       own pin cap keeps a correct LSU from sending), a store entry on a pinned
+                       way granted, a miss into the set recalling the unpinned line (DR-35)
+l2-fig-hit             First beat of a hit at an idle L2, and eight hits requested in
+                       consecutive cycles (DR-36)
+l2-reset               Random traffic with three resets, inputs toggling in reset and one
+                       transfer of each kind in the first cycle after
+l2-fill-err            Fill errors on a miss, an upgrade and a miss with a recalled victim;
+                       ERR_STATUS, ERR_ADDR and ``l2_irq``
+l2-regs                Reset values, access types, PSLVERR, ENABLE.GRANT, UP_PROTO from a
+                       CompAck and an answer that match nothing, counters stopped and cleared
+l2-random              30,000 cycles on 60 lines in six L2 sets, 3 % of fills failing
+l2-random-set          The same on 16 lines of one L2 set
+l2-backpressure        As l2-random without fill errors, with every credit return of the home
+                       starved in windows and slow answers, CompAcks and credits from the LSU
+=====================  ===========================================================================
+
+The tests are in ``L2TB_TESTS`` and not in TESTS, because ``grf_l2_top`` is
+not in the tree. None has run against the block yet, and no figure is
+given. ``L2TB_RTL`` names the file list of the block (``rtl/l2.f``), and a
+test fails when the list is missing. ``make l2tb-lint`` compiles the
+testbench with slang.
