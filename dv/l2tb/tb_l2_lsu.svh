@@ -43,6 +43,9 @@ class tb_l2_lsu_knobs;
   int drop_on_shared    = 30;   // percent of SnpShared of a clean line answered I
   int wb_beat_delay     = 0;    // WriteBack REQ flit to its first beat
   bit hold_snp_credits;         // SNP credits kept back until cleared
+  bit [2:0] starve;             // SNP, RSP-in and DAT-in credit returns held in windows
+  int starve_on         = 150;
+  int starve_off        = 300;
   bit manual_release;           // entries wait for the test to release them
   bit release_on_park;          // an entry is released in the cycle a snoop parks in it
 endclass
@@ -203,6 +206,8 @@ class tb_l2_lsu;
   bit                  credit_back       [3];
   int                  l2_credits        [3];
   longint              return_due        [3][$];
+  bit                  starving          [3];
+  longint              starve_switch     [3];
 
   // Per-line history for the ordering checks
   longint              snoop_sent        [tb_l2_line_t];
@@ -1291,7 +1296,7 @@ class tb_l2_lsu;
 
     // Credits back to the L2
     for (int ch = 0; ch < 3; ch++) begin
-      if (ch == TB_L2_UP_SNP && knobs.hold_snp_credits) continue;
+      if (ch == TB_L2_UP_SNP && knobs.hold_snp_credits || starving[ch]) continue;
       if (return_due[ch].size() > 0 && return_due[ch][0] <= board.cycle) begin
         void'(return_due[ch].pop_front());
         l2_credits[ch]++;
@@ -1330,7 +1335,23 @@ class tb_l2_lsu;
     end
   endfunction
 
+  function void update_starvation();
+    for (int ch = 0; ch < 3; ch++) begin
+      if (!knobs.starve[ch]) begin
+        starving[ch] = 1'b0;
+        continue;
+      end
+      if (board.cycle >= starve_switch[ch]) begin
+        starving[ch]      = !starving[ch];
+        starve_switch[ch] = board.cycle + (starving[ch] ?
+            rng.range(knobs.starve_on / 2, knobs.starve_on * 3 / 2) :
+            rng.range(knobs.starve_off / 2, knobs.starve_off * 3 / 2));
+      end
+    end
+  endfunction
+
   function void step();
+    update_starvation();
     sample();
     progress();
     drive();

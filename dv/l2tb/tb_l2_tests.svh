@@ -862,6 +862,8 @@ class tb_l2_tests extends tb_l2_env;
     home.knobs.grant_m       = 50;
     if (flavour == 2) begin
       home.knobs.starve         = 3'b111;
+      lsu.knobs.starve          = 3'b111;
+      lsu.knobs.starve_on       = 40;
       home.knobs.credit_lat_max = 12;
       lsu.knobs.credit_max      = 10;
       lsu.knobs.answer_max      = 60;
@@ -874,6 +876,7 @@ class tb_l2_tests extends tb_l2_env;
     lsu.auto_run          = 1'b0;
     home.knobs.agent_rate = 0;
     home.knobs.starve     = '0;
+    lsu.knobs.starve      = '0;
     release_all();
     wait_idle(what);
   endtask
