@@ -1726,7 +1726,7 @@ l2-regs                Reset values, access types, PSLVERR, ENABLE.GRANT, UP_PRO
 l2-random              30,000 cycles on 60 lines in six L2 sets, 3 % of fills failing
 l2-random-set          The same on 16 lines of one L2 set
 l2-backpressure        As l2-random without fill errors, with every credit return of the home
-                       starved in windows and slow answers, CompAcks and credits from the LSU
+                       and of the LSU starved in windows, and slow answers and CompAcks
 =====================  ===========================================================================
 
 The tests are in ``L2TB_TESTS`` and not in TESTS, because ``grf_l2_top`` is
