@@ -1617,7 +1617,7 @@ flight, as the in-order drain of configuration 1 allows.
 The home model keeps memory and a directory of the L2's copy. It grants S or
 E for ReadShared and E or M for ReadUnique, fails the fills of poisoned
 lines, answers every WriteBack with WbAck and keeps the home's guarantees.
-Other agents of the home read and write lines, snooping the L2 when the
+Other cores of the home read and write lines, snooping the L2 when the
 directory says it holds them and sometimes when it does not. Latencies and
 credit returns are random. Credit returns can be held for a set time or
 starved in windows.
@@ -1630,7 +1630,7 @@ Check                                  Rule
 =====================================  ===========================================================
 Data                                   every fill to the LSU, and every answer or WriteBack with
                                        data to the home, carries the latest data of the line; at
-                                       the end of each test another agent takes every line, and
+                                       the end of each test another core takes every line, and
                                        memory must then hold the latest data of each
 Single writer                          the LSU is granted E only while the home has given the L2
                                        E or M; when the L2 answers a SnpUnique the L1 holds
@@ -1690,7 +1690,7 @@ tests are listed below.
 Target                 Test
 =====================  ===========================================================================
 l2-read                Hits and misses under each grant of the home, an upgrade from S, a read
-                       after another agent's write, eight reads in flight
+                       after another core's write, eight reads in flight
 l2-writeback           WriteBack absorbed with WbAck, an entry request then refused and a snoop
                        answered by the L2 alone; hits on written-back lines; eight WriteBacks in
                        flight

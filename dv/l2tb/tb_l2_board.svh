@@ -12,7 +12,7 @@ localparam int TB_L2_NONE = -1;
 // ----------------------------------------------------------------------------
 
 // The latest value of every line is kept here. The LSU model writes it on a
-// store, and the home model on a write by another agent. Every read and every
+// store, and the home model on a write by another core. Every read and every
 // answer with data is compared with it.
 class tb_l2_board;
 

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_l2_home.svh : home node toward the L2, with other agents and memory
+// tb_l2_home.svh : home node toward the L2, with other cores and memory
 // ============================================================================
 
 // Credits the L2 holds toward the home
@@ -33,8 +33,8 @@ class tb_l2_home_knobs;
   int       grant_s_alone  = 20;   // percent of ReadShared granted S with no other holder
   int       grant_m        = 50;   // percent of ReadUnique granted M
   int       flaky_rate     = 0;    // percent of fills that fail
-  int       agent_rate     = 0;    // requests of other agents per 1000 cycles
-  int       agent_write    = 60;   // percent of them that write
+  int       core_rate     = 0;    // requests of other cores per 1000 cycles
+  int       core_write    = 60;   // percent of them that write
   int       probe_rate     = 20;   // percent of snoops sent for a line the L2 does not hold
   int       entry_bias     = 0;    // percent of those requests aimed at a line with an RRB entry
   bit [2:0] starve         = '0;   // REQ, RSP and DAT credit returns held in windows
@@ -91,13 +91,13 @@ typedef enum int {
 } tb_l2_htxn_e;
 
 // One transaction of the directory on one line: a read of the L2 or a
-// request of another agent, which may snoop the L2.
+// request of another core, which may snoop the L2.
 class tb_l2_home_txn;
   tb_l2_line_t     line;
   tb_l2_htxn_e     state;
   longint          start_at;
   tb_l2_home_read  read;
-  bit              write;           // another agent's request: write or read
+  bit              write;           // another core's request: write or read
   int              force_snoop;     // TB_L2_NONE, or the opcode of a snoop sent whatever the directory says
   longint          snoop_at;
   tb_l2_home_snoop snoop;
@@ -165,7 +165,7 @@ class tb_l2_home;
   tb_l2_data_t         memory        [tb_l2_line_t];
   tb_l2_home_line      lines         [tb_l2_line_t];
   tb_l2_home_txn       active        [$];
-  tb_l2_line_t         pool          [$];      // lines other agents pick from
+  tb_l2_line_t         pool          [$];      // lines other cores pick from
   bit                  poison        [tb_l2_line_t];
 
   // Credits the L2 holds, as the home counts them, and their returns
@@ -265,7 +265,7 @@ class tb_l2_home;
     return lines[line];
   endfunction
 
-  // Other agents hold the line in S, so a ReadShared of the L2 is granted S
+  // Other cores hold the line in S, so a ReadShared of the L2 is granted S
   function void share_with_others(tb_l2_line_t line);
     tb_l2_home_line entry;
     entry               = line_of(line);
@@ -321,9 +321,9 @@ class tb_l2_home;
     return TB_L2_NONE;
   endfunction
 
-  // Another agent reads or writes the line. The L2 is snooped when the
+  // Another core reads or writes the line. The L2 is snooped when the
   // directory says it holds the line, or always with force_snoop.
-  function tb_l2_home_txn agent_request(tb_l2_line_t line, bit write, int force_snoop = TB_L2_NONE,
+  function tb_l2_home_txn core_request(tb_l2_line_t line, bit write, int force_snoop = TB_L2_NONE,
                                         longint snoop_at = 0);
     tb_l2_home_txn txn;
     txn             = new();
@@ -435,8 +435,8 @@ class tb_l2_home;
     end
   endfunction
 
-  // The write of another agent lands in memory at once.
-  function void agent_done(tb_l2_home_txn txn);
+  // The write of another core lands in memory at once.
+  function void request_done(tb_l2_home_txn txn);
     tb_l2_home_line entry;
     entry = line_of(txn.line);
     if (txn.write) begin
@@ -446,7 +446,7 @@ class tb_l2_home;
       memory[txn.line]    = data;
       board.write(txn.line, data);
       entry.others_shared = 1'b0;
-      note($sformatf("another agent wrote line %h", txn.line));
+      note($sformatf("another core wrote line %h", txn.line));
     end else begin
       entry.others_shared = 1'b1;
     end
@@ -462,7 +462,7 @@ class tb_l2_home;
         HTXN_WAIT: if (board.cycle >= txn.start_at) start(txn);
         HTXN_SNOOP: begin
           if (txn.snoop == null || txn.snoop.complete) begin
-            agent_done(txn);
+            request_done(txn);
             txn.state = HTXN_DONE;
           end
         end
@@ -1009,9 +1009,9 @@ class tb_l2_home;
     end
   endfunction
 
-  function void other_agents();
+  function void other_cores();
     tb_l2_line_t line;
-    if (knobs.agent_rate == 0 || pool.size() == 0 || !rng.chance(knobs.agent_rate, 1000)) return;
+    if (knobs.core_rate == 0 || pool.size() == 0 || !rng.chance(knobs.core_rate, 1000)) return;
     line = pool[rng.below(pool.size())];
     if (rng.chance(knobs.entry_bias, 100)) begin
       tb_l2_line_t held[$];
@@ -1019,14 +1019,14 @@ class tb_l2_home;
       if (held.size() > 0) line = held[rng.below(held.size())];
     end
     if (!line_idle(line)) return;
-    void'(agent_request(line, rng.chance(knobs.agent_write, 100)));
+    void'(core_request(line, rng.chance(knobs.core_write, 100)));
   endfunction
 
   // Called at the falling edge once the L2 is out of reset
   function void step();
     update_starvation();
     sample();
-    other_agents();
+    other_cores();
     progress();
     drive();
     rsp_after_prev  = l2_credits[TB_L2_CH_RSP];

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_l2_lsu.svh : LSU agent toward the L2, with its L1 shadow and RRB entries
+// tb_l2_lsu.svh : LSU model with its L1 shadow and RRB entries
 // ============================================================================
 
 // Credits the LSU holds toward the L2
@@ -149,7 +149,7 @@ class tb_l2_free;
 endclass
 
 // ----------------------------------------------------------------------------
-// LSU agent
+// LSU model
 // ----------------------------------------------------------------------------
 
 class tb_l2_lsu;

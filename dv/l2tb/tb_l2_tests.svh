@@ -52,11 +52,11 @@ class tb_l2_tests extends tb_l2_env;
     end
   endtask
 
-  // A snoop of the home from another agent; waits until it is answered
+  // A snoop of the home from another core; waits until it is answered
   task home_snoop(tb_l2_line_t line, bit is_unique, output int resp, input longint at = 0);
     tb_l2_home_txn txn;
     longint        start;
-    txn   = home.agent_request(line, is_unique, is_unique ? GRF_SNP_UNIQUE : GRF_SNP_SHARED, at);
+    txn   = home.core_request(line, is_unique, is_unique ? GRF_SNP_UNIQUE : GRF_SNP_SHARED, at);
     start = board.cycle;
     while (txn.state != HTXN_DONE) begin
       @(posedge vif.clk);
@@ -112,7 +112,7 @@ class tb_l2_tests extends tb_l2_env;
     foreach (lsu.entries[i]) if (lsu.entries[i].valid) lsu.release_entry(i);
   endtask
 
-  // Another agent takes every line, so that memory ends with the latest data
+  // Another core takes every line, so that memory ends with the latest data
   // of each, and the LSU and the L2 hold nothing.
   task sweep(string what);
     tb_l2_line_t all[$];
@@ -237,13 +237,13 @@ class tb_l2_tests extends tb_l2_env;
     wait_idle("write-back of c");
     fetch(c, 1'b0, GRF_GRANT_E, 0, "ReadShared hit on the written-back line");
 
-    // Another agent writes a line the L2 holds; the next read misses
+    // Another core writes a line the L2 holds; the next read misses
     home.knobs.grant_m = 0;
     void'(lsu.evict(b));
-    wait_idle("before the write of another agent");
-    void'(home.agent_request(b, 1'b1));
-    wait_idle("write of another agent");
-    fetch(b, 1'b0, -1, 1, "read after another agent wrote the line");
+    wait_idle("before the write of another core");
+    void'(home.core_request(b, 1'b1));
+    wait_idle("write of another core");
+    fetch(b, 1'b0, -1, 1, "read after another core wrote the line");
 
     // Reads of eight lines in flight together
     for (int k = 0; k < TB_L2_READS; k++) void'(lsu.read(line_at(40 + k, 2), k % 2 == 1));
@@ -385,7 +385,7 @@ class tb_l2_tests extends tb_l2_env;
       wait_idle("before a read and a snoop");
       at = board.cycle + 4;
       void'(lsu.read(line, 1'b0, TB_L2_NONE, at));
-      void'(home.agent_request(line, 1'b1, GRF_SNP_UNIQUE, at + d));
+      void'(home.core_request(line, 1'b1, GRF_SNP_UNIQUE, at + d));
       wait_idle("read and snoop of one line");
     end
     lsu.knobs.compack_min = 1;
@@ -563,7 +563,7 @@ class tb_l2_tests extends tb_l2_env;
     longint        start;
     make_entry(idx, line, store_entry, 1, what);
     parked = lsu.parked_taken;
-    txn    = home.agent_request(line, is_unique, is_unique ? GRF_SNP_UNIQUE : GRF_SNP_SHARED);
+    txn    = home.core_request(line, is_unique, is_unique ? GRF_SNP_UNIQUE : GRF_SNP_SHARED);
     start  = board.cycle;
     while (lsu.parked_taken == parked && board.cycle - start < 200) @(posedge vif.clk);
     if (lsu.parked_taken == parked) begin
@@ -632,7 +632,7 @@ class tb_l2_tests extends tb_l2_env;
       make_entry(6, line, 1'b0, 1, "entry before the free");
       at = board.cycle + 8;
       lsu.release_entry(6, at);
-      void'(home.agent_request(line, 1'b1, GRF_SNP_UNIQUE, at + d));
+      void'(home.core_request(line, 1'b1, GRF_SNP_UNIQUE, at + d));
       wait_idle("free against the snoop");
     end
 
@@ -649,11 +649,11 @@ class tb_l2_tests extends tb_l2_env;
     make_entry(7, line, 1'b1, 1, "store entry before reuse");
     lsu.knobs.hold_snp_credits = 1'b1;
     for (int k = 0; k < GRF_L2_UP_SNP_CREDITS; k++) begin
-      void'(home.agent_request(line_at(50 + k, 8), 1'b0, GRF_SNP_SHARED));
+      void'(home.core_request(line_at(50 + k, 8), 1'b0, GRF_SNP_SHARED));
     end
     wait_cycles(60);
     seen = lsu.snoops_taken;
-    void'(home.agent_request(line, 1'b1, GRF_SNP_UNIQUE));
+    void'(home.core_request(line, 1'b1, GRF_SNP_UNIQUE));
     wait_cycles(20);
     if (lsu.snoops_taken != seen) fail("snoop sent to the LSU without a SNP credit");
     lsu.release_entry(7);
@@ -710,7 +710,7 @@ class tb_l2_tests extends tb_l2_env;
       other = line_at(64 * k + 5 + 128, 10);
       fetch(line, 1'b1, GRF_GRANT_E, 1, "read before DR-33");
       make_entry(k, line, 1'b1, 1, "store entry of DR-33");
-      txn = home.agent_request(line, 1'b1, GRF_SNP_UNIQUE);
+      txn = home.core_request(line, 1'b1, GRF_SNP_UNIQUE);
       wait_cycles(20);
       fetch(other, 1'b1, GRF_GRANT_E, 1, "read of another line of the L1 set while parked");
       void'(lsu.store(other));
@@ -744,7 +744,7 @@ class tb_l2_tests extends tb_l2_env;
         make_entry(k, lines[k], 1'b1, 1, "store entry of DR-34");
       end
       parked = lsu.parked_taken;
-      for (int k = 0; k < 2 + round; k++) txns[k] = home.agent_request(lines[k], 1'b1, GRF_SNP_UNIQUE);
+      for (int k = 0; k < 2 + round; k++) txns[k] = home.core_request(lines[k], 1'b1, GRF_SNP_UNIQUE);
       wait_parked(parked + 2 + round, "DR-34 parks");
 
       // The home keeps RSP-out credits back while CompAcks want them
@@ -856,7 +856,7 @@ class tb_l2_tests extends tb_l2_env;
     lsu.knobs.evict_rate     = 8;
     lsu.knobs.entry_rate     = flavour == 1 ? 15 : 8;
     lsu.knobs.max_lines      = 24;
-    home.knobs.agent_rate    = 25;
+    home.knobs.core_rate    = 25;
     home.knobs.entry_bias    = 40;
     home.knobs.grant_s_alone = 20;
     home.knobs.grant_m       = 50;
@@ -874,7 +874,7 @@ class tb_l2_tests extends tb_l2_env;
 
   task stop_random(string what);
     lsu.auto_run          = 1'b0;
-    home.knobs.agent_rate = 0;
+    home.knobs.core_rate = 0;
     home.knobs.starve     = '0;
     lsu.knobs.starve      = '0;
     release_all();
@@ -914,7 +914,7 @@ class tb_l2_tests extends tb_l2_env;
       probe = line_at(251, 700 + round);
       txn = lsu.read(line, 1'b0);
       void'(lsu.request_entry(0, probe, 1'b0, 0, 1'b0));
-      snoop = home.agent_request(probe, 1'b1, GRF_SNP_UNIQUE);
+      snoop = home.core_request(probe, 1'b1, GRF_SNP_UNIQUE);
       access = apb.push(1'b0, GRF_L2_REG_ID, '0);
       @(negedge vif.clk);
       vif.rst_n     = 1'b1;
