@@ -179,8 +179,11 @@ test-top-directed-wmo:
 test-top-fig-store:
 	$(call tb_run,fig-store,$(TB_SOURCES),41,tso,+test=fig_store)
 
+# The figure is taken with seed 42; other seeds show its spread
+TB_LOCK_SEED ?= 42
+
 test-top-fig-lock:
-	$(call tb_run,fig-lock,$(TB_SOURCES4),42,tso,+test=fig_lock)
+	$(call tb_run,fig-lock,$(TB_SOURCES4),$(TB_LOCK_SEED),tso,+test=fig_lock)
 
 test-top-fig-wayreads:
 	$(call tb_run,fig-wayreads,$(TB_SOURCES),43,tso,+test=fig_wayreads)

@@ -1009,6 +1009,8 @@ class tb_core;
         vif.core_ld_alloc_valid[loads]    = 1'b1;
         vif.core_ld_alloc_rob[8*loads+:8] = uop.rob;
         uop.lq_idx = (int'(vif.lsu_lq_tail) + loads) % GRF_LQ_ENTRIES;
+        if (tb_fig_probe_pkg::classify_on && uop.location != null)
+          tb_fig_probe_pkg::slot_name[id][uop.lq_idx] = uop.location.name;
         loads++;
         lq_left--;
       end else if (uop.is_stype) begin

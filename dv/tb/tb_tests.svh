@@ -761,6 +761,10 @@ class tb_tests extends tb_tests_credit;
     shared[k] = gen.add(prog, $sformatf("shared%0d", k), GRF_SIZE_D, line[rank[2+k]]);
     own = new[ncores];
     foreach (own[c]) own[c] = gen.add(prog, $sformatf("own%0d", c), GRF_SIZE_D, line[rank[6+c]]);
+    tb_fig_probe_pkg::named_line.delete();
+    tb_fig_probe_pkg::named_as.delete();
+    foreach (prog.locs[k])
+    tb_fig_probe_pkg::name_line(dtlb.translate(prog.locs[k].va) >> 6, prog.locs[k].name);
     token = 1;
     for (int c = 0; c < ncores; c++) begin
       tb_instr instr;
@@ -847,8 +851,10 @@ class tb_tests extends tb_tests_credit;
     prog = lock_program(rounds, rank, count);
     foreach (cores[c]) cores[c].count_stores_to = count;
     foreach (cores[c]) cores[c].counted_stores = 0;
+    tb_fig_probe_pkg::clear_classes();
     run_program(prog, "lock hand-off", 8);
     settle("lock hand-off");
+    tb_fig_probe_pkg::squash_report(run_mode == GRF_MODE_TSO ? "tso" : "rrb");
     counter_sum(GRF_EV_SNP_SQUASH, squashes);
     counter_max(GRF_EV_PARK_WORST, worst);
     entries = 0;
@@ -875,6 +881,7 @@ class tb_tests extends tb_tests_credit;
     // that program order does not. Every spin load feeds a branch, so the
     // lists would grow with every round and the trace to gigabytes.
     trace.keep_ctrl = 1'b0;
+    tb_fig_probe_pkg::classify_on = 1'b1;
 
     rank = new[6 + ncores];
     foreach (rank[k]) rank[k] = k;
