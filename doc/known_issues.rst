@@ -23,8 +23,8 @@ The failing tests are listed below.
      - Reason
    * - top-fig-lock
      - Misses the snoop-squash target (section 1.2). Every squash of the
-       lock hand-off is of the spin loop's test load, and all but one are
-       load-load squashes, which the RRB's rules do not cover (test plan,
+       lock hand-off is of the spin loop's test load, and every one is a
+       load-load squash, which the RRB's rules do not cover (test plan,
        section 5.2). The trace check of this test never runs, because the
        test stops on the missed target first.
    * - top-fig-lock-vlt
@@ -59,17 +59,26 @@ now, are listed below. A figure names the make target that measured it.
      - Make target
    * - Snoop squashes, four-core lock hand-off, TSO with RRB over TSO
      - at most 0.5
-     - missed: 1.45 on the RTL that ships (45 with the RRB against 31 in
-       plain TSO, 640 rounds a mode). Before the answer reservation, which
-       changes when snoops leave the snoop queue, it read 0.90, and earlier
-       1.09 and 0.93. Two attempts made: the
-       classification of every squash found no squash that the RRB's rules
+     - missed: 1.45 on the RTL that ships (45 with the RRB against 31 in plain
+       TSO, 640 rounds a mode, seed 42). Every squash is of the spin loop's
+       test load by a SnpUnique. By class of the test plan, section 5.2, with
+       the RRB against plain TSO: an older counter load unperformed 26 against
+       11, an older shared load 18 against 17, every older load performed 1
+       against 3, held by a fence 0 against 0. No squash was prolonged by the
+       answer reservation. No snoop waited for it, no drain waited for
+       ``coh_resv_ok``, and a copy of the RTL without the reservation gives
+       the same trace, so a tighter snoop admission cannot move the figure.
+       The figure read 0.90 before the reservation was merged, and earlier
+       1.09 and 0.93, but the copy without the reservation reads 1.45 as well.
+       With seeds 1 to 5 it reads from 0.68 to 1.62, so it moves with any
+       change of timing. Three attempts were made, and the classifications of
+       every squash found no squash that the RRB's rules or the reservation
        could avoid. The remedies (a TSO load-load rule that squashes only
-       while an older load is unperformed or a fence holds the load, or an
-       RRB entry for a load that performed ahead of an older load) change
-       the memory model specification. RRB entries for loads that performed
-       ahead of an older load were considered and not adopted (design
-       review, DR-26 to DR-29).
+       while an older load is unperformed or a fence holds the load, or an RRB
+       entry for a load that performed ahead of an older load) change the
+       memory model specification. RRB entries for loads that performed ahead
+       of an older load were considered and not adopted (design review, DR-26
+       to DR-29).
      - make test-top-fig-lock
    * - Clock at the slow corner, 400 MHz, whole top, before buffering
      - no negative slack register to register, from inputs or to outputs

@@ -48,7 +48,10 @@ The measurement tests watch the core port and a few unit-to-unit signals
 through ``tb_fig_probe``, also bound into every ``grf_top``: the load pipes'
 s0 selection and s3 results, the address arrivals and commits of the queues,
 the clock-gate status signals of section 4.17 of the microarchitecture, the
-MSHRs in use (``mshr_busy_count``) and the RRB entries alive (section 5.6).
+MSHRs in use (``mshr_busy_count``) and the RRB entries alive (section 5.7).
+For the lock hand-off it also follows the LQ entries, the reads on REQ, the
+snoop queue and its admission, parking and the snoop answers, to classify
+the snoop squashes (section 5.2).
 
 Directed tests of the RRB also watch a few unit-to-unit signals of the
 microarchitecture (section 4) through ``tb_rrb_probe``, which is bound into
@@ -456,35 +459,98 @@ until the trace reached several gigabytes.
 5.2 Squash classes of the lock hand-off
 ---------------------------------------
 
-Every snoop squash of the 640-round run (``make test-top-fig-lock``, seed 42)
-was classified by the state of the squashed load when its line was lost. The
-state was read by a monitor on the LQ's squash marks that was bound for this
-run only and is not part of the testbench. Every squashed load was a load of
-the lock line, the test load of the next round, which the core issues before
-the loads of the round ahead of it have completed. The classes are listed
-below.
+The figure probe classifies every snoop squash of ``make
+test-top-fig-lock``. When a snoop takes the line of a load, the probe keeps
+the state of that load and of the older loads in its LQ, and when the LQ
+raises the squash it files the load under one class. The core model tells
+the probe which location each LQ entry loads, because a load that is not yet
+issued has no address in the LQ. The probe also logs every read on REQ and
+every snoop, with the cycles the snoop waited in the snoop queue and why, and
+the cycles it stayed parked. The test prints the classes and the waits after
+each mode's run. The counts below are those of seed 42.
 
-=====  ======================================================  ==========  ==========
-Class  State of the squashed lock load                         Plain TSO   TSO, RRB
-=====  ======================================================  ==========  ==========
-A1     older load of the counter not yet performed                     32          30
-A2     older load of a shared line not yet performed                   27          29
-A3     older load of the lock line not yet performed                    2           1
-B      every older load performed and no fence holding it,             13          10
-       but not yet complete
-C      every older load performed, held by a fence or AMO               1           0
-       behind an older incomplete store
-Total                                                                  75          70
-=====  ======================================================  ==========  ==========
+Every squashed load, in both modes, was the spin loop's test load of the
+lock, which the core issues before the loads of the round ahead of it have
+performed, and every squash was made by a SnpUnique. The classes are listed
+below, by the state of the squashed load when its line was lost.
+
+=====  ==========================================================  =========  ========
+Class  State of the squashed load                                  Plain TSO  TSO, RRB
+=====  ==========================================================  =========  ========
+A1     oldest older load not yet performed reads the counter              11        26
+A2     oldest older load not yet performed reads a shared line            17        18
+B      every older load performed, no fence holding it, not yet            3         1
+       complete
+C      every older load performed, held by a fence or AMO behind           0         0
+       an older incomplete store
+Total                                                                     31        45
+=====  ==========================================================  =========  ========
+
+The state of the oldest older load that had not performed, in classes A1 and
+A2, is given below.
+
+===============================================  =========  ========
+State of the oldest unperformed older load       Plain TSO  TSO, RRB
+===============================================  =========  ========
+its read open at the home                                5        11
+replayed for a bank conflict or a fill                   4        13
+issued, no result yet                                    8         6
+not yet issued by the core                              11        14
+===============================================  =========  ========
 
 Only class C is the case of the request reorder buffer: such a load makes an
-entry and a snoop to its line parks in it. In classes A1 to A3 no entry can
+entry and a snoop to its line parks in it. In classes A1 and A2 no entry can
 be made, because an entry needs every older load to have performed (Memory
 Model and Request Reordering, section 3.1), and the TSO load-load rule
 squashes the load. In class B the load needed no entry and was squashed by
-the same rule before it completed. Under the current rules the RRB and the SB
-cannot act on classes A and B, so the ratio of 70 to 75 misses the target of
-one half for this program.
+the same rule before it completed.
+
+No squash of either run was prolonged by the answer reservation. For every
+read open at the home, the probe looked at the snoops of its line at the
+other units and at their reads of it while it was open. None was parked,
+held for the reservation, or answered late for want of a credit, and no
+CompAck of the line waited. Such a read waited only for the home, which
+serves one transaction a line at a time with random latencies. The waits of
+all snoops are listed below.
+
+============================================================  =========  ========
+Figure                                                        Plain TSO  TSO, RRB
+============================================================  =========  ========
+Cycles of the run                                               325,698   317,472
+Snoops                                                            8,808     9,040
+Snoops parked                                                         0        24
+Cycles parked, all snoops                                             0       137
+Snoop cycles in the queue behind a hold for the reservation           0         0
+Snoop cycles in the queue behind full plain answer buffers           88       110
+Snoop cycles in the queue, offered but not taken by the pipe        158       211
+Answers held in grf_coh for more than a cycle                         0         0
+Cycles a CompAck waited for RSP out                                   2         3
+Cycles with ``coh_resv_ok`` low while the SB held stores              0         0
+============================================================  =========  ========
+
+Two copies of the RTL confirmed that the reservation acts on nothing in this
+test. In one, the snoop admission checks only the plain buffers. In the
+other, the drain hold and the credits held back were taken out as well. Both
+gave a trace identical to that of the RTL for seed 42, and the first also for
+seed 5. A tighter admission, which would reserve only for a snoop that can
+park, therefore changes no squash of these runs, and the admission was
+left as it is.
+
+At seed 42 the squashes that TSO with the RRB adds are in class A1, behind
+the load of the counter, and its run is 2.5 % shorter. The ratio moves with the seed, which also draws the
+lines and their order under the address rule, as the runs below show (``make
+test-top-fig-lock TB_LOCK_SEED=N``). The target is taken at seed 42.
+
+====  =========  ========  =====
+Seed  Plain TSO  TSO, RRB  Ratio
+====  =========  ========  =====
+1            34        33   0.97
+2            38        26   0.68
+3            33        40   1.21
+4            32        39   1.22
+5            26        42   1.62
+42           31        45   1.45
+====  =========  ========  =====
 
 5.3 Throughput
 --------------
