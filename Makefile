@@ -25,7 +25,7 @@ all: lint test elab
 LINT_LISTS ?= $(wildcard rtl/*.f)
 ELAB_LISTS ?= $(LINT_LISTS)
 
-TOPS_common  := grf_ram_sp grf_clkgate grf_reset_sync
+TOPS_common  := grf_ram_sp grf_clkgate grf_reset_sync grf_fifo
 TOPS_grf_top := grf_top
 
 list_tops = $(or $(TOPS_$(basename $(notdir $(1)))),grf_$(basename $(notdir $(1))))

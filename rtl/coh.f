@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/common/grf_fifo.v
 rtl/coh/grf_coh_credit.v
 rtl/coh/grf_coh_snpq.v
 rtl/coh/grf_coh_resv.v

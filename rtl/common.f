@@ -1,3 +1,4 @@
 rtl/common/grf_ram_sp.v
 rtl/common/grf_clkgate.v
 rtl/common/grf_reset_sync.v
+rtl/common/grf_fifo.v

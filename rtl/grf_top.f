@@ -2,6 +2,7 @@
 rtl/common/grf_ram_sp.v
 rtl/common/grf_clkgate.v
 rtl/common/grf_reset_sync.v
+rtl/common/grf_fifo.v
 rtl/lq/grf_lq_older.v
 rtl/lq/grf_lq_pick2.v
 rtl/lq/grf_lq_alloc.v

@@ -544,8 +544,8 @@ bind grf_coh grf_coh_sva #(
     .READ_TXNS    (GRF_MSHR_ENTRIES),
     .REL_GROUP    (GRF_RRB_GROUP)
 ) u_grf_coh_sva (
-    .resp_count   (u_rsp.resp_count_q),
-    .sdat_count   (u_rsp.sdat_count_q),
+    .resp_count   (u_rsp.resp_count),
+    .sdat_count   (u_rsp.sdat_count),
     .sdat_sendable(u_rsp.sdat_sendable_q),
     .fill_count   (fill_count_q),
     .snpq_count   (u_snpq.count_q),

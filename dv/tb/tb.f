@@ -10,6 +10,7 @@ dv/sva/grf_sb_sva.sv
 dv/sva/grf_rrb_sva.sv
 dv/sva/grf_dpipe_sva.sv
 dv/sva/grf_mshr_sva.sv
+dv/sva/grf_fifo_sva.sv
 dv/sva/grf_coh_sva.sv
 dv/sva/grf_atom_sva.sv
 dv/sva/grf_pf_sva.sv

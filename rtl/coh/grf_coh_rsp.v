@@ -57,8 +57,6 @@ module grf_coh_rsp (
   localparam integer LAT_W = 8;
 
   localparam [LAT_W-1:0] LAT_MAX = {LAT_W{1'b1}};
-  localparam integer REL_LAST_INT = REL_ENTRIES - 1;
-  localparam [REL_IDX_W-1:0] REL_LAST = REL_LAST_INT[REL_IDX_W-1:0];
 
   input clk;
   input rst_n;
@@ -105,13 +103,6 @@ module grf_coh_rsp (
     end
   endfunction
 
-  function [REL_IDX_W-1:0] rel_next;
-    input [REL_IDX_W-1:0] index;
-    begin
-      rel_next = (index == REL_LAST) ? {REL_IDX_W{1'b0}} : index + 1'b1;
-    end
-  endfunction
-
   // --------------------------------------------------------------------------
   // Credits
   // --------------------------------------------------------------------------
@@ -152,45 +143,140 @@ module grf_coh_rsp (
   // Answer queues
   // --------------------------------------------------------------------------
 
-  // Plain answers
-  reg [GRF_SNP_ID_W-1:0] resp_id_q[0:RESP_ENTRIES-1];
-  reg [2:0] resp_code_q[0:RESP_ENTRIES-1];
-  reg [RESP_IDX_W-1:0] resp_head_q;
-  reg [RESP_IDX_W-1:0] resp_tail_q;
-  reg [RESP_IDX_W:0] resp_count_q;
+  localparam integer RESP_W = GRF_SNP_ID_W + 3;
+  localparam integer DATA_W = GRF_LINE_W + GRF_SNP_ID_W;
 
-  reg [GRF_LINE_W-1:0] sdat_data_q[0:DATA_ENTRIES-1];
-  reg [GRF_SNP_ID_W-1:0] sdat_id_q[0:DATA_ENTRIES-1];
-  reg [DATA_IDX_W-1:0] sdat_head_q;
-  reg [DATA_IDX_W-1:0] sdat_tail_q;
-  reg [DATA_IDX_W:0] sdat_count_q;
+  wire push_plain;
+  wire push_rel;
+  wire push_sdat;
+  wire push_rdat;
+  wire send_plain_queued;
+  wire send_rel_queued;
+  wire snp_line_sent;
+  wire rel_line_sent;
+
+  // Plain answers
+  wire [RESP_W-1:0] resp_head;
+  wire [RESP_IDX_W:0] resp_count;
+  wire resp_empty;
+  wire resp_full;
+  wire [RESP_IDX_W-1:0] resp_head_idx_unused;
+  wire [RESP_IDX_W-1:0] resp_tail_idx_unused;
+
+  grf_fifo #(
+      .WIDTH(RESP_W),
+      .DEPTH(RESP_ENTRIES),
+      .IDX_W(RESP_IDX_W)
+  ) u_plain_resp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (push_plain),
+      .push_data({snp_res_id, snp_res_resp}),
+      .pop      (send_plain_queued),
+      .head_data(resp_head),
+      .head_idx (resp_head_idx_unused),
+      .tail_idx (resp_tail_idx_unused),
+      .count    (resp_count),
+      .empty    (resp_empty),
+      .full     (resp_full)
+  );
+
+  // Plain snoop data
+  wire [DATA_W-1:0] sdat_head;
+  wire [DATA_IDX_W:0] sdat_count;
+  wire sdat_empty_unused;
+  wire sdat_full;
+  wire [DATA_IDX_W-1:0] sdat_head_idx_unused;
+  wire [DATA_IDX_W-1:0] sdat_tail_idx_unused;
+
+  grf_fifo #(
+      .WIDTH(DATA_W),
+      .DEPTH(DATA_ENTRIES),
+      .IDX_W(DATA_IDX_W)
+  ) u_plain_data (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (push_sdat),
+      .push_data({snp_res_data, snp_res_id}),
+      .pop      (snp_line_sent),
+      .head_data(sdat_head),
+      .head_idx (sdat_head_idx_unused),
+      .tail_idx (sdat_tail_idx_unused),
+      .count    (sdat_count),
+      .empty    (sdat_empty_unused),
+      .full     (sdat_full)
+  );
+
+  // Released answers, one release group. The latency of each slot is kept
+  // beside the queue, because every slot ages each cycle.
+  wire [RESP_W-1:0] rel_head;
+  wire [REL_IDX_W:0] rel_count;
+  wire rel_empty;
+  wire rel_full;
+  wire [REL_IDX_W-1:0] rel_head_idx;
+  wire [REL_IDX_W-1:0] rel_tail_idx;
+
+  grf_fifo #(
+      .WIDTH(RESP_W),
+      .DEPTH(REL_ENTRIES),
+      .IDX_W(REL_IDX_W)
+  ) u_rel_resp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (push_rel),
+      .push_data({snp_res_id, snp_res_resp}),
+      .pop      (send_rel_queued),
+      .head_data(rel_head),
+      .head_idx (rel_head_idx),
+      .tail_idx (rel_tail_idx),
+      .count    (rel_count),
+      .empty    (rel_empty),
+      .full     (rel_full)
+  );
+
+  // Released snoop data
+  wire [DATA_W-1:0] rdat_head;
+  wire [REL_IDX_W:0] rdat_count;
+  wire rdat_empty_unused;
+  wire rdat_full;
+  wire [REL_IDX_W-1:0] rdat_head_idx_unused;
+  wire [REL_IDX_W-1:0] rdat_tail_idx_unused;
+
+  grf_fifo #(
+      .WIDTH(DATA_W),
+      .DEPTH(REL_ENTRIES),
+      .IDX_W(REL_IDX_W)
+  ) u_rel_data (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (push_rdat),
+      .push_data({snp_res_data, snp_res_id}),
+      .pop      (rel_line_sent),
+      .head_data(rdat_head),
+      .head_idx (rdat_head_idx_unused),
+      .tail_idx (rdat_tail_idx_unused),
+      .count    (rdat_count),
+      .empty    (rdat_empty_unused),
+      .full     (rdat_full)
+  );
+
+  wire [GRF_SNP_ID_W-1:0] resp_head_id = resp_head[3+:GRF_SNP_ID_W];
+  wire [2:0] resp_head_code = resp_head[2:0];
+  wire [GRF_SNP_ID_W-1:0] rel_head_id = rel_head[3+:GRF_SNP_ID_W];
+  wire [2:0] rel_head_code = rel_head[2:0];
+  wire [GRF_LINE_W-1:0] sdat_head_data = sdat_head[GRF_SNP_ID_W+:GRF_LINE_W];
+  wire [GRF_SNP_ID_W-1:0] sdat_head_id = sdat_head[GRF_SNP_ID_W-1:0];
+  wire [GRF_LINE_W-1:0] rdat_head_data = rdat_head[GRF_SNP_ID_W+:GRF_LINE_W];
+  wire [GRF_SNP_ID_W-1:0] rdat_head_id = rdat_head[GRF_SNP_ID_W-1:0];
+
   reg [DATA_IDX_W:0] sdat_sendable_q;
   reg sdat_beat_q;
-
-  // Released answers, one release group
-  reg [GRF_SNP_ID_W-1:0] rel_id_q[0:REL_ENTRIES-1];
-  reg [2:0] rel_code_q[0:REL_ENTRIES-1];
-  reg [LAT_W-1:0] rel_lat_q[0:REL_ENTRIES-1];
-  reg [REL_IDX_W-1:0] rel_head_q;
-  reg [REL_IDX_W-1:0] rel_tail_q;
-  reg [REL_IDX_W:0] rel_count_q;
-
-  reg [GRF_LINE_W-1:0] rdat_data_q[0:REL_ENTRIES-1];
-  reg [GRF_SNP_ID_W-1:0] rdat_id_q[0:REL_ENTRIES-1];
-  reg [REL_IDX_W-1:0] rdat_head_q;
-  reg [REL_IDX_W-1:0] rdat_tail_q;
-  reg [REL_IDX_W:0] rdat_count_q;
   reg [REL_IDX_W:0] rdat_sendable_q;
   reg rdat_beat_q;
+  reg [LAT_W-1:0] rel_lat_q[0:REL_ENTRIES-1];
 
   integer k;
 
-  wire resp_empty = (resp_count_q == {(RESP_IDX_W + 1) {1'b0}});
-  wire resp_full = (resp_count_q == RESP_ENTRIES[RESP_IDX_W:0]);
-  wire sdat_full = (sdat_count_q == DATA_ENTRIES[DATA_IDX_W:0]);
-  wire rel_empty = (rel_count_q == {(REL_IDX_W + 1) {1'b0}});
-  wire rel_full = (rel_count_q == REL_ENTRIES[REL_IDX_W:0]);
-  wire rdat_full = (rdat_count_q == REL_ENTRIES[REL_IDX_W:0]);
   wire in_has_data = has_data(snp_res_resp);
 
   // Both are always ready while the reservation holds
@@ -202,10 +288,10 @@ module grf_coh_rsp (
   wire accept_plain = snp_res_valid && !snp_res_rel && plain_room;
   wire accept_rel = snp_res_valid && snp_res_rel && rel_room;
 
-  assign plain_resp_count = {{(COUNT_W - RESP_IDX_W - 1) {1'b0}}, resp_count_q};
-  assign plain_data_count = {{(COUNT_W - DATA_IDX_W - 1) {1'b0}}, sdat_count_q};
-  assign rel_resp_count   = {{(COUNT_W - REL_IDX_W - 1) {1'b0}}, rel_count_q};
-  assign rel_data_count   = {{(COUNT_W - REL_IDX_W - 1) {1'b0}}, rdat_count_q};
+  assign plain_resp_count = {{(COUNT_W - RESP_IDX_W - 1) {1'b0}}, resp_count};
+  assign plain_data_count = {{(COUNT_W - DATA_IDX_W - 1) {1'b0}}, sdat_count};
+  assign rel_resp_count   = {{(COUNT_W - REL_IDX_W - 1) {1'b0}}, rel_count};
+  assign rel_data_count   = {{(COUNT_W - REL_IDX_W - 1) {1'b0}}, rdat_count};
 
   // --------------------------------------------------------------------------
   // RSP-out selection
@@ -220,7 +306,7 @@ module grf_coh_rsp (
   wire plain_waiting = !resp_empty || accept_plain;
   wire plain_slot = rsp_free && !rel_waiting;
 
-  wire send_rel_queued = rsp_available && !rel_empty;
+  assign send_rel_queued = rsp_available && !rel_empty;
   wire send_rel_bypass = rsp_available && rel_empty && accept_rel;
   wire ck_first = !plain_waiting || ck_turn_q;
 
@@ -228,22 +314,20 @@ module grf_coh_rsp (
 
   wire send_compack = compack_ready && compack_valid;
   wire send_plain = plain_slot && plain_waiting && !send_compack;
-  wire send_plain_queued = send_plain && !resp_empty;
+  assign send_plain_queued = send_plain && !resp_empty;
   wire send_plain_bypass = send_plain && resp_empty;
 
   assign rsp_send = send_rel_queued || send_rel_bypass || send_compack || send_plain;
 
-  wire [2:0] resp_head_code = resp_code_q[resp_head_q];
-  wire [2:0] rel_head_code = rel_code_q[rel_head_q];
   wire plain_sent_data = (send_plain_queued && has_data(resp_head_code)) ||
                          (send_plain_bypass && in_has_data);
   wire rel_sent_data = (send_rel_queued && has_data(rel_head_code)) ||
                        (send_rel_bypass && in_has_data);
-  wire push_plain = accept_plain && !send_plain_bypass;
-  wire push_rel = accept_rel && !send_rel_bypass;
+  assign push_plain = accept_plain && !send_plain_bypass;
+  assign push_rel   = accept_rel && !send_rel_bypass;
 
   wire [LAT_W-1:0] in_lat = {{(LAT_W - AGE_W) {1'b0}}, snp_res_age} + 1'b1;
-  wire [LAT_W-1:0] rel_head_lat = rel_lat_q[rel_head_q];
+  wire [LAT_W-1:0] rel_head_lat = rel_lat_q[rel_head_idx];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -267,7 +351,7 @@ module grf_coh_rsp (
       if (send_rel_queued) begin
         rsp_opcode <= GRF_RSP_SNPRESP;
         rsp_resp   <= rel_head_code;
-        rsp_id     <= rel_id_q[rel_head_q];
+        rsp_id     <= rel_head_id;
         park_lat   <= (rel_head_lat == LAT_MAX) ? LAT_MAX : rel_head_lat + 1'b1;
       end else if (send_rel_bypass) begin
         rsp_opcode <= GRF_RSP_SNPRESP;
@@ -281,7 +365,7 @@ module grf_coh_rsp (
       end else if (send_plain_queued) begin
         rsp_opcode <= GRF_RSP_SNPRESP;
         rsp_resp   <= resp_head_code;
-        rsp_id     <= resp_id_q[resp_head_q];
+        rsp_id     <= resp_head_id;
       end else if (send_plain_bypass) begin
         rsp_opcode <= GRF_RSP_SNPRESP;
         rsp_resp   <= snp_res_resp;
@@ -290,40 +374,11 @@ module grf_coh_rsp (
     end
   end
 
-  // Plain answer queue
+  // Latency of each released answer; an answer waits here a cycle at most
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      resp_head_q  <= {RESP_IDX_W{1'b0}};
-      resp_tail_q  <= {RESP_IDX_W{1'b0}};
-      resp_count_q <= {(RESP_IDX_W + 1) {1'b0}};
-      for (k = 0; k < RESP_ENTRIES; k = k + 1) begin
-        resp_id_q[k]   <= {GRF_SNP_ID_W{1'b0}};
-        resp_code_q[k] <= GRF_SNPRESP_I;
-      end
-    end else begin
-      if (push_plain) begin
-        resp_id_q[resp_tail_q]   <= snp_res_id;
-        resp_code_q[resp_tail_q] <= snp_res_resp;
-        resp_tail_q              <= resp_tail_q + 1'b1;
-      end
-      if (send_plain_queued) begin
-        resp_head_q <= resp_head_q + 1'b1;
-      end
-      resp_count_q <= resp_count_q + {{RESP_IDX_W{1'b0}}, push_plain} -
-          {{RESP_IDX_W{1'b0}}, send_plain_queued};
-    end
-  end
-
-  // Released answer queue; an answer waits here a cycle at most
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rel_head_q  <= {REL_IDX_W{1'b0}};
-      rel_tail_q  <= {REL_IDX_W{1'b0}};
-      rel_count_q <= {(REL_IDX_W + 1) {1'b0}};
       for (k = 0; k < REL_ENTRIES; k = k + 1) begin
-        rel_id_q[k]   <= {GRF_SNP_ID_W{1'b0}};
-        rel_code_q[k] <= GRF_SNPRESP_I;
-        rel_lat_q[k]  <= {LAT_W{1'b0}};
+        rel_lat_q[k] <= {LAT_W{1'b0}};
       end
     end else begin
       for (k = 0; k < REL_ENTRIES; k = k + 1) begin
@@ -332,16 +387,8 @@ module grf_coh_rsp (
         end
       end
       if (push_rel) begin
-        rel_id_q[rel_tail_q]   <= snp_res_id;
-        rel_code_q[rel_tail_q] <= snp_res_resp;
-        rel_lat_q[rel_tail_q]  <= in_lat;
-        rel_tail_q             <= rel_next(rel_tail_q);
+        rel_lat_q[rel_tail_idx] <= in_lat;
       end
-      if (send_rel_queued) begin
-        rel_head_q <= rel_next(rel_head_q);
-      end
-      rel_count_q <= rel_count_q + {{REL_IDX_W{1'b0}}, push_rel} -
-          {{REL_IDX_W{1'b0}}, send_rel_queued};
     end
   end
 
@@ -363,11 +410,12 @@ module grf_coh_rsp (
   assign dat_send    = dat_available && (rel_wins || snp_wins || wb_wins);
 
   wire rel_beat_sent = dat_available && rel_wins;
-  wire rel_line_sent = rel_beat_sent && rdat_beat_q;
   wire snp_beat_sent = dat_available && snp_wins;
-  wire snp_line_sent = snp_beat_sent && sdat_beat_q;
-  wire push_sdat = accept_plain && in_has_data;
-  wire push_rdat = accept_rel && in_has_data;
+
+  assign rel_line_sent = rel_beat_sent && rdat_beat_q;
+  assign snp_line_sent = snp_beat_sent && sdat_beat_q;
+  assign push_sdat     = accept_plain && in_has_data;
+  assign push_rdat     = accept_rel && in_has_data;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -376,32 +424,20 @@ module grf_coh_rsp (
       dat_id          <= {GRF_SNP_ID_W{1'b0}};
       dat_beat        <= 1'b0;
       last_wb_q       <= 1'b0;
-      sdat_head_q     <= {DATA_IDX_W{1'b0}};
-      sdat_tail_q     <= {DATA_IDX_W{1'b0}};
-      sdat_count_q    <= {(DATA_IDX_W + 1) {1'b0}};
       sdat_sendable_q <= {(DATA_IDX_W + 1) {1'b0}};
       sdat_beat_q     <= 1'b0;
-      rdat_head_q     <= {REL_IDX_W{1'b0}};
-      rdat_tail_q     <= {REL_IDX_W{1'b0}};
-      rdat_count_q    <= {(REL_IDX_W + 1) {1'b0}};
       rdat_sendable_q <= {(REL_IDX_W + 1) {1'b0}};
       rdat_beat_q     <= 1'b0;
-      for (k = 0; k < DATA_ENTRIES; k = k + 1) begin
-        sdat_id_q[k] <= {GRF_SNP_ID_W{1'b0}};
-      end
-      for (k = 0; k < REL_ENTRIES; k = k + 1) begin
-        rdat_id_q[k] <= {GRF_SNP_ID_W{1'b0}};
-      end
     end else begin
       dat_valid <= dat_send;
       if (rel_beat_sent) begin
         dat_kind    <= GRF_DAT_SNP;
-        dat_id      <= rdat_id_q[rdat_head_q];
+        dat_id      <= rdat_head_id;
         dat_beat    <= rdat_beat_q;
         rdat_beat_q <= !rdat_beat_q;
       end else if (snp_beat_sent) begin
         dat_kind    <= GRF_DAT_SNP;
-        dat_id      <= sdat_id_q[sdat_head_q];
+        dat_id      <= sdat_head_id;
         dat_beat    <= sdat_beat_q;
         sdat_beat_q <= !sdat_beat_q;
         last_wb_q   <= 1'b0;
@@ -412,49 +448,23 @@ module grf_coh_rsp (
         last_wb_q <= 1'b1;
       end
 
-      // plain snoop data
-      if (push_sdat) begin
-        sdat_id_q[sdat_tail_q] <= snp_res_id;
-        sdat_tail_q            <= sdat_tail_q + 1'b1;
-      end
-      if (snp_line_sent) begin
-        sdat_head_q <= sdat_head_q + 1'b1;
-      end
-      sdat_count_q <= sdat_count_q + {{DATA_IDX_W{1'b0}}, push_sdat} -
-          {{DATA_IDX_W{1'b0}}, snp_line_sent};
+      // Lines whose answer has left RSP out
       sdat_sendable_q <= sdat_sendable_q + {{DATA_IDX_W{1'b0}}, plain_sent_data} -
           {{DATA_IDX_W{1'b0}}, snp_line_sent};
-
-      // released snoop data
-      if (push_rdat) begin
-        rdat_id_q[rdat_tail_q] <= snp_res_id;
-        rdat_tail_q            <= rel_next(rdat_tail_q);
-      end
-      if (rel_line_sent) begin
-        rdat_head_q <= rel_next(rdat_head_q);
-      end
-      rdat_count_q <= rdat_count_q + {{REL_IDX_W{1'b0}}, push_rdat} -
-          {{REL_IDX_W{1'b0}}, rel_line_sent};
       rdat_sendable_q <= rdat_sendable_q + {{REL_IDX_W{1'b0}}, rel_sent_data} -
           {{REL_IDX_W{1'b0}}, rel_line_sent};
     end
   end
 
   // --------------------------------------------------------------------------
-  // Data registers
+  // Data register
   // --------------------------------------------------------------------------
 
   always @(posedge clk) begin
-    if (push_sdat) begin
-      sdat_data_q[sdat_tail_q] <= snp_res_data;
-    end
-    if (push_rdat) begin
-      rdat_data_q[rdat_tail_q] <= snp_res_data;
-    end
     if (rel_beat_sent) begin
-      dat_data <= rdat_data_q[rdat_head_q][rdat_beat_q*GRF_BEAT_W+:GRF_BEAT_W];
+      dat_data <= rdat_head_data[rdat_beat_q*GRF_BEAT_W+:GRF_BEAT_W];
     end else if (snp_beat_sent) begin
-      dat_data <= sdat_data_q[sdat_head_q][sdat_beat_q*GRF_BEAT_W+:GRF_BEAT_W];
+      dat_data <= sdat_head_data[sdat_beat_q*GRF_BEAT_W+:GRF_BEAT_W];
     end else if (wbdat_ready) begin
       dat_data <= wbdat_data;
     end

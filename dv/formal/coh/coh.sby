@@ -27,9 +27,9 @@ cover: vcd off
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -I . -DGRF_SNPQ_ENTRIES_CFG=4 grf_formal_env.sv grf_coh_credit.v grf_coh_snpq.v grf_coh_resv.v grf_coh_rsp.v grf_coh_vic.v grf_coh.v grf_coh_formal.sv --top grf_coh_formal
-prove2: read_slang -I . -DGRF_SNPQ_ENTRIES_CFG=2 grf_formal_env.sv grf_coh_credit.v grf_coh_snpq.v grf_coh_resv.v grf_coh_rsp.v grf_coh_vic.v grf_coh.v grf_coh_formal.sv --top grf_coh_formal
-cover: read_slang -I . -DGRF_SNPQ_ENTRIES_CFG=4 grf_formal_env.sv grf_coh_credit.v grf_coh_snpq.v grf_coh_resv.v grf_coh_rsp.v grf_coh_vic.v grf_coh.v grf_coh_formal.sv --top grf_coh_formal
+prove: read_slang -I . -DGRF_SNPQ_ENTRIES_CFG=4 grf_formal_env.sv grf_coh_credit.v grf_coh_snpq.v grf_coh_resv.v grf_fifo.v grf_coh_rsp.v grf_coh_vic.v grf_coh.v grf_coh_formal.sv --top grf_coh_formal
+prove2: read_slang -I . -DGRF_SNPQ_ENTRIES_CFG=2 grf_formal_env.sv grf_coh_credit.v grf_coh_snpq.v grf_coh_resv.v grf_fifo.v grf_coh_rsp.v grf_coh_vic.v grf_coh.v grf_coh_formal.sv --top grf_coh_formal
+cover: read_slang -I . -DGRF_SNPQ_ENTRIES_CFG=4 grf_formal_env.sv grf_coh_credit.v grf_coh_snpq.v grf_coh_resv.v grf_fifo.v grf_coh_rsp.v grf_coh_vic.v grf_coh.v grf_coh_formal.sv --top grf_coh_formal
 prep -flatten -top grf_coh_formal
 memory_map
 opt -fast
@@ -45,6 +45,7 @@ dv/formal/common/grf_formal_env.sv
 rtl/coh/grf_coh_credit.v
 rtl/coh/grf_coh_snpq.v
 rtl/coh/grf_coh_resv.v
+rtl/common/grf_fifo.v
 rtl/coh/grf_coh_rsp.v
 rtl/coh/grf_coh_vic.v
 rtl/coh/grf_coh.v

@@ -451,12 +451,12 @@ module grf_coh_formal (
 
   wire [GRF_SNPQ_ENTRIES-1:0] snpq_valid = dut.u_snpq.valid_q;
   wire [SNPQ_COUNT_W-1:0] snpq_count = dut.u_snpq.count_q;
-  wire [1:0] resp_head = dut.u_rsp.resp_head_q;
-  wire [1:0] resp_tail = dut.u_rsp.resp_tail_q;
-  wire [2:0] resp_count = dut.u_rsp.resp_count_q;
-  wire sdat_head = dut.u_rsp.sdat_head_q;
-  wire sdat_tail = dut.u_rsp.sdat_tail_q;
-  wire [1:0] sdat_count = dut.u_rsp.sdat_count_q;
+  wire [1:0] resp_head = dut.u_rsp.u_plain_resp.head_q;
+  wire [1:0] resp_tail = dut.u_rsp.u_plain_resp.tail_q;
+  wire [2:0] resp_count = dut.u_rsp.u_plain_resp.count_q;
+  wire sdat_head = dut.u_rsp.u_plain_data.head_q;
+  wire sdat_tail = dut.u_rsp.u_plain_data.tail_q;
+  wire [1:0] sdat_count = dut.u_rsp.u_plain_data.count_q;
   wire [1:0] sdat_sendable = dut.u_rsp.sdat_sendable_q;
   wire sdat_beat = dut.u_rsp.sdat_beat_q;
   wire ck_turn = dut.u_rsp.ck_turn_q;
@@ -516,28 +516,28 @@ module grf_coh_formal (
       resp_offset = entry[1:0];
       resp_slot   = resp_head + resp_offset;
       if ({1'b0, resp_offset} < resp_count) begin
-        if (resp_ids[dut.u_rsp.resp_id_q[resp_slot]]) distinct = 1'b0;
-        resp_ids = resp_ids | (one << dut.u_rsp.resp_id_q[resp_slot]);
-        if (dut.u_rsp.resp_code_q[resp_slot] == GRF_SNPRESP_I_D ||
-            dut.u_rsp.resp_code_q[resp_slot] == GRF_SNPRESP_S_D) begin
-          resp_data_ids = resp_data_ids | (one << dut.u_rsp.resp_id_q[resp_slot]);
-          if (resp_data_count == 2'd0) resp_data_first = dut.u_rsp.resp_id_q[resp_slot];
-          if (resp_data_count == 2'd1) resp_data_second = dut.u_rsp.resp_id_q[resp_slot];
+        if (resp_ids[dut.u_rsp.u_plain_resp.slot_q[resp_slot][3+:ID_W]]) distinct = 1'b0;
+        resp_ids = resp_ids | (one << dut.u_rsp.u_plain_resp.slot_q[resp_slot][3+:ID_W]);
+        if (dut.u_rsp.u_plain_resp.slot_q[resp_slot][2:0] == GRF_SNPRESP_I_D ||
+            dut.u_rsp.u_plain_resp.slot_q[resp_slot][2:0] == GRF_SNPRESP_S_D) begin
+          resp_data_ids = resp_data_ids | (one << dut.u_rsp.u_plain_resp.slot_q[resp_slot][3+:ID_W]);
+          if (resp_data_count == 2'd0) resp_data_first = dut.u_rsp.u_plain_resp.slot_q[resp_slot][3+:ID_W];
+          if (resp_data_count == 2'd1) resp_data_second = dut.u_rsp.u_plain_resp.slot_q[resp_slot][3+:ID_W];
           resp_data_count = resp_data_count + 1'b1;
         end
-        if (dut.u_rsp.resp_id_q[resp_slot] == track_id) begin
+        if (dut.u_rsp.u_plain_resp.slot_q[resp_slot][3+:ID_W] == track_id) begin
           resp_track_count = resp_track_count + 1'b1;
           resp_track_pos   = resp_offset;
-          resp_track_code  = dut.u_rsp.resp_code_q[resp_slot];
+          resp_track_code  = dut.u_rsp.u_plain_resp.slot_q[resp_slot][2:0];
         end
       end
     end
     for (entry = 0; entry < 2; entry = entry + 1) begin
       sdat_offset = entry[0] - sdat_head;
       if ({1'b0, sdat_offset} < sdat_count) begin
-        if (sdat_ids[dut.u_rsp.sdat_id_q[entry]]) distinct = 1'b0;
-        sdat_ids = sdat_ids | (one << dut.u_rsp.sdat_id_q[entry]);
-        if (dut.u_rsp.sdat_id_q[entry] == track_id) begin
+        if (sdat_ids[dut.u_rsp.u_plain_data.slot_q[entry][ID_W-1:0]]) distinct = 1'b0;
+        sdat_ids = sdat_ids | (one << dut.u_rsp.u_plain_data.slot_q[entry][ID_W-1:0]);
+        if (dut.u_rsp.u_plain_data.slot_q[entry][ID_W-1:0] == track_id) begin
           sdat_track_count = sdat_track_count + 1'b1;
           sdat_track_pos   = sdat_offset;
         end
@@ -576,7 +576,7 @@ module grf_coh_formal (
       assert (sdat_sendable <= sdat_count);
       if (sdat_beat) assert (sdat_sendable != 2'd0);
       assert (rel_in_pipe == 3'd0);
-      assert (dut.u_rsp.rel_count_q == 2'd0 && dut.u_rsp.rdat_count_q == 2'd0);
+      assert (dut.u_rsp.u_rel_resp.count_q == 2'd0 && dut.u_rsp.u_rel_data.count_q == 2'd0);
       assert (dut.u_rsp.rdat_sendable_q == 2'd0 && !dut.u_rsp.rdat_beat_q);
 
       // Every snoop in the pipe has room for its answer
@@ -604,8 +604,8 @@ module grf_coh_formal (
       assert (((resp_ids & ~resp_data_ids) & sdat_ids) == {IDS{1'b0}});
       assert ({1'b0, resp_data_count} == sdat_count - sdat_sendable);
       if (resp_data_count != 2'd0)
-        assert (resp_data_first == dut.u_rsp.sdat_id_q[sdat_head+sdat_sendable[0]]);
-      if (resp_data_count == 2'd2) assert (resp_data_second == dut.u_rsp.sdat_id_q[sdat_head+1'b1]);
+        assert (resp_data_first == dut.u_rsp.u_plain_data.slot_q[sdat_head+sdat_sendable[0]][ID_W-1:0]);
+      if (resp_data_count == 2'd2) assert (resp_data_second == dut.u_rsp.u_plain_data.slot_q[sdat_head+1'b1][ID_W-1:0]);
       if (rsp_snoop && rsp_data) assert (sdat_ids[lsu_rsp_id]);
       if (rsp_snoop && !rsp_data) assert (!sdat_ids[lsu_rsp_id]);
       if (dat_snoop) assert (sdat_ids[lsu_dat_id] == !lsu_dat_beat);

@@ -12,13 +12,16 @@ COMMON_GATE_SOURCES := -f rtl/common.f $(MACRO_MODELS) dv/sva/grf_clkgate_sva.sv
                        dv/unit/common/tb_grf_clkgate.sv
 COMMON_SYNC_SOURCES := -f rtl/common.f dv/sva/grf_reset_sync_sva.sv \
                        dv/unit/common/tb_grf_reset_sync.sv
+COMMON_FIFO_SOURCES := -f rtl/common.f dv/sva/grf_fifo_sva.sv \
+                       dv/unit/common/tb_grf_fifo_case.sv dv/unit/common/tb_grf_fifo.sv
 
-TESTS += common_ram_sp common_clkgate common_clkgate_cell common_reset_sync
+TESTS += common_ram_sp common_clkgate common_clkgate_cell common_reset_sync common_fifo
 TESTS += common_ram_sp_vlt common_clkgate_vlt common_clkgate_cell_vlt common_reset_sync_vlt
+TESTS += common_fifo_vlt
 
 .PHONY: test-common_ram_sp test-common_clkgate test-common_clkgate_cell test-common_reset_sync
 .PHONY: test-common_ram_sp_vlt test-common_clkgate_vlt test-common_clkgate_cell_vlt
-.PHONY: test-common_reset_sync_vlt
+.PHONY: test-common_reset_sync_vlt test-common_fifo test-common_fifo_vlt
 
 # ----------------------------------------------------------------------------
 # Simulator
@@ -37,6 +40,9 @@ test-common_clkgate_cell:
 test-common_reset_sync:
 	$(call sim_run,tb_grf_reset_sync,$(COMMON_SYNC_SOURCES),$(COMMON_SEED))
 
+test-common_fifo:
+	$(call sim_run,tb_grf_fifo,$(COMMON_FIFO_SOURCES),$(COMMON_SEED))
+
 # ----------------------------------------------------------------------------
 # Verilator
 # ----------------------------------------------------------------------------
@@ -52,3 +58,6 @@ test-common_clkgate_cell_vlt:
 
 test-common_reset_sync_vlt:
 	$(call vlt_run,tb_grf_reset_sync,$(COMMON_SYNC_SOURCES),$(COMMON_BUILD)/reset_sync_vlt,$(COMMON_SEED),common_reset_sync_vlt)
+
+test-common_fifo_vlt:
+	$(call vlt_run,tb_grf_fifo,$(COMMON_FIFO_SOURCES),$(COMMON_BUILD)/fifo_vlt,$(COMMON_SEED),common_fifo_vlt)
