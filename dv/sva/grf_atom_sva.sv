@@ -17,6 +17,7 @@ module grf_atom_sva (
     input logic [ 1:0] atom_cpl_exc,
     input logic [63:0] atom_cpl_data,
     input logic        sq_cpl_atom_ready,
+    input logic        coh_resv_ok,
     input logic [ 7:0] sb_ssn_oldest,
     input logic        sb_ssn_any,
     input logic        sb_line_busy,
@@ -165,6 +166,15 @@ module grf_atom_sva (
       {atom_mp_addr, atom_mp_size, atom_mp_type, atom_mp_ssn}
   ))
   else $error("grf_atom: maintenance pipe request dropped or changed");
+
+  // Every op that completes an SSN enters while the answer reservation holds
+  a_mp_resv :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(atom_mp_valid) |-> $past(coh_resv_ok))
+  else $error("grf_atom: atomic offered to the pipe without the answer reservation");
+
+  a_device_store_resv :
+  assert property (@(posedge clk) disable iff (!rst_n) st_take |-> coh_resv_ok)
+  else $error("grf_atom: device store taken without the answer reservation");
 
   a_mp_line_free :
   assert property (@(posedge clk) disable iff (!rst_n) atom_mp_valid |-> !sb_line_busy && !sq_line_busy)
@@ -366,6 +376,7 @@ bind grf_atom grf_atom_sva u_grf_atom_sva (
     .atom_cpl_exc       (atom_cpl_exc),
     .atom_cpl_data      (atom_cpl_data),
     .sq_cpl_atom_ready  (sq_cpl_atom_ready),
+    .coh_resv_ok        (coh_resv_ok),
     .sb_ssn_oldest      (sb_ssn_oldest),
     .sb_ssn_any         (sb_ssn_any),
     .sb_line_busy       (sb_line_busy),

@@ -33,6 +33,7 @@ module grf_sq_sva (
     regs_mode_pending,
     rrb_max_ptr,
     rrb_max_ptr_valid,
+    coh_resv_ok,
     sq_flush_valid,
     sq_flush_ssn,
     sq_leave_valid,
@@ -100,6 +101,7 @@ module grf_sq_sva (
   input logic regs_mode_pending;
   input logic [GRF_SSN_W-1:0] rrb_max_ptr;
   input logic rrb_max_ptr_valid;
+  input logic coh_resv_ok;
   input logic sq_flush_valid;
   input logic [GRF_SSN_W-1:0] sq_flush_ssn;
   input logic sq_leave_valid;
@@ -222,6 +224,11 @@ module grf_sq_sva (
   a_leave_committed :
   assert property (leave_fire |-> entry_valid[head] && entry_committed[head])
   else $error("grf_sq: an uncommitted entry left");
+
+  // Only a store's commit into the SB leaves the head without the reservation
+  a_leave_resv :
+  assert property (leave_fire && !(sq_cmt_valid && sb_cmt_ready && !sq_cmt_fence) |-> coh_resv_ok)
+  else $error("grf_sq: head left without the answer reservation");
 
   a_flush_keeps_committed :
   assert property ((flush_remove & entry_committed) == '0)
@@ -394,6 +401,7 @@ bind grf_sq grf_sq_sva u_grf_sq_sva (
     .regs_mode_pending   (regs_mode_pending),
     .rrb_max_ptr         (rrb_max_ptr),
     .rrb_max_ptr_valid   (rrb_max_ptr_valid),
+    .coh_resv_ok         (coh_resv_ok),
     .sq_flush_valid      (sq_flush_valid),
     .sq_flush_ssn        (sq_flush_ssn),
     .sq_leave_valid      (sq_leave_valid),

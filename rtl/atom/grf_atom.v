@@ -27,6 +27,7 @@ module grf_atom (
     atom_cpl_exc,
     atom_cpl_data,
     sq_cpl_atom_ready,
+    coh_resv_ok,
     sb_ssn_oldest,
     sb_ssn_any,
     sb_line_busy,
@@ -157,6 +158,7 @@ module grf_atom (
   input sq_cpl_atom_ready;
 
   // ordering status
+  input coh_resv_ok;
   input [SW-1:0] sb_ssn_oldest;
   input sb_ssn_any;
   input sb_line_busy;
@@ -299,6 +301,7 @@ module grf_atom (
       .take_ssn          (sq_atom_ssn),
       .take_rob          (sq_atom_rob),
       .seq_idle          (seq_idle),
+      .coh_resv_ok       (coh_resv_ok),
       .sb_ssn_oldest     (sb_ssn_oldest),
       .sb_ssn_any        (sb_ssn_any),
       .sb_line_busy      (sb_line_busy),
@@ -346,6 +349,7 @@ module grf_atom (
   grf_atom_dev u_dev (
       .clk                (clk),
       .rst_n              (rst_n),
+      .coh_resv_ok        (coh_resv_ok),
       .sb_ssn_oldest      (sb_ssn_oldest),
       .sb_ssn_any         (sb_ssn_any),
       .st_valid           (sq_atom_valid & sq_atom_device),

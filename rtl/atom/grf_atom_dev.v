@@ -5,6 +5,7 @@
 module grf_atom_dev (
     clk,
     rst_n,
+    coh_resv_ok,
     sb_ssn_oldest,
     sb_ssn_any,
     st_valid,
@@ -101,6 +102,7 @@ module grf_atom_dev (
   input clk;
   input rst_n;
 
+  input coh_resv_ok;
   input [SW-1:0] sb_ssn_oldest;
   input sb_ssn_any;
 
@@ -184,12 +186,13 @@ module grf_atom_dev (
   wire room = (count_q != DEPTH_COUNT);
 
   // A device store goes out only once every older store is written, so that
-  // a fence from memory to device order holds. Its SSN completes on entry.
+  // a fence from memory to device order holds. Its SSN completes on entry,
+  // so it enters only while grf_coh holds the answer reservation.
   wire st_oldest = ~sb_ssn_any | (sb_ssn_oldest == st_ssn);
   wire [SW-1:0] ptr_distance = lq_dev_ptr - sb_ssn_oldest;
   wire ld_older_done = ~sb_ssn_any | ptr_distance[SW-1];
 
-  assign st_ready = room & st_oldest;
+  assign st_ready = room & st_oldest & coh_resv_ok;
   wire st_push = st_valid & st_ready;
   assign atom_dev_ready = room & ~st_push & ld_older_done;
   wire ld_push = lq_dev_valid & atom_dev_ready;

@@ -18,6 +18,7 @@ module grf_atom_seq (
     take_ssn,
     take_rob,
     seq_idle,
+    coh_resv_ok,
     sb_ssn_oldest,
     sb_ssn_any,
     sb_line_busy,
@@ -77,6 +78,7 @@ module grf_atom_seq (
   localparam [2:0] S_FILL = 3'd4;
   localparam [2:0] S_BACKOFF = 3'd5;
   localparam [2:0] S_CPL = 3'd6;
+  localparam [2:0] S_RESV = 3'd7;
 
   // Maintenance pipe outcome (1 is a miss with an MSHR asked)
   localparam [1:0] AMO_DONE = 2'd0;
@@ -109,6 +111,7 @@ module grf_atom_seq (
   input [SW-1:0] take_ssn;
   input [RW-1:0] take_rob;
   output seq_idle;
+  input coh_resv_ok;
 
   // ordering
   input [SW-1:0] sb_ssn_oldest;
@@ -208,6 +211,12 @@ module grf_atom_seq (
   wire older_done = ~(strict | rl_q) | own_oldest;
   wire order_ok = ~sb_line_busy & ~sq_line_busy & older_done;
 
+  // An op enters the maintenance pipe, and a failed SC that never enters it
+  // completes, only while grf_coh holds the answer reservation, so that its
+  // completion finds the credits of the answers it may release.
+  wire order_go = order_ok & coh_resv_ok;
+  wire [2:0] issue_state = coh_resv_ok ? S_ISSUE : S_RESV;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       oldest_q <= 1'b0;
@@ -228,7 +237,7 @@ module grf_atom_seq (
 
   wire old_here = (state_q == S_PIPE) & dp_amo_old_valid;
   wire performed = old_here & (dp_amo_status == AMO_DONE);
-  wire sc_fail_early = (state_q == S_ORDER) & order_ok & is_sc & ~resv_match;
+  wire sc_fail_early = (state_q == S_ORDER) & order_go & is_sc & ~resv_match;
   wire lr_set = performed & is_lr;
   wire sc_end = is_sc & (sc_fail_early | old_here);
 
@@ -318,7 +327,7 @@ module grf_atom_seq (
         if (take) state_next = S_ORDER;
       end
       S_ORDER: begin
-        if (order_ok) begin
+        if (order_go) begin
           if (sc_fail_early) begin
             state_next    = S_CPL;
             cpl_load      = 1'b1;
@@ -366,7 +375,7 @@ module grf_atom_seq (
                 cpl_exc_next  = GRF_EXC_ACCESS;
                 cpl_data_next = {XW{1'b0}};
               end else if (fill_now) begin
-                state_next = S_ISSUE;
+                state_next = issue_state;
               end else begin
                 state_next = S_FILL;
               end
@@ -381,11 +390,14 @@ module grf_atom_seq (
           cpl_exc_next  = GRF_EXC_ACCESS;
           cpl_data_next = {XW{1'b0}};
         end else if (fill_here) begin
-          state_next = S_ISSUE;
+          state_next = issue_state;
         end
       end
       S_BACKOFF: begin
-        if (mshr_free_valid | (backoff_q == {BACKOFF_W{1'b0}})) state_next = S_ISSUE;
+        if (mshr_free_valid | (backoff_q == {BACKOFF_W{1'b0}})) state_next = issue_state;
+      end
+      S_RESV: begin
+        if (coh_resv_ok) state_next = S_ISSUE;
       end
       S_CPL: begin
         if (sq_cpl_atom_ready) state_next = S_IDLE;

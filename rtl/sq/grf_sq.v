@@ -75,6 +75,7 @@ module grf_sq (
     regs_en_clkgate,
     rrb_max_ptr,
     rrb_max_ptr_valid,
+    coh_resv_ok,
     sq_oldest_ssn,
     sq_oldest_any,
     sq_noaddr_ssn,
@@ -222,6 +223,7 @@ module grf_sq (
   input regs_en_clkgate;
   input [SW-1:0] rrb_max_ptr;
   input rrb_max_ptr_valid;
+  input coh_resv_ok;
 
   // Status
   output [SW-1:0] sq_oldest_ssn;
@@ -609,7 +611,13 @@ module grf_sq (
   wire [WW-1:0] head_hint_way;
   wire head_hint_owned;
 
-  assign sq_cmt_valid      = head_valid & head_committed & (cmt_store | cmt_marker) & ~cmt_hold;
+  // Every leave but a store's commit into the SB can complete SSNs: it can
+  // pass an op that never completes or make a fence the head. Such a leave
+  // waits for the answer reservation of grf_coh, as an in-order drain does,
+  // so that the answers it releases find their credits.
+  wire cmt_marker_go = cmt_marker & coh_resv_ok;
+
+  assign sq_cmt_valid      = head_valid & head_committed & (cmt_store | cmt_marker_go) & ~cmt_hold;
   assign sq_cmt_fence      = head_fence;
   assign sq_cmt_dw_addr    = head_addr[AW-1:3];
   assign sq_cmt_mask       = head_fence ? {BYTES{1'b0}} : head_mask;
@@ -626,9 +634,9 @@ module grf_sq (
   wire done_at_head = atom_done_valid & (atom_done_idx == head);
 
   wire leave_commit = sq_cmt_valid & sb_cmt_ready;
-  wire leave_quiet = head_valid & head_committed &
+  wire leave_quiet = coh_resv_ok & head_valid & head_committed &
       ((head_fence & ~head_marker) | (~head_fence & ~head_no_exc));
-  wire leave_atom = head_valid & head_taken & head_committed & (head_done | done_at_head);
+  wire leave_atom = coh_resv_ok & head_valid & head_taken & head_committed & (head_done | done_at_head);
   assign leave_fire = leave_commit | leave_quiet | leave_atom;
   wire [N-1:0] leave_onehot = {N{leave_fire}} & head_onehot;
 

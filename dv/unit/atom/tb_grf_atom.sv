@@ -56,6 +56,7 @@ module tb_grf_atom;
   logic        sq_cpl_atom_ready;
   logic [ 7:0] sb_ssn_oldest;
   logic        sb_ssn_any;
+  logic        coh_resv_ok;
   logic        sb_line_busy;
   logic        sq_line_busy;
   logic [37:0] atom_line_q;
@@ -180,6 +181,7 @@ module tb_grf_atom;
   bit         pending;
   int         mp_ready_pct;
   int         cpl_ready_pct;
+  int         resv_ok_pct;
   int         ld_ready_pct;
   int         axi_ready_pct;
   int         axi_lat_max;
@@ -198,6 +200,7 @@ module tb_grf_atom;
     pending       = 1'b0;
     mp_ready_pct  = 70;
     cpl_ready_pct = 70;
+    resv_ok_pct   = 85;
     ld_ready_pct  = 70;
     axi_ready_pct = 70;
     axi_lat_max   = 6;
@@ -597,6 +600,7 @@ module tb_grf_atom;
       sq_atom_rob    = 8'(rnd());
     end
     sq_cpl_atom_ready = chance(cpl_ready_pct);
+    coh_resv_ok = chance(resv_ok_pct);
 
     // Store sequence status
     begin
@@ -1285,10 +1289,14 @@ module tb_grf_atom;
       end
     end
 
-    // SB writes: the oldest only in TSO, any in RVWMO
+    // SB writes: the oldest only in TSO, any in RVWMO with same-line order kept
     for (int k = 0; k < sb_list.size(); k++) begin
+      bit same_line_older = 0;
       i = sb_list[k];
-      if (cycle - ops[i].head_cycle >= ops[i].sb_cycles && chance(sb_rate_pct)) begin
+      for (int j = 0; j < k; j++) begin
+        if (line_of(ops[sb_list[j]].addr) == line_of(ops[i].addr)) same_line_older = 1;
+      end
+      if (!same_line_older && cycle - ops[i].head_cycle >= ops[i].sb_cycles && chance(sb_rate_pct)) begin
         logic [40:0] dw = ops[i].addr[43:3];
         mem[dw] = ref_merge(mem_read(dw), ops[i].addr[2:0], ops[i].size, ops[i].data);
         ops[i].complete = 1;

@@ -68,6 +68,7 @@ module tb_grf_sq;
   logic         regs_en_clkgate;
   logic [  7:0] rrb_max_ptr;
   logic         rrb_max_ptr_valid;
+  logic         coh_resv_ok;
   logic [ 37:0] atom_line_q;
   logic         atom_sq_ready;
   logic         atom_done_valid;
@@ -282,6 +283,7 @@ module tb_grf_sq;
     int    p_reset;
     int    p_gate_off;
     int    p_rrbq;
+    int    p_resv_short;
     int    w_store;
     int    w_fence;
     int    w_amo;
@@ -335,6 +337,7 @@ module tb_grf_sq;
     C_RRBQ_NOADDR,
     C_RRBQ_FENCE,
     C_RRBQ_DONE,
+    C_LEAVE_RESV,
     C_COUNT
   } cover_t;
 
@@ -401,7 +404,7 @@ module tb_grf_sq;
     if (sq.size() == 0) return 0;
     h = sq[0];
     if (!h.committed) return 0;
-    if (!(plain_store(h) || (h.op == GRF_SOP_FENCE && h.marker))) return 0;
+    if (!(plain_store(h) || (h.op == GRF_SOP_FENCE && h.marker && coh_resv_ok))) return 0;
     return !cmt_hold();
   endfunction
 
@@ -866,10 +869,12 @@ module tb_grf_sq;
         leave = 1;
       end else if (h.committed && ((h.op == GRF_SOP_FENCE && !h.marker) ||
                                    (h.op != GRF_SOP_FENCE && h.exc != GRF_EXC_NONE))) begin
-        leave = 1;
-        if (h.op == GRF_SOP_FENCE) covered[C_FENCE_QUIET]++;
+        leave = coh_resv_ok;
+        if (h.op == GRF_SOP_FENCE && leave) covered[C_FENCE_QUIET]++;
+        if (!leave) covered[C_LEAVE_RESV]++;
       end else if (h.taken && h.committed && h.done) begin
-        leave = 1;
+        leave = coh_resv_ok;
+        if (!leave) covered[C_LEAVE_RESV]++;
       end
     end
     ahead[slot(2)].leave_valid = leave;
@@ -1058,6 +1063,7 @@ module tb_grf_sq;
     regs_en_clkgate = 1;
     rrb_max_ptr = '0;
     rrb_max_ptr_valid = 0;
+    coh_resv_ok = 1;
     atom_line_q = '0;
     atom_sq_ready = 0;
     atom_done_valid = 0;
@@ -1397,6 +1403,7 @@ module tb_grf_sq;
     // Mode change pending, with the RRB's youngest pointer near the head
     if (chance(2)) pending_phase = chance(k.p_pending);
     regs_mode_pending = pending_phase;
+    coh_resv_ok = !chance(k.p_resv_short);
     rrb_max_ptr_valid = chance(60);
     rrb_max_ptr = (sq.size() > 0) ? sq[0].ssn + 8'(range(0, 8)) - 8'd3 : 8'(rnd());
     // No RRB entry is made while a change is pending, and one whose pointer
@@ -1597,6 +1604,7 @@ module tb_grf_sq;
     b.p_reset = 0;
     b.p_gate_off = 5;
     b.p_rrbq = 30;
+    b.p_resv_short = 15;
     b.w_store = 70;
     b.w_fence = 10;
     b.w_amo = 8;
