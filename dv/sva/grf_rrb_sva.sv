@@ -728,3 +728,79 @@ bind grf_rrb grf_rrb_sva #(
     .answers_due(u_rel.due_q),
     .*
 );
+
+// ============================================================================
+// Answer reservation at every release of a parked snoop
+// ============================================================================
+
+module grf_rrb_resv_sva #(
+    parameter int ENTRIES = 16,
+    parameter int IDX_W   = 4,
+    parameter int SSN_W   = 8
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     coh_resv_ok,
+    input logic [        SSN_W-1:0] sb_ssn_oldest,
+    input logic                     sb_ssn_any,
+    input logic                     dp_park_valid_m1,
+    input logic [        IDX_W-1:0] dp_park_idx_m1,
+    input logic [      ENTRIES-1:0] entry_valid,
+    input logic [      ENTRIES-1:0] entry_rel,
+    input logic [      ENTRIES-1:0] entry_home,
+    input logic [ENTRIES*SSN_W-1:0] entry_ptr,
+    input logic [      ENTRIES-1:0] fwd_a_vec,
+    input logic [      ENTRIES-1:0] fwd_b_vec
+);
+
+  function automatic logic ssn_before(logic [SSN_W-1:0] earlier, logic [SSN_W-1:0] later);
+    logic [SSN_W-1:0] distance;
+    distance = later - earlier;
+    return distance != '0 && !distance[SSN_W-1];
+  endfunction
+
+  logic [SSN_W-1:0] oldest_last;
+  logic             any_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      oldest_last <= '0;
+      any_last    <= 1'b1;
+    end else begin
+      oldest_last <= sb_ssn_oldest;
+      any_last    <= sb_ssn_any;
+    end
+  end
+
+  // An entry is released in the cycle after its pointer is satisfied. The
+  // pointer is satisfied by a completion when the report of the cycle before
+  // did not yet satisfy it. Otherwise a flush moved the pointer back to a
+  // store that was already complete, and no store completes.
+  logic [ENTRIES-1:0] parked;
+  logic [ENTRIES-1:0] by_completion;
+  logic [ENTRIES-1:0] by_flush;
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      automatic logic [SSN_W-1:0] ptr = entry_ptr[entry*SSN_W+:SSN_W];
+      automatic logic satisfied = !sb_ssn_any || ssn_before(ptr, sb_ssn_oldest);
+      automatic logic satisfied_last = !any_last || ssn_before(ptr, oldest_last);
+      automatic logic releasing = entry_valid[entry] && !entry_rel[entry] && satisfied &&
+          !fwd_a_vec[entry] && !fwd_b_vec[entry];
+      parked[entry] = entry_home[entry] || (dp_park_valid_m1 && dp_park_idx_m1 == entry);
+      by_completion[entry] = releasing && parked[entry] && !satisfied_last;
+      by_flush[entry] = releasing && parked[entry] && satisfied_last;
+    end
+  end
+
+  a_release_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) by_completion != '0 |-> coh_resv_ok)
+  else $error("grf_rrb: entries %0h with a parked snoop released while the answer reservation is short",
+              by_completion);
+
+  rrb_release_parked :
+  cover property (@(posedge clk) disable iff (!rst_n) by_completion != '0);
+  rrb_release_parked_by_flush :
+  cover property (@(posedge clk) disable iff (!rst_n) by_flush != '0);
+
+endmodule
