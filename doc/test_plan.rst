@@ -968,7 +968,12 @@ seed 20261222 found 27 live drawn rows (13 in control logic) and wrote m37
 (``rtl/pf/grf_pf.v`` line 148, control, ``invert_condition``) and m39
 (``rtl/pf/grf_pf.v`` line 250, datapath, ``stuck_at_0``), so that 30 drawn
 rows are live again and 15 of them are in control logic. The table was
-committed before the three rows were run. The draw prints the rows and writes them, under a ``# draw seed N`` line, only with
+committed before the three rows were run. The answer queues of
+``grf_coh_rsp`` then became instances of ``grf_fifo``, which removed the
+line of m11. A draw with seed 20261223 found 29 live drawn rows (14 in
+control logic) and wrote m40 (``rtl/sb/grf_sb_drain.v`` line 255, control,
+``bitand_to_or``), so that 30 drawn rows are live and 15 of them are in
+control logic. The draw prints the rows and writes them, under a ``# draw seed N`` line, only with
 ``MUTANT_WRITE=1``. ``make mutants`` reports a row whose line is gone as
 retired, neither killed nor survived, and such a row does not fail the target.
 
