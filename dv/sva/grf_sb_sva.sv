@@ -45,6 +45,7 @@ module grf_sb_sva (
     entry_inflight,
     entry_closed,
     entry_drop,
+    entry_failing,
     entry_fenced,
     entry_boundary,
     slot_reserved,
@@ -117,6 +118,7 @@ module grf_sb_sva (
   input logic [ENTRIES-1:0] entry_inflight;
   input logic [ENTRIES-1:0] entry_closed;
   input logic [ENTRIES-1:0] entry_drop;
+  input logic [ENTRIES-1:0] entry_failing;
   input logic [ENTRIES*ENTRIES-1:0] entry_fenced;
   input logic [ENTRIES-1:0] entry_boundary;
   input logic [ENTRIES-1:0] slot_reserved;
@@ -286,8 +288,8 @@ module grf_sb_sva (
 
   a_merge_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (merge_vec & (~entry_live | entry_closed | entry_drop)) == '0)
-  else $error("grf_sb: store coalesced into a closed, dropped or free entry");
+      (merge_vec & (~entry_live | entry_closed | entry_failing)) == '0)
+  else $error("grf_sb: store coalesced into a closed, failed or free entry");
 
   a_store_placed :
   assert property (@(posedge clk) disable iff (!rst_n) store_taken |-> |(alloc_vec | merge_vec))
@@ -398,6 +400,11 @@ module grf_sb_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       sb_drn_valid_d0 && dp_drn_ready_d0 && !sb_drn_ooo_d0 |-> coh_resv_ok)
   else $error("grf_sb: in-order drain of entry %0d without the answer reservation", sb_drn_idx_d0);
+
+  // A dropped store completes its SSN as well, so it waits for the same
+  a_drop_resv :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_drop != '0 |-> coh_resv_ok)
+  else $error("grf_sb: entries %0h dropped without the answer reservation", entry_drop);
 
   a_ooo_drain_not_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -596,6 +603,7 @@ bind grf_sb grf_sb_sva u_grf_sb_sva (
     .entry_inflight      (entry_inflight),
     .entry_closed        (entry_closed),
     .entry_drop          (entry_drop),
+    .entry_failing       (entry_failing),
     .entry_fenced        (entry_fenced),
     .entry_boundary      (u_drain.boundary_q),
     .slot_reserved       (slot_reserved),

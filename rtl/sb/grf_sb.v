@@ -231,6 +231,8 @@ module grf_sb (
   wire [ENTRIES-1:0] entry_inflight;
   wire [ENTRIES-1:0] entry_closed;
   wire [ENTRIES-1:0] entry_drop;
+  wire [ENTRIES-1:0] entry_failing;
+  wire [ENTRIES-1:0] entry_failed;
   wire [ENTRIES-1:0] slot_reserved;
   wire [ENTRIES-1:0] alloc_vec;
   wire [ENTRIES-1:0] merge_vec;
@@ -294,7 +296,7 @@ module grf_sb (
       .sb_cmt_ready     (sb_cmt_ready),
       .entry_line       (entry_line),
       .entry_closed     (entry_closed),
-      .entry_drop       (entry_drop),
+      .entry_failing    (entry_failing),
       .entry_free       (drain_done_ok | entry_drop),
       .slot_reserved    (slot_reserved),
       .entry_live       (entry_live),
@@ -367,9 +369,12 @@ module grf_sb (
       .dp_prb_res_retry (dp_prb_res_retry),
       .mshr_err_valid   (mshr_err_valid),
       .mshr_err_line    (mshr_err_line),
+      .coh_resv_ok      (coh_resv_ok),
       .entry_owned      (entry_owned),
       .entry_way        (entry_way),
       .entry_drop       (entry_drop),
+      .entry_failing    (entry_failing),
+      .entry_failed     (entry_failed),
       .slot_reserved    (slot_reserved),
       .sb_err_drop_valid(sb_err_drop_valid),
       .sb_err_drop_line (sb_err_drop_line)
@@ -434,6 +439,9 @@ module grf_sb (
       .drain_cancel_lost   (drain_cancel_lost)
   );
 
+  // A store whose fill failed forwards nothing while it waits to be dropped
+  wire [ENTRIES-1:0] fwd_live = entry_live & ~entry_failed;
+
   genvar pipe;
   generate
     for (pipe = 0; pipe < PIPES; pipe = pipe + 1) begin : g_fwd
@@ -443,7 +451,7 @@ module grf_sb (
           .fwd_valid_s1  (dp_fwd_valid_s1[pipe]),
           .fwd_dw_addr_s1(dp_fwd_dw_addr_s1[pipe*GRF_DW_ADDR_W+:GRF_DW_ADDR_W]),
           .fwd_mask_s1   (dp_fwd_mask_s1[pipe*GRF_DW_BYTES+:GRF_DW_BYTES]),
-          .entry_live    (entry_live),
+          .entry_live    (fwd_live),
           .entry_line    (entry_line),
           .entry_mask    (entry_mask),
           .entry_data    (entry_data),

@@ -12,7 +12,7 @@ module grf_sb_alloc (
     sb_cmt_ready,
     entry_line,
     entry_closed,
-    entry_drop,
+    entry_failing,
     entry_free,
     slot_reserved,
     entry_live,
@@ -41,7 +41,7 @@ module grf_sb_alloc (
   output sb_cmt_ready;
   input [ENTRIES*LINE_W-1:0] entry_line;
   input [ENTRIES-1:0] entry_closed;
-  input [ENTRIES-1:0] entry_drop;
+  input [ENTRIES-1:0] entry_failing;
   input [ENTRIES-1:0] entry_free;
   input [ENTRIES-1:0] slot_reserved;
   output [ENTRIES-1:0] entry_live;
@@ -84,7 +84,7 @@ module grf_sb_alloc (
   // RVWMO merges into the one open same-line entry with no fence marker
   // behind it; TSO only into the tail. Closed entries have been picked for
   // drain and never reopen, so there is at most one candidate.
-  wire    [ENTRIES-1:0] open = live_q & ~entry_closed & ~entry_drop & cmt_same;
+  wire    [ENTRIES-1:0] open = live_q & ~entry_closed & ~entry_failing & cmt_same;
   wire    [ENTRIES-1:0] tail_onehot = {{(ENTRIES - 1) {1'b0}}, 1'b1} << tail_q;
   wire    [ENTRIES-1:0] candidate = relaxed ? open & ~fence_after_q : open & tail_onehot;
   // The SQ head's address is unwritten while nothing is offered, so the

@@ -38,9 +38,12 @@ module grf_sb_own (
     dp_prb_res_retry,
     mshr_err_valid,
     mshr_err_line,
+    coh_resv_ok,
     entry_owned,
     entry_way,
     entry_drop,
+    entry_failing,
+    entry_failed,
     slot_reserved,
     sb_err_drop_valid,
     sb_err_drop_line
@@ -90,9 +93,12 @@ module grf_sb_own (
   input dp_prb_res_retry;
   input mshr_err_valid;
   input [LINE_W-1:0] mshr_err_line;
+  input coh_resv_ok;
   output [ENTRIES-1:0] entry_owned;
   output [ENTRIES*WAY_W-1:0] entry_way;
   output [ENTRIES-1:0] entry_drop;
+  output [ENTRIES-1:0] entry_failing;
+  output [ENTRIES-1:0] entry_failed;
   output [ENTRIES-1:0] slot_reserved;
   output sb_err_drop_valid;
   output [LINE_W-1:0] sb_err_drop_line;
@@ -101,6 +107,7 @@ module grf_sb_own (
   reg [ENTRIES-1:0] probe_out_q;
   reg [ENTRIES-1:0] probe_stale_q;
   reg [ENTRIES-1:0] wait_fill_q;
+  reg [ENTRIES-1:0] failed_q;
   reg drop_valid_q;
   reg [LINE_W-1:0] drop_line_q;
 
@@ -136,7 +143,7 @@ module grf_sb_own (
   // Oldest first, so that MSHRs are taken in store order and the head can
   // use the kept one. An entry is left out while its probe is out, so the
   // next few entries are probed in the meantime.
-  wire [ENTRIES-1:0] need = entry_live & ~owned_q & ~probe_out_q & ~wait_fill_q & ~entry_inflight;
+  wire [ENTRIES-1:0] need = entry_live & ~owned_q & ~probe_out_q & ~wait_fill_q & ~entry_inflight & ~failed_q;
   wire [ENTRIES-1:0] oldest_need;
 
   generate
@@ -230,7 +237,31 @@ module grf_sb_own (
 
   // Only an entry that asked for the line is dropped on its fill error; one
   // that never asked probes again and gets a new request.
-  assign entry_drop = entry_live & (probe_out_q | wait_fill_q) & ~entry_inflight & err_match;
+  //
+  // A drop completes the store's SSN, so it waits for the answer reservation
+  // of grf_coh, as an in-order drain does. Until then the failed entry stays
+  // live and keeps its place in the store order, but it neither drains, nor
+  // probes, nor forwards, nor takes a coalescing store.
+  wire [ENTRIES-1:0] fail_now = entry_live & (probe_out_q | wait_fill_q) & err_match;
+  wire [ENTRIES-1:0] failing = (fail_now | failed_q) & ~entry_inflight;
+
+  assign entry_drop = failing & {ENTRIES{coh_resv_ok}};
+
+  // The line of the lowest dropped entry is reported
+  reg [LINE_W-1:0] drop_line;
+  reg drop_found;
+  integer drop_scan;
+
+  always @(*) begin
+    drop_line  = {LINE_W{1'b0}};
+    drop_found = 1'b0;
+    for (drop_scan = 0; drop_scan < ENTRIES; drop_scan = drop_scan + 1) begin
+      if (entry_drop[drop_scan] && !drop_found) begin
+        drop_line  = entry_line[drop_scan*LINE_W+:LINE_W];
+        drop_found = 1'b1;
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // State
@@ -244,6 +275,7 @@ module grf_sb_own (
       probe_out_q   <= {ENTRIES{1'b0}};
       probe_stale_q <= {ENTRIES{1'b0}};
       wait_fill_q   <= {ENTRIES{1'b0}};
+      failed_q      <= {ENTRIES{1'b0}};
       drop_valid_q  <= 1'b0;
       drop_line_q   <= {LINE_W{1'b0}};
     end else begin
@@ -251,14 +283,17 @@ module grf_sb_own (
       probe_out_q <= (probe_out_q & ~result_match) | probe_sent;
       probe_stale_q <= ((probe_stale_q | (probe_out_q & lost_match)) & ~result_match) & ~probe_sent;
       wait_fill_q   <= (wait_fill_q | result_wait) & ~fill_match & ~owned_next & live_next & ~alloc_vec;
-      drop_valid_q <= |entry_drop;
-      if (|entry_drop) begin
-        drop_line_q <= mshr_err_line;
+      failed_q <= failing & ~entry_drop;
+      drop_valid_q <= drop_found;
+      if (drop_found) begin
+        drop_line_q <= drop_line;
       end
     end
   end
 
-  assign entry_owned       = owned_q;
+  assign entry_owned       = owned_q & ~failed_q;
+  assign entry_failing     = failing;
+  assign entry_failed      = failed_q;
   assign slot_reserved     = probe_out_q;
   assign sb_err_drop_valid = drop_valid_q;
   assign sb_err_drop_line  = drop_line_q;

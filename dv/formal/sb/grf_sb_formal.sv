@@ -618,6 +618,7 @@ module grf_sb_formal (
       assert ((entry_inflight & ~entry_live) == {ENTRIES{1'b0}});
       assert (((sel_vec | entry_inflight) & ~entry_closed) == {ENTRIES{1'b0}});
       assert (probe_out == dut.u_own.probe_out_q);
+      assert ((dut.u_own.failed_q & ~entry_live) == {ENTRIES{1'b0}});
 
       // A mode change finds the SB idle
       if (mode_change_ok) begin
@@ -647,7 +648,8 @@ module grf_sb_formal (
             assert (entry_same[row*ENTRIES+column] ==
                     (entry_line[column*LINE_W+:LINE_W] == entry_line[row*LINE_W+:LINE_W]));
             if (relaxed && !entry_closed[row] && !entry_closed[column] &&
-                !entry_fence_after[row] && !entry_fence_after[column])
+                !entry_fence_after[row] && !entry_fence_after[column] &&
+                !dut.u_own.failed_q[row] && !dut.u_own.failed_q[column])
               assert (entry_line[column*LINE_W+:LINE_W] != entry_line[row*LINE_W+:LINE_W]);
           end
         end

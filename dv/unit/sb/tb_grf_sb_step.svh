@@ -100,6 +100,8 @@ task automatic step();
   bit fill_grants;
   bit hint_owned;
   bit [ENTRIES-1:0] drop_vec;
+  bit [ENTRIES-1:0] failing;
+  int drop_first;
   bit [ENTRIES-1:0] need;
   int head;
   int slot;
@@ -180,9 +182,14 @@ task automatic step();
   probe_sent = sb_prb_valid && dp_prb_ready;
   progress = 0;
 
-  for (int k = 0; k < ENTRIES; k++)
-    drop_vec[k] = m_live[k] && (m_probe_out[k] || m_wait_fill[k]) && !m_inflight[k] &&
-                    err_now >= 0 && m_line[k] == err_now;
+  // A store whose fill failed is dropped only with the answer reservation
+  drop_first = -1;
+  for (int k = 0; k < ENTRIES; k++) begin
+    failing[k] = !m_inflight[k] && (m_failed[k] || (m_live[k] && (m_probe_out[k] || m_wait_fill[k]) &&
+                                                  err_now >= 0 && m_line[k] == err_now));
+    drop_vec[k] = failing[k] && coh_resv_ok;
+    if (drop_vec[k] && drop_first < 0) drop_first = k;
+  end
 
   // ---- store sequence and status
   oldest_after = -1;
@@ -217,7 +224,7 @@ task automatic step();
       if (sb_cmt_ready !== 1'b1) fail("fence marker refused");
       if (peek_alloc != 0 || peek_merge != 0) fail("fence marker wrote an entry");
     end else begin
-      int cand = commit_candidate(cmt_line, drop_vec);
+      int cand = commit_candidate(cmt_line, failing);
       bit must_merge = cand >= 0 && !m_owned_before[cand];
       bit free_slot = 0;
       for (int k = 0; k < ENTRIES; k++) if (!m_live[k] && !m_probe_out[k]) free_slot = 1;
@@ -243,7 +250,8 @@ task automatic step();
   // ---- probes
   head = oldest_slot();
   for (int k = 0; k < ENTRIES; k++)
-    need[k] = m_live[k] && !m_owned[k] && !m_probe_out[k] && !m_wait_fill[k] && !m_inflight[k];
+    need[k] = m_live[k] && !m_owned[k] && !m_probe_out[k] && !m_wait_fill[k] && !m_inflight[k] &&
+              !m_failed[k];
   if (sb_prb_valid !== (need != 0))
     fail($sformatf("probe valid %0d, model need %b", sb_prb_valid, need));
   if (sb_prb_valid) begin
@@ -261,7 +269,7 @@ task automatic step();
   // ---- drain offer
   if (sb_drn_valid_d0 || sb_rrb_valid_d0) begin
     slot = sb_drn_idx_d0;
-    if (!m_live[slot] || !m_owned[slot] || m_inflight[slot]) begin
+    if (!m_live[slot] || !m_owned[slot] || m_inflight[slot] || m_failed[slot]) begin
       fail($sformatf(
            "drain offer of slot %0d live %0d owned %0d inflight %0d",
            slot,
@@ -332,7 +340,8 @@ task automatic step();
         int index = f2_dword[p] * 8 + b;
         if (f2_mask[p][b]) begin
           for (int k = 0; k < ENTRIES; k++) begin
-            if (f2_age[p][k] >= 0 && m_live[k] && m_age[k] == f2_age[p][k] && m_mask[k][index] &&
+            if (f2_age[p][k] >= 0 && m_live[k] && !m_failed[k] && m_age[k] == f2_age[p][k] &&
+                  m_mask[k][index] &&
                   (best < 0 || m_byte_seq[k][index] > m_byte_seq[best][index]))
               best = k;
           end
@@ -383,7 +392,7 @@ task automatic step();
   else if (drop_expected && sb_err_drop_line !== pool[drop_line_expected])
     fail("sb_err_drop_line wrong");
   drop_expected = drop_vec != 0;
-  drop_line_expected = err_now;
+  drop_line_expected = drop_first >= 0 ? m_line[drop_first] : -1;
 
   // ------------------------------------------------------------------------
   // Transitions
@@ -476,6 +485,8 @@ task automatic step();
 
   // ---- dropped stores
   for (int k = 0; k < ENTRIES; k++) begin
+    if (drop_vec[k] && m_failed[k]) n_drop_held++;
+    m_failed[k] = failing[k] && !drop_vec[k];
     if (drop_vec[k]) begin
       n_drop++;
       if (m_probe_out[k]) n_drop_reserved++;
@@ -510,7 +521,7 @@ task automatic step();
     f2_dword[p] = f1_dword[p];
     f2_mask[p]  = f1_mask[p];
     for (int k = 0; k < ENTRIES; k++)
-    f2_age[p][k] = (f1_valid[p] && m_live[k] && m_line[k] == f1_line[p]) ? m_age[k] : -1;
+    f2_age[p][k] = (f1_valid[p] && m_live[k] && !m_failed[k] && m_line[k] == f1_line[p]) ? m_age[k] : -1;
   end
 
   // ---- commit

@@ -383,6 +383,32 @@ task automatic test_drop();
   check_memory("drop");
 endtask
 
+// A store whose fill fails while the answer reservation is short keeps its
+// place in the store order until the reservation is back, and is then dropped
+task automatic test_drop_held();
+  int drops;
+  int held;
+  quiet_knobs();
+  sorted_pool();
+  set_mode(GRF_MODE_TSO);
+  p_resv = 0;
+  c_error[0] = 1;
+  c_owned[0] = 0;
+  own_line(1);
+  drops = n_drop;
+  held = n_drop_held;
+  push_store(0, 0, 8'hFF, 64'hE0E0_E0E0_E0E0_E0E0);
+  push_store(1, 0, 8'hFF, 64'hE1E1_E1E1_E1E1_E1E1);
+  wait_cycles(60);
+  expect_count("entries dropped without the reservation", n_drop - drops, 0, 0);
+  p_resv = 100;
+  wait_cycles(10);
+  expect_count("dropped entries", n_drop - drops, 1, 1);
+  if (n_drop_held == held) fail("no drop waited for the answer reservation");
+  wait_drained("drop held");
+  check_memory("drop held");
+endtask
+
 // A drop frees a slot whose probe result is still due; the slot must stay
 // out of allocation until the result arrives.
 task automatic test_reserve();
@@ -621,6 +647,7 @@ initial begin
   test_rvwmo();
   test_rrb();
   test_drop();
+  test_drop_held();
   test_forward();
   test_rrbq();
   test_reserve();
@@ -644,11 +671,12 @@ initial begin
       n_rrb_made, max_released, n_chain_cancel, n_gated);
   $display("tb_grf_sb: load entries %0d, held by a boundary %0d, stale probe results %0d, drops with a probe out %0d",
            n_load_entries, n_load_held, n_stale, n_drop_reserved);
+  $display("tb_grf_sb: drops held for the answer reservation %0d", n_drop_held);
   $display("tb_grf_sb: queries ok %0d refused %0d, ok past a store drained that cycle %0d",
            n_rrbq_ok, n_rrbq_refused, n_rrbq_drained);
   if (n_merge == 0 || n_ooo == 0 || n_chain == 0 || n_boundary == 0 || n_refused == 0 || n_drop == 0 ||
         n_cancel == 0 || n_fwd_bytes == 0 || n_gated == 0 || n_chain_cancel == 0 || n_load_entries == 0 ||
-        n_stale == 0 || n_drop_reserved == 0 || n_rrbq_ok == 0 || n_rrbq_refused == 0)
+        n_stale == 0 || n_drop_reserved == 0 || n_drop_held == 0 || n_rrbq_ok == 0 || n_rrbq_refused == 0)
     fail("a feature was never exercised");
   if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
   $display("PASS");
