@@ -109,6 +109,14 @@ The weaknesses below are known and not fixed.
        older store of a parked request while the home still holds the RSP
        credits of the reservation, the released answer waits for the home.
        No test builds this case.
+   * - Releases after a flush
+     - A flush that removes every incomplete store older than an entry's
+       pointer moves the pointer back to a complete store, and the entry is
+       released with no store written. The flush is not held for the answer
+       reservation, so a parked snoop released this way waits for the home
+       when the reservation is short (memory model specification, section
+       3.6). No test builds this case, and ``a_release_reserved`` does not
+       check it.
    * - CompAcks while requests are parked
      - The CompAck and plain-answer bounds count only the cycles in which
        the unit holds an RSP-out credit above the reservation (interface

@@ -53,8 +53,8 @@ offered to the maintenance pipe and must be held until taken.
 
 Every store-type op takes a store sequence number (SSN) at allocation. An
 SSN is incomplete from allocation until its op is written into the cache
-(store), performed (AMO, LR, SC, device store accepted by the device queue) or
-reaches the oldest position (fence). The SB reports the oldest incomplete SSN
+(store), dropped after a fill error (store), performed (AMO, LR, SC, device
+store accepted by the device queue) or reaches the oldest position (fence). The SB reports the oldest incomplete SSN
 every cycle. A pointer p is satisfied when every SSN up to and including p is
 complete.
 
@@ -189,10 +189,28 @@ pipe. The unit reserves both before the store that releases it is written:
    in the plain buffers if it is answered at once and under rule 1 if it
    parks. grf_coh therefore takes every answer from the pipe in the cycle it
    arrives, and no released answer waits behind a plain one.
-4. A store write satisfies a pointer only when it completes the oldest
-   incomplete store, and an out-of-order drain never does. A drain in order
-   is issued only while the unit holds the credits and the buffer room
-   reserved under rules 1 and 2 (``coh_resv_ok``).
+4. A pointer is satisfied only when the oldest incomplete store-type op
+   completes, and an out-of-order drain never completes it. Every event that
+   can complete the oldest incomplete op takes place only while the unit
+   holds the credits and the buffer room reserved under rules 1 and 2
+   (``coh_resv_ok``).
+
+The events that complete an SSN, and where each waits for ``coh_resv_ok``,
+are listed below. A fence completes when it becomes the oldest op, by the
+drain in order or the leave of the SQ head that makes it so, and waits with
+that event.
+
+==========================================  ========  ==========================================
+Event                                       Unit      Held
+==========================================  ========  ==========================================
+Store written by a drain in order           grf_sb    offer of the drain in d0
+Store dropped after a fill error            grf_sb    drop, the entry kept until then
+AMO, LR or SC performed                     grf_atom  offer to the maintenance pipe
+SC failed before the pipe                   grf_atom  order check
+Device store taken by the device queue      grf_atom  taking it
+Fence, performed op or op with an           grf_sq    leave of the op ahead of it from the SQ
+exception at the SQ head                              head, except a store's commit into the SB
+==========================================  ========  ==========================================
 
 Rule 1 counts every snoop that may park, the snoop on offer included, so a
 snoop that parks between the releasing drain and its write is covered as
@@ -202,10 +220,14 @@ answers of the one before have reached grf_coh. A home that returns credits
 slowly therefore holds back the releasing store, never the answer, and the
 bound of section 3.4 holds for every credit return time.
 
-No wait cycle is added that could close a cycle of waits. A drain held by
+No wait cycle is added that could close a cycle of waits. An event held by
 rule 4, a snoop held by rule 3, and a CompAck or plain answer held by rule 1
 each wait only for credits to come back from the home, or for released
-answers and data that already hold their credits and leave first. The home
+answers and data that already hold their credits and leave first. A released
+answer needs only the maintenance pipe, which it enters ahead of every other
+source, and its reserved credit, so no held event is on its way. While one
+group is answered and more snoops than GRF_RRB_GROUP are parked or in the
+pipe, the reservation reads short until those answers have left. The home
 returns every credit without waiting on this unit, and the reservation never
 exceeds the credits the unit owns (at most GRF_RRB_GROUP answers owed and
 GRF_RRB_GROUP reserved, four with the default group of two). While no release
@@ -215,10 +237,12 @@ Write-backs and plain snoop data are never held for a released answer,
 because the 8 cycles end at the RSP-out flit and the released data has its
 own buffer, so DAT-out credits are not reserved.
 
-A store-type op that completes without an SB drain (a fence that reaches
-the oldest position, an AMO, LR or SC, or a device store) is not held by
-rule 4. Its releases are still covered by rules 1 to 3 unless more than
-GRF_RRB_GROUP snoops are parked at once.
+A flush can satisfy a pointer without completing any op: it moves the
+pointer back to the youngest surviving store, which may already be
+complete. A flush is not held, because the core does not wait for it.
+Such a release follows no store write, so the bound of section 3.4 does
+not apply to it, and its answer waits for the home when the reservation is
+short.
 
 4 Deadlock and forward progress
 ===============================

@@ -541,12 +541,13 @@ released snoop of its line is still to be handed out, which includes the
 one offered to m0, and its hold comes from flops.
 
 The SB offers a drain in order, in every mode, only while ``coh_resv_ok``
-is high (memory model specification, section 3.6, rule 4). Only such a
-drain can complete the oldest incomplete store and so satisfy an RRB
-pointer. grf_coh registers ``coh_resv_ok`` from its credit count and its
-reservation, so the drain select sees a flop. The flag is a cycle old when
-used, which is safe because a credit spent in that cycle was above the
-reservation or went to an answer that the reservation already counted.
+is high (memory model specification, section 3.6, rule 4). Of all drains,
+only one in order can complete the oldest incomplete store and so satisfy
+an RRB pointer. grf_coh registers ``coh_resv_ok`` from its credit count and
+its reservation, so the drain select sees a flop. The flag is a cycle old
+when used, which is safe because a credit spent in that cycle was above the
+reservation or went to an answer that the reservation already counted. The
+other events that complete an SSN wait for the same flag (section 4.8).
 
 While ``rrb_group_full`` is high the SB offers no out-of-order drain. The next
 drain that may pass an older incomplete store under the address rule, and
@@ -667,9 +668,33 @@ sq_line_busy            1                 an older committed SQ store holds atom
 
 SSNs are compared modulo 2^SSN_W within a window of GRF_SSN_WINDOW. Every
 store-type op (store, AMO, LR, SC, fence) takes an SSN. An SSN is complete
-once its op is written into the cache, performed, or (fence) reaches the
-oldest position. A pointer p is satisfied once ``sb_ssn_any`` is low or
-p is before ``sb_ssn_oldest``.
+once its op is written into the cache, dropped, performed, or (fence)
+reaches the oldest position. A pointer p is satisfied once ``sb_ssn_any`` is
+low or p is before ``sb_ssn_oldest``.
+
+Every event that completes an SSN takes place only while ``coh_resv_ok`` is
+high, so that the answers it may release find their credits (memory model
+specification, section 3.6, rule 4). The flag comes from a flop of grf_coh
+and is ANDed into each event's enable, never into a wider decision. The
+events are held as listed below.
+
+===========  ==================================================================
+Unit         Held while ``coh_resv_ok`` is low
+===========  ==================================================================
+grf_sb       the offer of a drain in order, and the drop of a store whose fill
+             failed. A failed entry stays live, in its place in the store
+             order, until it is dropped. It does not drain, probe, forward or
+             take a coalescing store meanwhile, and ``sb_err_drop_line``
+             names the line of the lowest entry dropped.
+grf_atom     the entry of an AMO, LR or SC into S_ISSUE, from which it is
+             offered to the maintenance pipe, with state S_RESV to wait in,
+             the completion of an SC that fails before the pipe, and
+             ``atom_sq_ready`` for a device store
+grf_sq       every leave of the head except a store's commit into the SB:
+             a fence, a fence marker's commit, a performed AMO, LR, SC or
+             device store, and an op with an exception. Such a leave can make
+             a fence the head, which completes it.
+===========  ==================================================================
 
 A store written into the cache counts as complete in the cycle of its
 ``dp_drn_done_ok_d2``, so the LQ, the RRB and the SQ see the next oldest SSN
@@ -844,7 +869,10 @@ longer reaches ``coh_compack_ready``. Released answers use their own
 response and data buffers of GRF_RRB_GROUP entries and leave RSP out and DAT
 out ahead of every other flit. CompAcks and plain answers take turns on the
 credits above the reservation, and write-back beats take turns with plain
-snoop data as before.
+snoop data as before. The four answer buffers (plain and released, response
+and data) are instances of ``grf_fifo``, a register FIFO whose storage is
+not reset. The latency of each released answer is kept beside its buffer,
+at the buffer's write and read indices, because every slot ages each cycle.
 
 The maintenance pipe still holds fills and AMOs out of m0 while a snoop is
 parked and a drain is in d1 or d2 (section 2.3), from a signal of its own.

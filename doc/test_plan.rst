@@ -889,6 +889,16 @@ parked snoop must leave RSP out at most 7 cycles after the first cycle in
 which its entry's pointer is satisfied. The SB reports a write in the cycle
 after it, so this is the bound of 8 cycles from the releasing write.
 
+``a_release_reserved`` (``grf_rrb_resv_sva``, bound to ``grf_top`` in every
+top-level test) checks the answer reservation at each release of an entry
+that holds a parked snoop. In the cycle in which a completion first
+satisfies the entry's pointer, ``coh_resv_ok`` must be high. A release after
+a flush that moved the pointer back to a complete store has no completion
+and is counted by the cover point ``rrb_release_parked_by_flush`` instead.
+Each unit checks its own events against the flag: ``a_release_drain_resv``
+and ``a_drop_resv`` in grf_sb, ``a_mp_resv`` and ``a_device_store_resv`` in
+grf_atom, and ``a_leave_resv`` in grf_sq.
+
 7.1.4 Snoops answered once and the load address rule
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
