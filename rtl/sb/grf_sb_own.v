@@ -143,7 +143,8 @@ module grf_sb_own (
   // Oldest first, so that MSHRs are taken in store order and the head can
   // use the kept one. An entry is left out while its probe is out, so the
   // next few entries are probed in the meantime.
-  wire [ENTRIES-1:0] need = entry_live & ~owned_q & ~probe_out_q & ~wait_fill_q & ~entry_inflight & ~failed_q;
+  wire [ENTRIES-1:0] need = entry_live & ~owned_q & ~probe_out_q & ~wait_fill_q & ~entry_inflight &
+                            ~failed_q;
   wire [ENTRIES-1:0] oldest_need;
 
   generate

@@ -636,7 +636,8 @@ module grf_sq (
   wire leave_commit = sq_cmt_valid & sb_cmt_ready;
   wire leave_quiet = coh_resv_ok & head_valid & head_committed &
       ((head_fence & ~head_marker) | (~head_fence & ~head_no_exc));
-  wire leave_atom = coh_resv_ok & head_valid & head_taken & head_committed & (head_done | done_at_head);
+  wire leave_atom = coh_resv_ok & head_valid & head_taken & head_committed &
+      (head_done | done_at_head);
   assign leave_fire = leave_commit | leave_quiet | leave_atom;
   wire [N-1:0] leave_onehot = {N{leave_fire}} & head_onehot;
 
