@@ -1059,6 +1059,16 @@ parked snoop must leave RSP out at most 7 cycles after the first cycle in
 which its entry's pointer is satisfied. The SB reports a write in the cycle
 after it, so this is the bound of 8 cycles from the releasing write.
 
+``a_release_reserved`` (``grf_rrb_resv_sva``, bound to ``grf_top`` in every
+top-level test) checks the answer reservation at each release of an entry
+that holds a parked snoop. In the cycle in which a completion first
+satisfies the entry's pointer, ``coh_resv_ok`` must be high. A release after
+a flush that moved the pointer back to a complete store has no completion
+and is counted by the cover point ``rrb_release_parked_by_flush`` instead.
+Each unit checks its own events against the flag: ``a_release_drain_resv``
+and ``a_drop_resv`` in grf_sb, ``a_mp_resv`` and ``a_device_store_resv`` in
+grf_atom, and ``a_leave_resv`` in grf_sq.
+
 7.1.4 Snoops answered once and the load address rule
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -1138,7 +1148,12 @@ seed 20261222 found 27 live drawn rows (13 in control logic) and wrote m37
 (``rtl/pf/grf_pf.v`` line 148, control, ``invert_condition``) and m39
 (``rtl/pf/grf_pf.v`` line 250, datapath, ``stuck_at_0``), so that 30 drawn
 rows are live again and 15 of them are in control logic. The table was
-committed before the three rows were run. The draw prints the rows and writes them, under a ``# draw seed N`` line, only with
+committed before the three rows were run. The answer queues of
+``grf_coh_rsp`` then became instances of ``grf_fifo``, which removed the
+line of m11. A draw with seed 20261223 found 29 live drawn rows (14 in
+control logic) and wrote m40 (``rtl/sb/grf_sb_drain.v`` line 255, control,
+``bitand_to_or``), so that 30 drawn rows are live and 15 of them are in
+control logic. The draw prints the rows and writes them, under a ``# draw seed N`` line, only with
 ``MUTANT_WRITE=1``. ``make mutants`` reports a row whose line is gone as
 retired, neither killed nor survived, and such a row does not fail the target.
 
