@@ -318,6 +318,26 @@ timing work on the landed design.
      - make test-top-parked-rsp-hold and its Verilator twin, with the home
        model and grf_coh's CompAck assertion in the new count
 
+   * - DR-37
+     - Only an in-order SB drain waited for the answer reservation. A
+       store-type operation that completes without a drain (a device store,
+       or a fence that is the last older operation of a pointer) could
+       release a parked snoop while the home held the reserved RSP-out
+       credits, and the answer would then wait for the home.
+     - medium
+     - Every completion that can satisfy an RRB pointer waits for
+       ``coh_resv_ok``: SQ head leaves other than a store's commit into the
+       SB, device stores, AMOs, LR and SC, and stores dropped after a fill
+       error (memory model specification, section 3.6, rule 4). An AMO or SC
+       can never be the last older operation of a pointer, because no entry
+       is made behind one. The tests below build the device and fence cases
+       with the home holding every RSP-out credit, and they also pass on the
+       RTL before the fix, because rule 1 of the reservation already held
+       the credits of the parked answers in every case built. The checker
+       ``a_release_reserved`` holds the rule in every top-level test.
+     - make test-top-release-device, -fence, -amo and -sc and their
+       Verilator twins
+
 3 Findings on the private L2
 ============================
 

@@ -111,13 +111,6 @@ The weaknesses below are known and not fixed.
 
    * - Item
      - Reason
-   * - Completions outside the SB drain and the reservation
-     - Only an in-order SB drain waits for the answer reservation. A
-       store-type operation that completes without a drain (FENCE, an AMO,
-       LR or SC, a device store) is not held, so if it completes the last
-       older store of a parked request while the home still holds the RSP
-       credits of the reservation, the released answer waits for the home.
-       No test builds this case.
    * - Releases after a flush
      - A flush that removes every incomplete store older than an entry's
        pointer moves the pointer back to a complete store, and the entry is
