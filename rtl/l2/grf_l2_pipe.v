@@ -27,6 +27,7 @@ module grf_l2_pipe (
     l2c_snp_ans_valid,
     l2c_snp_ans_idx,
     l2c_t2_busy,
+    l2c_park_used,
     l2c_ans_room,
     l2m_fill_valid,
     l2m_fill_idx,
@@ -205,6 +206,7 @@ module grf_l2_pipe (
   input l2c_snp_ans_valid;
   input [ANS_W-1:0] l2c_snp_ans_idx;
   input l2c_t2_busy;
+  input [ENTRIES-1:0] l2c_park_used;
   input l2c_ans_room;
 
   // Misses
@@ -702,9 +704,6 @@ module grf_l2_pipe (
 
   assign t1_ahead_ways = ahead_ways;
 
-  // Entries with a marked snoop before its completion pass
-  reg [ENTRIES-1:0] park_pending;
-
   // --------------------------------------------------------------------------
   // t2 decision
   // --------------------------------------------------------------------------
@@ -740,7 +739,7 @@ module grf_l2_pipe (
       .hist_recall       (t2_hist[HIST_RECALL]),
       .hist_wbq          (t2_hist[HIST_WBQ]),
       .hist_unacked      (t2_hist[HIST_UNACKED]),
-      .park_pending      (park_pending),
+      .l2c_park_used     (l2c_park_used),
       .l2u_t2_unacked    (l2u_t2_unacked),
       .l2u_t2_wbpend     (l2u_t2_wbpend),
       .l2u_rsp_room      (l2u_rsp_room),
@@ -888,22 +887,6 @@ module grf_l2_pipe (
   always @(posedge clk) begin
     hist_line_q  <= hist_line;
     hist_flags_q <= hist_flags;
-  end
-
-  integer entry;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      park_pending <= {ENTRIES{1'b0}};
-    end else begin
-      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        if (l2p_t2_park_valid && l2k_t2_match_idx == entry[IDX_W-1:0]) begin
-          park_pending[entry] <= 1'b1;
-        end else if (l2p_t2_parkdone_valid && t2_entry == entry[IDX_W-1:0]) begin
-          park_pending[entry] <= 1'b0;
-        end
-      end
-    end
   end
 
   // --------------------------------------------------------------------------

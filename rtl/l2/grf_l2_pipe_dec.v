@@ -25,7 +25,7 @@ module grf_l2_pipe_dec (
     hist_recall,
     hist_wbq,
     hist_unacked,
-    park_pending,
+    l2c_park_used,
     l2u_t2_unacked,
     l2u_t2_wbpend,
     l2u_rsp_room,
@@ -165,7 +165,7 @@ module grf_l2_pipe_dec (
   input hist_recall;
   input hist_wbq;
   input hist_unacked;
-  input [ENTRIES-1:0] park_pending;
+  input [ENTRIES-1:0] l2c_park_used;
   input l2u_t2_unacked;
   input l2u_t2_wbpend;
   input l2u_rsp_room;
@@ -650,7 +650,7 @@ module grf_l2_pipe_dec (
               ev_snp_filter = 1'b1;
             end
           end else if (mark) begin
-            held = lsu_hold || park_pending[l2k_t2_match_idx];
+            held = lsu_hold || l2c_park_used[l2k_t2_match_idx];
             if (!held) begin
               snp_out                = GRF_L2_SNPOUT_PARK;
               snp_dirty              = hit_dirty;
@@ -745,6 +745,7 @@ module grf_l2_pipe_dec (
             snp_out        = GRF_L2_SNPOUT_ANSWER;
             rec_write      = hit;
             parkdone_valid = t2_marked;
+            ans_release    = t2_ans_valid;
             if (use_l2_data) begin
               ans_claim = 1'b1;
               acc       = 1'b1;
@@ -752,10 +753,9 @@ module grf_l2_pipe_dec (
               out_dest  = GRF_L2_DEST_ANS;
             end
             if (!t2_unique && t2_resp == GRF_SNPRESP_S_D && t2_ans_valid && hit) begin
-              acc         = 1'b1;
-              wr          = 1'b1;
-              wsrc        = GRF_L2_WSRC_ANS;
-              ans_release = 1'b1;
+              acc  = 1'b1;
+              wr   = 1'b1;
+              wsrc = GRF_L2_WSRC_ANS;
             end
           end
         end

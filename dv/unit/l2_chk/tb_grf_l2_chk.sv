@@ -79,6 +79,7 @@ module tb_grf_l2_chk;
   logic l2c_snp_ans_valid;
   logic [GRF_L2_UP_ANS_LINE_W-1:0] l2c_snp_ans_idx;
   logic l2c_t2_busy;
+  logic [ENTRIES-1:0] l2c_park_used;
   logic l2c_ans_room;
   logic l2m_fill_valid;
   logic [GRF_L2_MSHR_IDX_W-1:0] l2m_fill_idx;
@@ -267,6 +268,7 @@ module tb_grf_l2_chk;
       .l2c_snp_ans_valid    (l2c_snp_ans_valid),
       .l2c_snp_ans_idx      (l2c_snp_ans_idx),
       .l2c_t2_busy          (l2c_t2_busy),
+      .l2c_park_used        (l2c_park_used),
       .l2c_ans_room         (l2c_ans_room),
       .l2m_fill_valid       (l2m_fill_valid),
       .l2m_fill_idx         (l2m_fill_idx),

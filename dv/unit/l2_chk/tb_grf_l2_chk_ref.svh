@@ -682,6 +682,7 @@ task automatic ref_t2(input op_t op, input snap_t snap);
       expect_bit({what, " parkdone"}, l2p_t2_parkdone_valid, marked && !held);
       if (marked) expect_int({what, " entry"}, int'(l2p_t2_snp_entry), op.entry);
       count($sformatf("%s completion%s, lsu answer %0d", marked ? "marked" : "plain", held ? " held" : "", op.resp));
+      expect_bit({what, " release"}, l2p_t2_ans_release, op.ans && !held);
       if (held) begin
         expect_quiet(what);
         if (marked) pk_phase[op.entry] = PK_DONE;
@@ -703,7 +704,6 @@ task automatic ref_t2(input op_t op, input snap_t snap);
           claim_ans();
         end else if (!op.is_unique && op.resp == GRF_SNPRESP_S_D && hit) begin
           expect_access(what, 1, way, 1, GRF_L2_WSRC_ANS, 0, 0, 0, 0);
-          expect_bit({what, " release"}, l2p_t2_ans_release, 1);
         end else begin
           expect_access(what, 0, 0, 0, 0, 0, 0, 0, 0);
         end
@@ -1023,6 +1023,7 @@ task automatic drive_ports(input snap_t snap);
   pick_offers();
 
   l2c_t2_busy <= snap.coh_busy;
+  for (int entry = 0; entry < ENTRIES; entry++) l2c_park_used[entry] <= park_pending[entry];
   l2m_t2_victim <= snap.victim;
   l2m_t2_recall_out <= snap.recall_out;
   l2m_t2_wbq_hit <= snap.wbq_hit;
@@ -1110,6 +1111,7 @@ task automatic drive_idle();
   l2c_ans_room <= 1'b1;
   l2m_wbb_room <= 1'b1;
   l2c_t2_busy <= 1'b0;
+  l2c_park_used <= '0;
   l2m_t2_victim <= 1'b0;
   l2m_t2_recall_out <= 1'b0;
   l2m_t2_wbq_hit <= 1'b0;
