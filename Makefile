@@ -27,7 +27,7 @@ ELAB_LISTS ?= $(LINT_LISTS)
 
 TOPS_common  := grf_ram_sp grf_ram_2p grf_clkgate grf_reset_sync
 TOPS_grf_top := grf_top
-TOPS_l2      := grf_l2_pipe grf_l2_chk grf_l2_up grf_l2_coh grf_l2_data grf_l2_mshr grf_l2_regs
+TOPS_l2      := grf_l2_top grf_l2_pipe grf_l2_chk grf_l2_up grf_l2_coh grf_l2_data grf_l2_mshr grf_l2_regs
 
 list_tops = $(or $(TOPS_$(basename $(notdir $(1)))),grf_$(basename $(notdir $(1))))
 

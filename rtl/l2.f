@@ -2,6 +2,7 @@
 rtl/common/grf_ram_sp.v
 rtl/common/grf_ram_2p.v
 rtl/common/grf_clkgate.v
+rtl/common/grf_reset_sync.v
 // grf_l2_pipe
 rtl/l2/grf_l2_pipe_arb.v
 rtl/l2/grf_l2_pipe_array.v
@@ -30,3 +31,5 @@ rtl/l2/grf_l2_mshr_miss.v
 rtl/l2/grf_l2_mshr_wbb.v
 rtl/l2/grf_l2_mshr.v
 rtl/l2/grf_l2_regs.v
+// grf_l2_top
+rtl/l2/grf_l2_top.v
