@@ -194,8 +194,10 @@ module grf_l2_coh_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) ##1 l2_rspin_credit == $past(home_rspin_valid))
   else $error("grf_l2_coh: RSP-in credit not returned");
 
+  // The reset may rise at a clock edge, as the synchronized reset does, so
+  // the flag is checked from the second edge with the reset high
   a_compack_ready_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 l2c_compack_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> l2c_compack_ready)
   else $error("grf_l2_coh: CompAck not taken");
 
   // --------------------------------------------------------------------------
