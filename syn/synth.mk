@@ -40,7 +40,7 @@ SYNTH_SECTIONS := ^cells ^area ^worst\ slack ^worst\ negative\ slack ^layout\ es
 
 # The same RTL and settings give the same netlist and figures on every run,
 # at any thread count.
-.PHONY: synth synth-top
+.PHONY: synth synth-top synth-l2
 synth: synth-top
 
 synth-top:
@@ -57,6 +57,33 @@ synth-top:
 	cat $$dir/summary.txt; \
 	for section in $(SYNTH_SECTIONS); do \
 	  grep -q "$$section" $$dir/summary.txt || { echo "synth: grf_top summary lacks $$section"; exit 1; }; \
+	done
+
+# ----------------------------------------------------------------------------
+# Private L2
+# ----------------------------------------------------------------------------
+
+# make synth-l2 synthesizes grf_l2_top into BUILD/synth/l2, with the same
+# corner, cells and summary checks as the load-store unit.
+SYNTH_L2_SDC  ?= syn/grf_l2_top.sdc
+SYNTH_L2_LIST := rtl/l2.f
+
+synth-l2: SYNTH_SDC = $(SYNTH_L2_SDC)
+synth-l2:
+	@if [ ! -f $(SYNTH_SDC) ]; then echo "synth: no constraints $(SYNTH_SDC)"; exit 1; fi
+	@if [ $(words $(SYNTH_CELL_LIBS)) -ne $(words $(SYNTH_CELL_GROUPS)) ]; then \
+	  echo "synth: cell libraries of $(SYNTH_CELL_GROUPS) not all found in $(SYNTH_LIB_DIR)"; exit 1; \
+	fi
+	@dir=$(SYNTH_DIR)/l2; \
+	rm -rf $$dir; mkdir -p $$dir; \
+	echo "synth: $(SYNTH_L2_LIST) grf_l2_top"; \
+	if ! timeout $(SYNTH_LIMIT) $(call syn_run,grf_l2_top,$(SYNTH_L2_LIST),$$dir) > $$dir/summary.log \
+	     2> $$dir/synth.log; then \
+	  tail -n 30 $$dir/synth.log; echo "synth: grf_l2_top failed"; exit 1; \
+	fi; \
+	cat $$dir/summary.txt; \
+	for section in $(SYNTH_SECTIONS); do \
+	  grep -q "$$section" $$dir/summary.txt || { echo "synth: grf_l2_top summary lacks $$section"; exit 1; }; \
 	done
 
 # ----------------------------------------------------------------------------
