@@ -48,10 +48,6 @@ module grf_l2_data_sva #(
                    l2p_t2_out_src)
   else $error("grf_l2_data: write and array read in one op");
 
-  a_write_is_access :
-  assert property (@(posedge clk) disable iff (!rst_n) !l2p_t2_acc |-> !l2p_t2_wr)
-  else $error("grf_l2_data: write without an access");
-
   a_read_is_access :
   assert property (@(posedge clk) disable iff (!rst_n) l2p_t2_out && !l2p_t2_out_src |-> l2p_t2_acc)
   else $error("grf_l2_data: array line delivered without an access");

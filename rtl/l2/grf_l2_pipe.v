@@ -176,7 +176,6 @@ module grf_l2_pipe (
   localparam integer HIST_RECALL = 2;
   localparam integer HIST_WBQ = 3;
   localparam integer HIST_UNACKED = 4;
-  localparam integer HIST_DEPTH = 2;
 
   input clk;
   input rst_n;
@@ -485,6 +484,37 @@ module grf_l2_pipe (
     end
   end
 
+  // Write flag and source of the t2 access, by op kind alone. They select
+  // the 512-bit source line ahead of t2, which only enables the macros.
+  reg t1_write;
+  reg [GRF_L2_WSRC_W-1:0] t1_wsrc;
+
+  always @(*) begin
+    t1_write = 1'b0;
+    t1_wsrc  = GRF_L2_WSRC_FILL;
+    case (t1_op)
+      GRF_L2_OP_FILL: begin
+        t1_write = 1'b1;
+      end
+      GRF_L2_OP_WB: begin
+        t1_write = 1'b1;
+        t1_wsrc  = GRF_L2_WSRC_WB;
+      end
+      GRF_L2_OP_SNOOP: begin
+        t1_wsrc = GRF_L2_WSRC_WBB;
+      end
+      GRF_L2_OP_SNPDONE: begin
+        t1_write = !t1_unique && t1_resp == GRF_SNPRESP_S_D;
+        t1_wsrc  = GRF_L2_WSRC_ANS;
+      end
+      GRF_L2_OP_EVICT: begin
+        t1_wsrc = GRF_L2_WSRC_ANS;
+      end
+      default: begin
+      end
+    endcase
+  end
+
   wire [  SET_W-1:0] t1_set = t1_line[SET_W-1:0];
   wire [GROUP_W-1:0] t1_group = t1_set[SET_W-1-:GROUP_W];
 
@@ -557,6 +587,45 @@ module grf_l2_pipe (
   end
 
   // --------------------------------------------------------------------------
+  // Record bypass
+  // --------------------------------------------------------------------------
+
+  // The record is read at the end of t0 and written at the end of t2, so the
+  // op in t1 misses the writes of the two ops ahead of it. The op one ahead
+  // is in t2 and writes at the end of this cycle, and the write of the op two
+  // ahead is kept in a register. The younger matching row is taken at the
+  // end of t1, so that t2 starts its decision from a register.
+  reg wr_valid_q;
+  reg [SET_W-1:0] wr_set_q;
+  reg [REC_W-1:0] wr_row_q;
+  reg [REC_W-1:0] t1_row;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_valid_q <= 1'b0;
+    end else begin
+      wr_valid_q <= t2_rec_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    wr_set_q <= t2_set;
+    wr_row_q <= t2_rec_row_new;
+  end
+
+  always @(*) begin
+    if (t2_rec_write && t2_set == t1_set) begin
+      t1_row = t2_rec_row_new;
+    end else if (wr_valid_q && wr_set_q == t1_set) begin
+      t1_row = wr_row_q;
+    end else if (t1_set_valid) begin
+      t1_row = t1_rec_row;
+    end else begin
+      t1_row = {REC_W{1'b0}};
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // t2 registers
   // --------------------------------------------------------------------------
 
@@ -572,15 +641,13 @@ module grf_l2_pipe (
   reg [GRF_SNPRESP_W-1:0] t2_resp;
   reg t2_ans_valid;
   reg [ANS_W-1:0] t2_ans_idx;
+  reg t2_write;
+  reg [GRF_L2_WSRC_W-1:0] t2_wsrc;
   reg [TAG_LINE_W-1:0] t2_tag_row;
   reg [WAYS-1:0] t2_tag_match;
-  reg [REC_W-1:0] t2_rec_raw;
-  reg t2_set_valid;
+  reg [REC_W-1:0] t2_row;
   reg [WAYS-1:0] t2_fwd_ways;
-  reg t2_bypass_eq0;
-  reg t2_bypass_eq1;
   reg [HIST_W-1:0] t2_hist;
-  reg [SET_W-1:0] wr_set_q;
   wire [HIST_W-1:0] t1_hist;
   wire [WAYS-1:0] t1_ahead_ways;
 
@@ -594,63 +661,25 @@ module grf_l2_pipe (
 
   always @(posedge clk) begin
     if (t1_valid) begin
-      t2_op         <= t1_op;
-      t2_line       <= t1_line;
-      t2_id         <= t1_id;
-      t2_way        <= t1_way;
-      t2_grant      <= t1_grant;
-      t2_unique     <= t1_unique;
-      t2_store      <= t1_store;
-      t2_marked     <= t1_marked;
-      t2_entry      <= t1_entry;
-      t2_resp       <= t1_resp;
-      t2_ans_valid  <= t1_ans_valid;
-      t2_ans_idx    <= t1_ans_idx;
-      t2_tag_row    <= t1_tag_row;
-      t2_tag_match  <= t1_tag_match;
-      t2_rec_raw    <= t1_rec_row;
-      t2_set_valid  <= t1_set_valid;
-      t2_fwd_ways   <= t1_fwd_ways | t1_ahead_ways;
-      t2_bypass_eq0 <= t2_set == t1_set;
-      t2_bypass_eq1 <= wr_set_q == t1_set;
-      t2_hist       <= t1_hist;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Record bypass
-  // --------------------------------------------------------------------------
-
-  // The record is read at the end of t0 and written at the end of t2, so the
-  // op in t2 misses the writes of the two ops ahead of it. Those writes are
-  // kept here, the younger one first, and their sets are compared in t1.
-  reg [HIST_DEPTH-1:0] wr_valid;
-  reg [REC_W-1:0] wr_row[0:HIST_DEPTH-1];
-  reg [REC_W-1:0] t2_row;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_valid <= {HIST_DEPTH{1'b0}};
-    end else begin
-      wr_valid <= {wr_valid[HIST_DEPTH-2:0], t2_rec_write};
-    end
-  end
-
-  always @(posedge clk) begin
-    wr_set_q  <= t2_set;
-    wr_row[0] <= t2_rec_row_new;
-    wr_row[1] <= wr_row[0];
-  end
-
-  always @(*) begin
-    if (wr_valid[0] && t2_bypass_eq0) begin
-      t2_row = wr_row[0];
-    end else if (wr_valid[1] && t2_bypass_eq1) begin
-      t2_row = wr_row[1];
-    end else if (t2_set_valid) begin
-      t2_row = t2_rec_raw;
-    end else begin
-      t2_row = {REC_W{1'b0}};
+      t2_op        <= t1_op;
+      t2_line      <= t1_line;
+      t2_id        <= t1_id;
+      t2_way       <= t1_way;
+      t2_grant     <= t1_grant;
+      t2_unique    <= t1_unique;
+      t2_store     <= t1_store;
+      t2_marked    <= t1_marked;
+      t2_entry     <= t1_entry;
+      t2_resp      <= t1_resp;
+      t2_ans_valid <= t1_ans_valid;
+      t2_ans_idx   <= t1_ans_idx;
+      t2_write     <= t1_write;
+      t2_wsrc      <= t1_wsrc;
+      t2_tag_row   <= t1_tag_row;
+      t2_tag_match <= t1_tag_match;
+      t2_row       <= t1_row;
+      t2_fwd_ways  <= t1_fwd_ways | t1_ahead_ways;
+      t2_hist      <= t1_hist;
     end
   end
 
@@ -770,8 +799,6 @@ module grf_l2_pipe (
       .tag_row           (t2_tag_row_new),
       .acc               (l2p_t2_acc),
       .acc_way           (l2p_t2_acc_way),
-      .wr                (l2p_t2_wr),
-      .wsrc              (l2p_t2_wsrc),
       .out               (l2p_t2_out),
       .out_src           (l2p_t2_out_src),
       .out_dest          (l2p_t2_out_dest),
@@ -833,6 +860,8 @@ module grf_l2_pipe (
   assign l2p_t2_line = t2_line;
   assign l2p_t2_set = t2_set;
   assign l2p_t2_acc_set = t2_set;
+  assign l2p_t2_wr = t2_write;
+  assign l2p_t2_wsrc = t2_wsrc;
   assign l2p_t2_rd_txn = t2_id;
   assign l2p_t2_wb_txn = t2_id;
   assign l2p_t2_snp_slot = t2_slot;

@@ -56,8 +56,6 @@ module grf_l2_pipe_dec (
     tag_row,
     acc,
     acc_way,
-    wr,
-    wsrc,
     out,
     out_src,
     out_dest,
@@ -196,8 +194,6 @@ module grf_l2_pipe_dec (
   output reg [TAG_LINE_W-1:0] tag_row;
   output reg acc;
   output reg [WAY_W-1:0] acc_way;
-  output reg wr;
-  output reg [GRF_L2_WSRC_W-1:0] wsrc;
   output reg out;
   output reg out_src;
   output reg [GRF_L2_DEST_W-1:0] out_dest;
@@ -422,8 +418,6 @@ module grf_l2_pipe_dec (
     tag_write      = 1'b0;
     acc            = 1'b0;
     acc_way        = hit_way;
-    wr             = 1'b0;
-    wsrc           = GRF_L2_WSRC_FILL;
     out            = 1'b0;
     out_src        = 1'b0;
     out_dest       = GRF_L2_DEST_UP;
@@ -495,8 +489,6 @@ module grf_l2_pipe_dec (
             tag_write                = 1'b1;
             acc                      = 1'b1;
             acc_way                  = t2_way;
-            wr                       = 1'b1;
-            wsrc                     = GRF_L2_WSRC_FILL;
             out                      = 1'b1;
             out_src                  = 1'b1;
             out_dest                 = GRF_L2_DEST_UP;
@@ -520,8 +512,6 @@ module grf_l2_pipe_dec (
             new_state = GRF_MESI_M;
             new_inc   = GRF_L2_INC_I;
             acc       = 1'b1;
-            wr        = 1'b1;
-            wsrc      = GRF_L2_WSRC_WB;
             ev_wb_in  = 1'b1;
           end else begin
             proto = 1'b1;
@@ -637,7 +627,6 @@ module grf_l2_pipe_dec (
                 wbq_cancel = 1'b1;
                 out        = 1'b1;
                 out_src    = 1'b1;
-                wsrc       = GRF_L2_WSRC_WBB;
                 out_dest   = GRF_L2_DEST_ANS;
               end
             end else if (l2m_t2_wbq_hit) begin
@@ -753,9 +742,7 @@ module grf_l2_pipe_dec (
               out_dest  = GRF_L2_DEST_ANS;
             end
             if (!t2_unique && t2_resp == GRF_SNPRESP_S_D && t2_ans_valid && hit) begin
-              acc  = 1'b1;
-              wr   = 1'b1;
-              wsrc = GRF_L2_WSRC_ANS;
+              acc = 1'b1;
             end
           end
         end
@@ -813,7 +800,6 @@ module grf_l2_pipe_dec (
               wbb_dirty   = 1'b1;
               out         = 1'b1;
               out_src     = 1'b1;
-              wsrc        = GRF_L2_WSRC_ANS;
               out_dest    = GRF_L2_DEST_WBB;
               ans_release = 1'b1;
             end else if (victim_here && hit_dirty) begin
