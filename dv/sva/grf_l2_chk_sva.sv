@@ -23,6 +23,7 @@ module grf_l2_chk_sva #(
     input logic               l2k_ent_valid,
     input logic               l2p_ent_ready,
     input logic               l2p_t2_valid,
+    input logic [ LINE_W-1:0] l2p_t2_line,
     input logic [  SET_W-1:0] l2p_t2_set,
     input logic               l2p_t2_grant_valid,
     input logic               l2p_t2_grant,
@@ -40,6 +41,7 @@ module grf_l2_chk_sva #(
     input logic               l2k_t2_pins_full,
     input logic [ENTRIES-1:0] match_vec,
     input logic [ENTRIES-1:0] mirror_valid,
+    input logic [ LINE_W-1:0] mirror_line  [ENTRIES],
     input logic [ENTRIES-1:0] park_valid,
     input logic               gate_open,
     input logic               grant_write,
@@ -98,6 +100,20 @@ module grf_l2_chk_sva #(
   // --------------------------------------------------------------------------
   // Mirror invariants
   // --------------------------------------------------------------------------
+
+  // The match is taken in t1 and corrected in t2, and must equal a compare
+  // of the mirror as it is in t2
+  logic [ENTRIES-1:0] direct_vec;
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      direct_vec[entry] = l2p_t2_valid && mirror_valid[entry] && mirror_line[entry] == l2p_t2_line;
+    end
+  end
+
+  a_match_of_mirror :
+  assert property (@(posedge clk) disable iff (!rst_n) match_vec == direct_vec)
+  else $error("grf_l2_chk: t2 match %h differs from the mirror's %h", match_vec, direct_vec);
 
   a_one_match :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match_vec))
@@ -197,6 +213,7 @@ bind grf_l2_chk grf_l2_chk_sva #(
     .l2k_ent_valid        (l2k_ent_valid),
     .l2p_ent_ready        (l2p_ent_ready),
     .l2p_t2_valid         (l2p_t2_valid),
+    .l2p_t2_line          (l2p_t2_line),
     .l2p_t2_set           (l2p_t2_set),
     .l2p_t2_grant_valid   (l2p_t2_grant_valid),
     .l2p_t2_grant         (l2p_t2_grant),
@@ -214,6 +231,7 @@ bind grf_l2_chk grf_l2_chk_sva #(
     .l2k_t2_pins_full     (l2k_t2_pins_full),
     .match_vec            (match_vec),
     .mirror_valid         (mirror_valid),
+    .mirror_line          (mirror_line),
     .park_valid           (park_valid),
     .gate_open            (gate_open),
     .grant_write          (grant_write),

@@ -19,7 +19,7 @@ module grf_l2_chk (
     l2k_ent_line,
     l2k_ent_store,
     l2p_ent_ready,
-    l2p_t1_set,
+    l2p_t1_line,
     l2p_t2_valid,
     l2p_t2_line,
     l2p_t2_set,
@@ -75,7 +75,7 @@ module grf_l2_chk (
   output reg [LINE_W-1:0] l2k_ent_line;
   output reg l2k_ent_store;
   input l2p_ent_ready;
-  input [SET_W-1:0] l2p_t1_set;
+  input [LINE_W-1:0] l2p_t1_line;
   input l2p_t2_valid;
   input [LINE_W-1:0] l2p_t2_line;
   input [SET_W-1:0] l2p_t2_set;
@@ -291,10 +291,11 @@ module grf_l2_chk (
   // mirror compare off the victim choice of t2. t2 adds the grant of the op
   // one ahead. A free or completion pass of that op is seen one op late,
   // which only keeps a way pinned a cycle longer.
+  wire [SET_W-1:0] t1_set = l2p_t1_line[SET_W-1:0];
   reg [WAYS-1:0] t1_pin_mask;
   reg [WAYS-1:0] t2_pin_mask_q;
   reg grant_one_ahead;
-  reg [SET_W-1:0] grant_set_q;
+  reg grant_same_set_q;
   reg [WAY_W-1:0] grant_way_q;
   integer way;
 
@@ -302,11 +303,11 @@ module grf_l2_chk (
     t1_pin_mask = {WAYS{1'b0}};
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
       for (way = 0; way < WAYS; way = way + 1) begin
-        if (mirror_valid[entry] && mirror_line[entry][SET_W-1:0] == l2p_t1_set &&
+        if (mirror_valid[entry] && mirror_line[entry][SET_W-1:0] == t1_set &&
             mirror_way[entry] == way[WAY_W-1:0]) begin
           t1_pin_mask[way] = 1'b1;
         end
-        if (park_valid[entry] && park_set[entry] == l2p_t1_set && park_way[entry] == way[WAY_W-1:0]) begin
+        if (park_valid[entry] && park_set[entry] == t1_set && park_way[entry] == way[WAY_W-1:0]) begin
           t1_pin_mask[way] = 1'b1;
         end
       end
@@ -322,9 +323,46 @@ module grf_l2_chk (
   end
 
   always @(posedge clk) begin
-    t2_pin_mask_q <= t1_pin_mask;
-    grant_set_q   <= l2p_t2_set;
-    grant_way_q   <= l2p_t2_grant_way;
+    t2_pin_mask_q    <= t1_pin_mask;
+    grant_same_set_q <= l2p_t2_set == t1_set;
+    grant_way_q      <= l2p_t2_grant_way;
+  end
+
+  // --------------------------------------------------------------------------
+  // Match of the t1 line
+  // --------------------------------------------------------------------------
+
+  // The mirror is compared with the line in t1 and the result registered, to
+  // keep the compare off the decision of t2. The mirror changes at the end of
+  // t1 by the decision of the op one ahead and by a free, and t2 applies both
+  // to the registered match, so that it equals a compare of the mirror in t2.
+  reg [ENTRIES-1:0] t1_match_vec;
+  reg [ENTRIES-1:0] t2_match_q;
+  reg free_ahead_q;
+  reg [IDX_W-1:0] free_ahead_idx_q;
+  reg [IDX_W-1:0] grant_idx_q;
+  reg grant_same_line_q;
+
+  always @(*) begin
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      t1_match_vec[entry] = mirror_valid[entry] && mirror_line[entry] == l2p_t1_line;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t2_match_q        <= {ENTRIES{1'b0}};
+      free_ahead_q      <= 1'b0;
+      free_ahead_idx_q  <= {IDX_W{1'b0}};
+      grant_idx_q       <= {IDX_W{1'b0}};
+      grant_same_line_q <= 1'b0;
+    end else begin
+      t2_match_q        <= t1_match_vec;
+      free_ahead_q      <= free_valid_q;
+      free_ahead_idx_q  <= free_idx_q;
+      grant_idx_q       <= l2p_t2_grant_idx;
+      grant_same_line_q <= l2p_t2_line == l2p_t1_line;
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -336,15 +374,22 @@ module grf_l2_chk (
   reg [IDX_W-1:0] match_idx;
   reg [COUNT_W-1:0] pin_count;
 
+  // A grant of the op one ahead wins over a free of the same entry, as in
+  // the mirror
   always @(*) begin
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      match_vec[entry] = l2p_t2_valid && mirror_valid[entry] && mirror_line[entry] == l2p_t2_line;
+    match_vec = t2_match_q;
+    if (free_ahead_q) begin
+      match_vec[free_ahead_idx_q] = 1'b0;
     end
+    if (grant_one_ahead) begin
+      match_vec[grant_idx_q] = grant_same_line_q;
+    end
+    match_vec = match_vec & {ENTRIES{l2p_t2_valid}};
   end
 
   always @(*) begin
     pin_mask = t2_pin_mask_q;
-    if (grant_one_ahead && grant_set_q == l2p_t2_set) begin
+    if (grant_one_ahead && grant_same_set_q) begin
       pin_mask[grant_way_q] = 1'b1;
     end
   end

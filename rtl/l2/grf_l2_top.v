@@ -944,7 +944,7 @@ module grf_l2_top (
       .l2k_ent_line         (l2k_ent_line),
       .l2k_ent_store        (l2k_ent_store),
       .l2p_ent_ready        (l2p_ent_ready),
-      .l2p_t1_set           (l2p_t1_set),
+      .l2p_t1_line          (l2p_t1_line),
       .l2p_t2_valid         (l2p_t2_valid),
       .l2p_t2_line          (l2p_t2_line),
       .l2p_t2_set           (l2p_t2_set),
