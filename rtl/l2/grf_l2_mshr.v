@@ -291,15 +291,41 @@ module grf_l2_mshr (
   wire [WBT-1:0] tracker_busy;
   wire [WBT*LW-1:0] tracker_line;
   wire [WBT-1:0] tracker_freed;
-  reg [WBT-1:0] claim_onehot;
   reg [WBT-1:0] alloc_block;
 
   always @(*) begin
     for (entry = 0; entry < WBT; entry = entry + 1) begin
-      claim_onehot[entry] = wbb_claim_keep && (wbb_claim_tracker == entry[WBT_W-1:0]);
-      alloc_block[entry] = (tracker_busy[entry] &&
-                            (tracker_line[entry*LW+:LW] == l2p_t2_miss_line)) ||
-                           (claim_onehot[entry] && (wbb_claim_line == l2p_t2_miss_line));
+      alloc_block[entry] = tracker_busy[entry] && (tracker_line[entry*LW+:LW] == l2p_t2_miss_line);
+    end
+  end
+
+  // A claim is compared with the lines of the misses in the cycle after its
+  // pass, because its victim line is late in t2. The miss holds its read
+  // in that cycle by the compare itself, and registers the block at its end.
+  // A miss allocated in the claiming pass is covered too, since its line is
+  // in place by then.
+  reg claim_q;
+  reg [WBT_W-1:0] claim_tracker_q;
+  reg [LW-1:0] claim_line_q;
+  reg [WBT-1:0] claim_onehot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_q         <= 1'b0;
+      claim_tracker_q <= {WBT_W{1'b0}};
+      claim_line_q    <= {LW{1'b0}};
+    end else begin
+      claim_q <= wbb_claim_keep;
+      if (wbb_claim_keep) begin
+        claim_tracker_q <= wbb_claim_tracker;
+        claim_line_q    <= wbb_claim_line;
+      end
+    end
+  end
+
+  always @(*) begin
+    for (entry = 0; entry < WBT; entry = entry + 1) begin
+      claim_onehot[entry] = claim_q && (claim_tracker_q == entry[WBT_W-1:0]);
     end
   end
 
@@ -309,12 +335,13 @@ module grf_l2_mshr (
     for (miss = 0; miss < MISSES; miss = miss + 1) begin : g_miss
       localparam [IDX_W-1:0] SELF = miss[IDX_W-1:0];
       wire [USNP_IDX_W-1:0] self_usnp = {{(USNP_IDX_W - IDX_W) {1'b0}}, SELF};
-      wire claim_same_line = (wbb_claim_line == miss_line[miss*LW+:LW]);
+      wire claim_same_line = (claim_line_q == miss_line[miss*LW+:LW]);
 
       grf_l2_mshr_miss u_miss (
           .clk           (clk),
           .rst_n         (rst_n),
           .alloc         (l2p_t2_miss_valid && l2p_t2_miss_idx == SELF),
+          .alloc_named   (l2p_t2_miss_idx == SELF),
           .alloc_line    (l2p_t2_miss_line),
           .alloc_unique  (l2p_t2_miss_unique),
           .alloc_way     (l2p_t2_miss_way),

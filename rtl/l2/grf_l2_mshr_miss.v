@@ -6,6 +6,7 @@ module grf_l2_mshr_miss (
     clk,
     rst_n,
     alloc,
+    alloc_named,
     alloc_line,
     alloc_unique,
     alloc_way,
@@ -78,6 +79,7 @@ module grf_l2_mshr_miss (
 
   // Miss pass
   input alloc;
+  input alloc_named;
   input [LW-1:0] alloc_line;
   input alloc_unique;
   input [WAY_W-1:0] alloc_way;
@@ -164,13 +166,9 @@ module grf_l2_mshr_miss (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid       <= 1'b0;
-      line        <= {LW{1'b0}};
-      read_unique <= 1'b0;
-      way         <= {WAY_W{1'b0}};
       req_wait    <= 1'b0;
       block       <= {WBT{1'b0}};
       vic_state   <= VIC_GONE;
-      vic_line    <= {LW{1'b0}};
       vic_busy    <= 1'b0;
       ans_seen    <= 1'b0;
       ans_data    <= 1'b0;
@@ -185,21 +183,17 @@ module grf_l2_mshr_miss (
 
       // Miss pass
       if (alloc) begin
-        valid       <= 1'b1;
-        line        <= alloc_line;
-        read_unique <= alloc_unique;
-        way         <= alloc_way;
-        req_wait    <= 1'b1;
-        block       <= alloc_block;
-        vic_state   <= alloc_state;
-        vic_line    <= alloc_vic_line;
-        vic_busy    <= 1'b0;
-        ans_seen    <= 1'b0;
-        ans_data    <= 1'b0;
-        dat_seen    <= 1'b0;
-        beats       <= {GRF_BEATS{1'b0}};
-        error       <= 1'b0;
-        fill_busy   <= 1'b0;
+        valid     <= 1'b1;
+        req_wait  <= 1'b1;
+        block     <= alloc_block;
+        vic_state <= alloc_state;
+        vic_busy  <= 1'b0;
+        ans_seen  <= 1'b0;
+        ans_data  <= 1'b0;
+        dat_seen  <= 1'b0;
+        beats     <= {GRF_BEATS{1'b0}};
+        error     <= 1'b0;
+        fill_busy <= 1'b0;
       end else begin
         block <= (block | block_set) & ~block_clear;
         if (req_load) req_wait <= 1'b0;
@@ -253,6 +247,23 @@ module grf_l2_mshr_miss (
     end
   end
 
+  // The line, way and victim are loaded whenever t2 names the free miss, and
+  // so also in its miss pass. This keeps the late miss decision off their
+  // enables, and nothing reads them while the miss is free.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line        <= {LW{1'b0}};
+      read_unique <= 1'b0;
+      way         <= {WAY_W{1'b0}};
+      vic_line    <= {LW{1'b0}};
+    end else if (!valid && alloc_named) begin
+      line        <= alloc_line;
+      read_unique <= alloc_unique;
+      way         <= alloc_way;
+      vic_line    <= alloc_vic_line;
+    end
+  end
+
   always @(posedge clk) begin
     if (beat_valid) data[beat*BEAT_W+:BEAT_W] <= beat_data;
   end
@@ -266,7 +277,7 @@ module grf_l2_mshr_miss (
 
   // A read waits for the CompAck of the txn's last read and for every
   // WriteBack of its line
-  assign want_req = valid && req_wait && !compack && (block == {WBT{1'b0}});
+  assign want_req = valid && req_wait && !compack && ((block | block_set) == {WBT{1'b0}});
   assign want_vic = valid && !vic_busy && (vic_state == VIC_RECALL || vic_state == VIC_EVICT);
   assign want_fill = valid && fill_in && !error && vic_left && !fill_busy;
   assign want_err = valid && fill_in && error && vic_left;
