@@ -301,6 +301,12 @@ module grf_l2_coh_park (
   // Entry state
   // --------------------------------------------------------------------------
 
+  // The count is ready for both outcomes of the forward, which arrives late
+  // from the port
+  wire [COUNT_W-1:0] parked_kept = parked + {{(COUNT_W - 1) {1'b0}}, park_valid} -
+      {{(COUNT_W - 1) {1'b0}}, rsp_sent};
+  wire [COUNT_W-1:0] parked_less = parked_kept - {{(COUNT_W - 1) {1'b0}}, 1'b1};
+
   wire t2_last = t2_valid && (t2_out != GRF_L2_SNPOUT_HELD);
   wire t2_answers = t2_last && (lsu_resp_q[t2_entry] == GRF_SNPRESP_I_WB);
   wire [GRF_L2_ADSRC_W-1:0] t2_src = (t2_adsrc == GRF_L2_ADSRC_UPANS) ? GRF_L2_ADSRC_NONE :
@@ -328,8 +334,7 @@ module grf_l2_coh_park (
         src_idx_q[i]   <= {CANS_W{1'b0}};
       end
     end else begin
-      parked <= parked + {{(COUNT_W - 1) {1'b0}}, park_valid} -
-          {{(COUNT_W - 1) {1'b0}}, fwd_sent} - {{(COUNT_W - 1) {1'b0}}, rsp_sent};
+      parked <= fwd_sent ? parked_less : parked_kept;
 
       for (i = 0; i < ENTRIES; i = i + 1) begin
         case (state_q[i])

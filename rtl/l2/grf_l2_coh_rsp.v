@@ -148,6 +148,11 @@ module grf_l2_coh_rsp (
 
   wire rsp_send = fwd_sent || park_sent || ck_sent || slot_sent;
 
+  // Both counts are ready before the late send, which comes from the port
+  // through the forward of a released answer
+  wire [GRF_CREDIT_W-1:0] credit_kept = credit_q + {{(GRF_CREDIT_W - 1) {1'b0}}, home_rsp_credit};
+  wire [GRF_CREDIT_W-1:0] credit_spent = credit_kept - {{(GRF_CREDIT_W - 1) {1'b0}}, 1'b1};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_q          <= RSP_CREDITS;
@@ -159,8 +164,7 @@ module grf_l2_coh_rsp (
       l2_rsp_resp       <= GRF_SNPRESP_I;
       l2_rsp_id         <= {GRF_SNP_ID_W{1'b0}};
     end else begin
-      credit_q <= credit_q - {{(GRF_CREDIT_W - 1) {1'b0}}, rsp_send} +
-          {{(GRF_CREDIT_W - 1) {1'b0}}, home_rsp_credit};
+      credit_q <= rsp_send ? credit_spent : credit_kept;
       l2c_compack_ready <= 1'b1;
       l2_rsp_valid <= rsp_send;
 
@@ -178,7 +182,9 @@ module grf_l2_coh_rsp (
         ck_turn_q <= 1'b1;
       end
 
-      if (fwd_sent) begin
+      // The flit registers take the forward on its arrival alone, sent or
+      // not, because nothing else is sent in that cycle
+      if (fwd_arrival) begin
         l2_rsp_opcode <= GRF_RSP_SNPRESP;
         l2_rsp_resp   <= fwd_resp;
         l2_rsp_id     <= fwd_id;
