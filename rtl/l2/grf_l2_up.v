@@ -313,6 +313,8 @@ module grf_l2_up (
   wire [GRF_LINE_ADDR_W-1:0] wb_proto_line;
   wire                       ans_proto_valid;
   wire [GRF_LINE_ADDR_W-1:0] ans_proto_line;
+  wire                       compack_stray;
+  wire                       rsp_stray;
   wire [GRF_LINE_ADDR_W-1:0] snoop_head_line;
   wire                       snoop_head_unacked;
 
@@ -355,7 +357,8 @@ module grf_l2_up (
       .snoop_line       (snoop_head_line),
       .snoop_unacked    (snoop_head_unacked),
       .proto_valid      (rd_proto_valid),
-      .proto_line       (rd_proto_line)
+      .proto_line       (rd_proto_line),
+      .compack_stray    (compack_stray)
   );
 
   grf_l2_up_wb u_wb (
@@ -421,7 +424,8 @@ module grf_l2_up (
       .l2c_ans_release    (l2c_ans_release),
       .l2c_ans_release_idx(l2c_ans_release_idx),
       .proto_valid        (ans_proto_valid),
-      .proto_line         (ans_proto_line)
+      .proto_line         (ans_proto_line),
+      .rsp_stray          (rsp_stray)
   );
 
   grf_l2_up_snpq u_snpq (
@@ -448,14 +452,31 @@ module grf_l2_up (
   // Flits that match no transaction
   // --------------------------------------------------------------------------
 
-  // One error a cycle is reported; the status bit is the same for all
+  // An RSP flit that matches no transaction is found by a lookup of its id
+  // at the port, so it is registered first and reported a cycle later. One
+  // error a cycle is reported, because the status bit is the same for all.
+  reg rsp_proto_q;
+  reg [GRF_SNP_ID_W-1:0] rsp_proto_id_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_proto_q    <= 1'b0;
+      rsp_proto_id_q <= {GRF_SNP_ID_W{1'b0}};
+    end else begin
+      rsp_proto_q <= compack_stray || rsp_stray || rsp_bad;
+      if (lsu_rsp_valid) begin
+        rsp_proto_id_q <= lsu_rsp_id;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       l2u_proto_valid <= 1'b0;
       l2u_proto_line  <= {GRF_LINE_ADDR_W{1'b0}};
     end else begin
-      l2u_proto_valid <= rd_proto_valid || wb_proto_valid || ans_proto_valid || req_bad ||
-          rsp_bad || head_bad;
+      l2u_proto_valid <= rd_proto_valid || wb_proto_valid || ans_proto_valid || req_bad || head_bad ||
+          rsp_proto_q;
       if (rd_proto_valid) begin
         l2u_proto_line <= rd_proto_line;
       end else if (wb_proto_valid) begin
@@ -464,10 +485,10 @@ module grf_l2_up (
         l2u_proto_line <= ans_proto_line;
       end else if (req_bad) begin
         l2u_proto_line <= lsu_req_addr;
-      end else if (rsp_bad) begin
-        l2u_proto_line <= {{(GRF_LINE_ADDR_W - GRF_SNP_ID_W) {1'b0}}, lsu_rsp_id};
       end else if (head_bad) begin
         l2u_proto_line <= {{(GRF_LINE_ADDR_W - GRF_SNP_ID_W) {1'b0}}, head_id};
+      end else if (rsp_proto_q) begin
+        l2u_proto_line <= {{(GRF_LINE_ADDR_W - GRF_SNP_ID_W) {1'b0}}, rsp_proto_id_q};
       end
     end
   end

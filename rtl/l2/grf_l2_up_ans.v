@@ -36,7 +36,8 @@ module grf_l2_up_ans (
     l2c_ans_release,
     l2c_ans_release_idx,
     proto_valid,
-    proto_line
+    proto_line,
+    rsp_stray
 );
 
   `include "grf_params.vh"
@@ -112,6 +113,7 @@ module grf_l2_up_ans (
   // errors
   output proto_valid;
   output [GRF_LINE_ADDR_W-1:0] proto_line;
+  output rsp_stray;
 
   integer i;
 
@@ -157,7 +159,7 @@ module grf_l2_up_ans (
   wire [FLAT_W-1:0] beat_at = beat_flat[FLAT_W-1:0];
 
   wire rsp_take = rsp_valid && rsp_flat[FLAT_W] && open_q[rsp_at] && !rsp_got_q[rsp_at];
-  wire rsp_stray = rsp_valid && !rsp_take;
+  assign rsp_stray = rsp_valid && !rsp_take;
   wire beat_expected = beat_flat[FLAT_W] && open_q[beat_at] && !data_got_q[beat_at] &&
                        !(rsp_got_q[beat_at] && !data_exp_q[beat_at]);
 
@@ -352,7 +354,7 @@ module grf_l2_up_ans (
   // Flits that match no transaction
   // --------------------------------------------------------------------------
 
-  assign proto_valid = rsp_stray || beat_stray;
-  assign proto_line = {{(GRF_LINE_ADDR_W - GRF_SNP_ID_W) {1'b0}}, rsp_stray ? rsp_id : beat_id};
+  assign proto_valid = beat_stray;
+  assign proto_line = {{(GRF_LINE_ADDR_W - GRF_SNP_ID_W) {1'b0}}, beat_id};
 
 endmodule

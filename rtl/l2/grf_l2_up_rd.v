@@ -41,7 +41,8 @@ module grf_l2_up_rd (
     snoop_line,
     snoop_unacked,
     proto_valid,
-    proto_line
+    proto_line,
+    compack_stray
 );
 
   `include "grf_params.vh"
@@ -118,6 +119,7 @@ module grf_l2_up_rd (
   output reg l2u_compack_valid;
   output proto_valid;
   output [GRF_LINE_ADDR_W-1:0] proto_line;
+  output compack_stray;
 
   integer i;
 
@@ -479,10 +481,8 @@ module grf_l2_up_rd (
   // Flits that match no transaction
   // --------------------------------------------------------------------------
 
-  wire req_busy = req_valid && !req_take;
-  wire compack_stray = compack_valid && !compack_take;
-
-  assign proto_valid = req_busy || compack_stray;
-  assign proto_line  = req_busy ? req_line : {{(GRF_LINE_ADDR_W - IDX_W) {1'b0}}, compack_idx};
+  assign proto_valid   = req_valid && !req_take;
+  assign proto_line    = req_line;
+  assign compack_stray = compack_valid && !compack_take;
 
 endmodule

@@ -1420,7 +1420,7 @@ module tb_grf_l2_up;
   endtask
 
   // The flit was driven for the cycle now running
-  task automatic expect_proto(logic [37:0] line, int cycles = 3);
+  task automatic expect_proto(logic [37:0] line, int cycles = 4);
     proto_seen = 0;
     for (int c = 0; c < cycles && !proto_seen; c++) tick();
     checks++;
