@@ -288,15 +288,13 @@ module grf_l2_chk (
   // --------------------------------------------------------------------------
 
   // The pins are matched against the t1 set and registered, to keep the
-  // mirror compare off the victim choice of t2. t2 adds the grant of the op
-  // one ahead. A free or completion pass of that op is seen one op late,
-  // which only keeps a way pinned a cycle longer.
+  // mirror compare off the victim choice of t2. The grant decided in t2
+  // meanwhile is added before the register. A free or completion pass of
+  // that op is seen one op late, which only keeps a way pinned a cycle
+  // longer.
   wire [SET_W-1:0] t1_set = l2p_t1_line[SET_W-1:0];
   reg [WAYS-1:0] t1_pin_mask;
   reg [WAYS-1:0] t2_pin_mask_q;
-  reg grant_one_ahead;
-  reg grant_same_set_q;
-  reg [WAY_W-1:0] grant_way_q;
   integer way;
 
   always @(*) begin
@@ -312,20 +310,13 @@ module grf_l2_chk (
         end
       end
     end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      grant_one_ahead <= 1'b0;
-    end else begin
-      grant_one_ahead <= grant_write;
+    if (grant_write && l2p_t2_set == t1_set) begin
+      t1_pin_mask[l2p_t2_grant_way] = 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    t2_pin_mask_q    <= t1_pin_mask;
-    grant_same_set_q <= l2p_t2_set == t1_set;
-    grant_way_q      <= l2p_t2_grant_way;
+    t2_pin_mask_q <= t1_pin_mask;
   end
 
   // --------------------------------------------------------------------------
@@ -334,34 +325,29 @@ module grf_l2_chk (
 
   // The mirror is compared with the line in t1 and the result registered, to
   // keep the compare off the decision of t2. The mirror changes at the end of
-  // t1 by the decision of the op one ahead and by a free, and t2 applies both
-  // to the registered match, so that it equals a compare of the mirror in t2.
+  // t1 by the grant of the op in t2 and by a free, and both are applied
+  // before the register, so that t2 sees a compare of the mirror as it is
+  // then. A grant wins over a free of the same entry, as in the mirror.
   reg [ENTRIES-1:0] t1_match_vec;
   reg [ENTRIES-1:0] t2_match_q;
-  reg free_ahead_q;
-  reg [IDX_W-1:0] free_ahead_idx_q;
-  reg [IDX_W-1:0] grant_idx_q;
-  reg grant_same_line_q;
 
   always @(*) begin
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
       t1_match_vec[entry] = mirror_valid[entry] && mirror_line[entry] == l2p_t1_line;
     end
+    if (free_valid_q) begin
+      t1_match_vec[free_idx_q] = 1'b0;
+    end
+    if (grant_write) begin
+      t1_match_vec[l2p_t2_grant_idx] = l2p_t2_line == l2p_t1_line;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      t2_match_q        <= {ENTRIES{1'b0}};
-      free_ahead_q      <= 1'b0;
-      free_ahead_idx_q  <= {IDX_W{1'b0}};
-      grant_idx_q       <= {IDX_W{1'b0}};
-      grant_same_line_q <= 1'b0;
+      t2_match_q <= {ENTRIES{1'b0}};
     end else begin
-      t2_match_q        <= t1_match_vec;
-      free_ahead_q      <= free_valid_q;
-      free_ahead_idx_q  <= free_idx_q;
-      grant_idx_q       <= l2p_t2_grant_idx;
-      grant_same_line_q <= l2p_t2_line == l2p_t1_line;
+      t2_match_q <= t1_match_vec;
     end
   end
 
@@ -369,30 +355,10 @@ module grf_l2_chk (
   // Match and pins of the t2 operation
   // --------------------------------------------------------------------------
 
-  reg [ENTRIES-1:0] match_vec;
-  reg [WAYS-1:0] pin_mask;
+  wire [ENTRIES-1:0] match_vec = t2_match_q & {ENTRIES{l2p_t2_valid}};
+  wire [WAYS-1:0] pin_mask = t2_pin_mask_q;
   reg [IDX_W-1:0] match_idx;
   reg [COUNT_W-1:0] pin_count;
-
-  // A grant of the op one ahead wins over a free of the same entry, as in
-  // the mirror
-  always @(*) begin
-    match_vec = t2_match_q;
-    if (free_ahead_q) begin
-      match_vec[free_ahead_idx_q] = 1'b0;
-    end
-    if (grant_one_ahead) begin
-      match_vec[grant_idx_q] = grant_same_line_q;
-    end
-    match_vec = match_vec & {ENTRIES{l2p_t2_valid}};
-  end
-
-  always @(*) begin
-    pin_mask = t2_pin_mask_q;
-    if (grant_one_ahead && grant_same_set_q) begin
-      pin_mask[grant_way_q] = 1'b1;
-    end
-  end
 
   // One entry holds a line at most, so the lowest match is the match
   always @(*) begin
