@@ -301,6 +301,28 @@ module tb_grf_l2_top;
     home_snp_valid <= 1'b0;
   endtask
 
+  task automatic home_wback(input logic [3:0] txn);
+    home_rspin_valid  <= 1'b1;
+    home_rspin_opcode <= GRF_RSPIN_WBACK;
+    home_rspin_txn    <= txn;
+    @(posedge clk);
+    home_rspin_valid <= 1'b0;
+  endtask
+
+  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data);
+    apb_psel    <= 1'b1;
+    apb_penable <= 1'b0;
+    apb_pwrite  <= 1'b0;
+    apb_paddr   <= addr;
+    @(posedge clk);
+    apb_penable <= 1'b1;
+    @(posedge clk);
+    while (!apb_pready) @(posedge clk);
+    data = apb_prdata;
+    apb_psel    <= 1'b0;
+    apb_penable <= 1'b0;
+  endtask
+
   // --------------------------------------------------------------------------
   // Checks of one exchange
   // --------------------------------------------------------------------------
@@ -357,6 +379,86 @@ module tb_grf_l2_top;
     lsu_answer(GRF_RSP_COMPACK, GRF_SNPRESP_I, 6'(txn));
   endtask
 
+  // Data of each line, as the salt of its pattern: the latest copy and the
+  // home's memory
+  int latest_salt[logic [37:0]];
+  int home_salt[logic [37:0]];
+  int recalls;
+
+  function automatic logic [37:0] set_line(input logic [9:0] set, input int tag);
+    return {28'(tag), set};
+  endfunction
+
+  // A read that misses in a full set. The home serves the read and the
+  // WriteBack of the victim, and the LSU answers a recall, where one may
+  // come, with new data. The WriteBack must carry the latest data of the
+  // victim.
+  task automatic read_evicting(input string what, input logic [3:0] txn, input logic [37:0] line,
+                               input int salt, input bit recall_may, output logic [37:0] victim);
+    flit_t flit;
+    bit read_served;
+    bit victim_gone;
+    int first;
+    int waited;
+    logic [3:0] wb_txn;
+    read_served = 0;
+    victim_gone = 0;
+    waited = 0;
+    victim = '0;
+    lsu_request(GRF_REQ_RD_SHARED, txn, line);
+    while (!(read_served && victim_gone) && waited < TIMEOUT) begin
+      if (home_req_q.size() != 0) begin
+        flit = home_req_q.pop_front();
+        if (flit.code == GRF_REQ_WRITEBACK) begin
+          victim = flit.addr;
+          wb_txn = flit.id[3:0];
+          checks++;
+          if (victim[9:0] != line[9:0] || victim == line || !latest_salt.exists(victim))
+            fail($sformatf("%s: WriteBack of line %h, not of the set", what, victim));
+          for (int beat = 0; beat < 2; beat++) begin
+            wait_flit({what, " WriteBack data"}, home_dat_q, flit);
+            expect_int({what, " WriteBack kind"}, flit.code[0], GRF_DAT_WB);
+            expect_int({what, " WriteBack id"}, flit.id[3:0], wb_txn);
+            expect_int({what, " WriteBack beat"}, flit.beat, beat);
+            checks++;
+            if (flit.data !== pattern(victim, beat, latest_salt[victim]))
+              fail($sformatf("%s: WriteBack beat %0d of %h is not its latest data", what, beat, victim));
+          end
+          home_salt[victim] = latest_salt[victim];
+          home_wback(wb_txn);
+          victim_gone = 1;
+        end else begin
+          expect_int({what, " read opcode"}, flit.code, GRF_REQ_RD_SHARED);
+          expect_int({what, " read txn"}, flit.id, txn);
+          expect_int({what, " read line"}, flit.addr, line);
+          home_fill(txn, GRF_GRANT_E, line, salt);
+          read_served = 1;
+        end
+      end else if (up_snp_q.size() != 0) begin
+        flit = up_snp_q.pop_front();
+        checks++;
+        if (!recall_may) fail($sformatf("%s: snoop of %h, and no recall was expected", what, flit.addr));
+        expect_int({what, " recall kind"}, flit.id[5:4], GRF_L2_USNP_RECALL);
+        expect_int({what, " recall opcode"}, flit.code, GRF_SNP_UNIQUE);
+        recalls++;
+        latest_salt[flit.addr] = salt + 50;
+        lsu_answer(GRF_RSP_SNPRESP, GRF_SNPRESP_I_D, flit.id);
+        lsu_beats(GRF_DAT_SNP, flit.id, flit.addr, salt + 50);
+      end else begin
+        @(posedge clk);
+        #0.1;
+        waited++;
+      end
+    end
+    if (!(read_served && victim_gone)) fail({what, ": read or WriteBack not seen"});
+    latest_salt[line] = salt;
+    expect_fill(what, txn, GRF_GRANT_E, line, salt, first);
+    wait_flit({what, " CompAck"}, home_rsp_q, flit);
+    expect_int({what, " CompAck opcode"}, flit.code[3], GRF_RSP_COMPACK);
+    expect_int({what, " CompAck id"}, flit.id, txn);
+    lsu_answer(GRF_RSP_COMPACK, GRF_SNPRESP_I, 6'(txn));
+  endtask
+
   // --------------------------------------------------------------------------
   // Run
   // --------------------------------------------------------------------------
@@ -364,12 +466,16 @@ module tb_grf_l2_top;
   localparam logic [37:0] LINE_A = 38'h00_1234_5040;
   localparam logic [37:0] LINE_B = 38'h00_0abc_d180;
   localparam logic [37:0] LINE_C = 38'h00_0055_72c0;
+  localparam logic [9:0] SET_A = 10'h155;
+  localparam logic [9:0] SET_B = 10'h2aa;
 
   initial begin
     flit_t flit;
     int request_cycle;
     int first;
     int latency;
+    logic [37:0] victim;
+    logic [31:0] status;
 
     cycle = 0;
     errors = 0;
@@ -467,6 +573,47 @@ module tb_grf_l2_top;
     expect_int("snoop C answer opcode", flit.code[3], GRF_RSP_SNPRESP);
     expect_int("snoop C answer resp", flit.code[2:0], GRF_SNPRESP_I);
     expect_int("snoop C answer id", flit.id, 7);
+
+    // Set A: eight lines written back by the LSU, so the victim of a ninth
+    // has the L1 record I and leaves in the miss pass with the L2's data
+    for (int way = 0; way < 8; way++) begin
+      repeat (2) @(posedge clk);
+      read_miss("fill A", 4'(way), set_line(SET_A, way + 1), 20 + way);
+      latest_salt[set_line(SET_A, way + 1)] = 20 + way;
+    end
+    for (int way = 0; way < 8; way++) begin
+      repeat (2) @(posedge clk);
+      lsu_request(GRF_REQ_WRITEBACK, {1'b1, 3'(way)}, set_line(SET_A, way + 1));
+      lsu_beats(GRF_DAT_WB, {3'b001, 3'(way)}, set_line(SET_A, way + 1), 30 + way);
+      wait_flit("write-back A", up_rspin_q, flit);
+      expect_int("write-back A WbAck txn", flit.id, {1'b1, 3'(way)});
+      latest_salt[set_line(SET_A, way + 1)] = 30 + way;
+    end
+    repeat (4) @(posedge clk);
+    read_evicting("evict A", 4'd0, set_line(SET_A, 9), 29, 0, victim);
+    $display("evict A: victim %h left in the miss pass", victim);
+    repeat (4) @(posedge clk);
+    read_evicting("reread A", 4'd1, victim, home_salt[victim], 1, victim);
+
+    // Set B: eight lines the LSU holds, so the victim of a ninth is recalled
+    // and the LSU's answer data is written back
+    for (int way = 0; way < 8; way++) begin
+      repeat (2) @(posedge clk);
+      read_miss("fill B", 4'(way), set_line(SET_B, way + 1), 60 + way);
+      latest_salt[set_line(SET_B, way + 1)] = 60 + way;
+    end
+    repeat (4) @(posedge clk);
+    recalls = 0;
+    read_evicting("evict B", 4'd2, set_line(SET_B, 9), 69, 1, victim);
+    expect_int("evict B recalls", recalls, 1);
+    $display("evict B: victim %h recalled", victim);
+    repeat (4) @(posedge clk);
+    read_evicting("reread B", 4'd3, victim, home_salt[victim], 1, victim);
+
+    // No error recorded
+    repeat (4) @(posedge clk);
+    apb_read(GRF_L2_REG_ERR_STAT, status);
+    expect_int("ERR_STATUS", status, 0);
 
     // Nothing left over
     repeat (20) @(posedge clk);
