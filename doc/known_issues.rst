@@ -90,6 +90,24 @@ now, are listed below. A figure names the make target that measured it.
        to 300 ps between RTL versions. Best figure: -164.5 ps (first
        attempt).
      - make synth-top
+   * - Clock at the slow corner, 400 MHz, ``grf_l2_top``, before buffering
+     - no negative slack register to register, from inputs or to outputs
+     - missed: -365.6 ps register to register on the current RTL, from the
+       registered pin mask of grf_l2_chk through the victim choice and the
+       t2 decision of grf_l2_pipe to the record row of the next op, and
+       -41.7 ps from ``lsu_rsp_id`` to the answer-line tracking of
+       grf_l2_up. No path to an output is among the worst, and the forward
+       of a released answer has +190.1 ps. The layout estimate is +7.4 ps.
+       The first synthesis of the whole L2 read -865.4 ps, from the record
+       bypass through the decision to the 512-bit write source of
+       grf_l2_data. With the write source and the mirror match moved to t1
+       it read -133.0 ps (best figure). The later changes (record bypass,
+       pins and match applied before their registers, miss fields loaded
+       while the miss is free, forward counts and stray RSP reports taken
+       off the port paths) left it between -284.6 ps and -551.4 ps, with
+       the layout estimate between +7.4 ps and +53.6 ps. No layout of the
+       L2 has been run.
+     - make synth-l2
 
 1.3 Weaknesses found by tests, proofs and reasoning
 ---------------------------------------------------
@@ -226,10 +244,10 @@ The features below are specified and not yet built.
      - Reason
    * - Private L2 and configuration 1 of the LSU
      - Specified in the Griffin-L2 specification and its microarchitecture
-       document. Of the L2 units, grf_l2_data, grf_l2_mshr and grf_l2_regs
-       are written and pass their unit tests (test plan, section 9.5). The
-       other units, ``grf_l2_top``, the GRF_L2 parameter of ``grf_top`` and
-       ``grf_cluster`` are not written, so the cluster tests, the unit test
-       of section 9.3 and the cover points of section 9.4 of the test plan,
-       and the tests named for DR-32 to DR-36 in the design review do not
-       exist yet.
+       document. The seven L2 units and ``grf_l2_top`` are written. The units
+       pass their unit tests (test plan, sections 9.3, 9.5 and 9.6), and
+       ``grf_l2_top`` passes a directed run (section 9.7). The GRF_L2
+       parameter of ``grf_top`` and ``grf_cluster`` are not written, so the
+       cluster tests, the cover points of section 9.4 of the test plan and
+       the tests named for DR-32 to DR-36 in the design review do not exist
+       yet.

@@ -7,7 +7,10 @@ Griffin-L2 Microarchitecture
 
 ``grf_l2_top`` holds seven units and the wrappers. The units talk only
 through ``grf_l2_top`` and every unit-to-unit signal is listed in section 6.
-The units are listed below.
+The top holds no logic of its own. Its ``rst_n`` passes one reset
+synchronizer (``grf_reset_sync``), whose output resets every unit, and the
+clock gates sit in grf_l2_data (five) and grf_l2_chk (one). The units are
+listed below.
 
 =============  ==========================================================  ==========================
 Unit           Job                                                         Main storage
@@ -54,12 +57,15 @@ t0     One source granted by fixed priority (fill, LSU write-back, LSU read,
        whose tag bank was written by a fill granted in either of the two
        previous cycles is not granted.
 t1     Tag row out of the macro and compared way by way (tag match vector).
-       Record row and set-valid bit read. Line sent to grf_l2_coh,
-       grf_l2_mshr and grf_l2_up for their busy checks, whose answers are
-       registered into t2. The op's data group clock enable is raised.
-t2     Record bypassed from the two previous writes. A way hits when its tag
-       matches and its state is valid. Mirror match and pin mask come from
-       grf_l2_chk. The op is decided (hit, miss, victim, grant or refusal,
+       Record row and set-valid bit read and merged with the writes of the
+       two ops ahead. Line sent to grf_l2_coh, grf_l2_mshr, grf_l2_up and
+       grf_l2_chk for their busy checks, mirror match and pins, whose answers
+       are registered into t2. The op's data group clock enable is raised.
+       The write flag and write source of the op's access are set by its
+       kind.
+t2     A way hits when its tag matches and its state is valid. The record
+       row, the mirror match and the pin mask come from registers. The op is
+       decided (hit, miss, victim, grant or refusal,
        snoop outcome, or held). At the end of t2 the record, set-valid bit
        and PLRU are written, a fill writes its tag row, the data macros are
        read or written, and claims and events leave for the other units.
@@ -91,7 +97,7 @@ ENTRY       grant or refuse by the rules of the specification, section 5.1; a gr
 SNOOP       first pass: outcome ANSWER, FORWARD, PARK or HELD (specification,
             section 4.4). HELD when the line is busy, or when the outcome needs an up
             snoop queue entry or a coh answer line that is not free, and for PARK
-            when the entry still has a marked snoop before its completion pass.
+            while grf_l2_coh still uses the park entry (``l2c_park_used``).
             A mirror match decides ahead of the record, so a matching snoop parks
             even when the record is I. PARK reads the L2 data into the park line
             when the L2 copy is M.
@@ -100,7 +106,8 @@ SNPDONE     Completion pass. State and record are changed, a plain snoop is
             answered S_D is written into the array. A SnpShared answered I_D
             leaves the L2 line invalid, because the LSU's data is newer than
             the L2 copy and is not written. A marked snoop is answered here only
-            for GRF_SNPRESP_I_WB. ``l2p_t2_snp_out`` is HELD or ANSWER.
+            for GRF_SNPRESP_I_WB. ``l2p_t2_snp_out`` is HELD or ANSWER. A pass
+            that is not held releases the LSU answer line it was offered with.
 RECALL      the victim is still valid: send a SnpUnique recall to the LSU if the
             record is not I, else behave as EVICT. Held while the victim line has
             an unacknowledged LSU fill or another snoop out at the LSU.
@@ -113,12 +120,13 @@ EVICT       The way is set to I and the freshest data (the LSU answer line, else
 --------------------
 
 The state record has one read port (clocked at the end of t0) and one write
-port (clocked at the end of t2). An op in t2 therefore misses the writes of
-the two ops ahead of it. The pipe keeps those two writes (set and row) in
-registers and t2 takes the younger matching one in place of the row read.
-This is the only bypass, and no op stalls for a record hazard. The set-valid
-bit is bypassed with the row. The sets of the two writes are compared with
-the set of the op in t1 and the result is registered, so t2 only selects.
+port (clocked at the end of t2). An op therefore misses the writes of the
+two ops ahead of it. In its t1 the op one ahead is in t2 and writes at the
+end of the cycle, and the write of the op two ahead is kept in a register
+(set and row). The younger matching write replaces the row read, and the
+result is registered into t2, so the decision starts from a register. This
+is the only bypass, and no op stalls for a record hazard. The set-valid bit
+is bypassed with the row.
 
 The tag macros are single-port and are written only by a fill, at the end of
 its t2. The op granted one cycle after the fill would read a stale row, and
@@ -135,11 +143,11 @@ sent to the write-back buffer, a fill sent to the LSU) and registers the
 result. The op two ahead counts because a line it sends to the write-back
 buffer reaches the buffer only at the end of its d2. The way that the op one
 ahead reserved, or whose snoop it sent to the LSU, is added to the busy ways
-of its set in the same way. The mirror is written at the end of t2 and
-matched in t2, so the next op sees every grant. The pin mask is matched in
-t1 (section 6.6), and t2 adds the grant of the op one ahead. A free or a
-completion pass of that op is seen one op later, which only keeps a way
-pinned one cycle longer.
+of its set in the same way. The mirror is written at the end of t2. The mirror
+match and the pin mask are taken in t1 with the grant decided in t2 in the
+same cycle, and registered (section 6.6), so the next op sees every grant.
+A completion pass of the op one ahead is seen one op later, which only
+keeps a way pinned one cycle longer.
 
 Each op kind reads the busy answers listed below. A held op is offered
 again by its source, and a refused entry request is answered.
@@ -203,9 +211,12 @@ The timing is listed below.
 =====  ==========================================================================
 Stage  Work
 =====  ==========================================================================
-t2     Group, way and row from pipe registers; read or write enable decided in
-       t2; macros clocked at the end of t2. Write data comes from the source
-       named by ``l2p_t2_wsrc``, which drives it from a register loaded in t1.
+t2     Group and row from pipe registers, way and access decided in t2,
+       macros clocked at the end of t2. The write flag ``l2p_t2_wr`` and the
+       source ``l2p_t2_wsrc`` depend on the op kind alone and come from pipe
+       registers, and each source drives its line from a register loaded in
+       t1. The 512-bit source select is therefore settled early, and the
+       decision only enables the macros of one way.
 d1     Macro outputs of the group and way selected for each beat and
        registered. When the op delivers its write data instead (fill to the
        LSU, victim from an LSU answer, queued WriteBack to a snoop answer), that
@@ -310,8 +321,8 @@ l2p_vic_ready             1                 mshr         t0     victim pass gran
 l2p_t1_valid              1                 coh, mshr,   t1     op in t1 (busy checks)
                                             up
 l2p_t1_line               LINE_ADDR_W       coh, mshr,   t1     its line
-                                            up
-l2p_t1_set                L2_SET_W          mshr, chk    t1     its set (reserved ways, pin mask)
+                                            up, chk
+l2p_t1_set                L2_SET_W          mshr         t1     its set (reserved ways)
 l2p_t1_group_use          L2_DATA_GROUPS    data         t1     group whose macros t2 may clock
 l2p_t1_ans_idx            L2_UP_ANS_LINE_W  up           t1     answer line the op reads in t2
 l2p_t2_valid              1                 chk          t2     op in t2
@@ -320,8 +331,10 @@ l2p_t2_set                L2_SET_W          chk          t2     its set (pin mas
 l2p_t2_acc                1                 data         t2     array read or write of this op
 l2p_t2_acc_set            L2_SET_W          data         t2     set (group and row)
 l2p_t2_acc_way            L2_WAY_W          data         t2     way
-l2p_t2_wr                 1                 data         t2     write the line from the source
+l2p_t2_wr                 1                 data         t2     the access, if any, writes the source line
+                                                                (by op kind)
 l2p_t2_wsrc               L2_WSRC_W         data         t2     GRF_L2_WSRC_* of the write or delivered line
+                                                                (by op kind)
 l2p_t2_out                1                 data         t2     deliver a line in d2
 l2p_t2_out_src            1                 data         t2     deliver the source line, not the array read
 l2p_t2_out_dest           L2_DEST_W         data         t2     GRF_L2_DEST_*
@@ -394,8 +407,8 @@ l2p_proto_line            LINE_ADDR_W       regs         reg    its line
 ========================  ================  ===========  =====  ===============================================
 
 Its inputs are the source offers and t2 answers of sections 6.3 to 6.6,
-``l2k_t2_*``, ``l2r_en_grant`` and the room flags ``l2u_rsp_room``,
-``l2u_snpq_room``, ``l2c_ans_room`` and ``l2m_wbb_room``.
+``l2k_t2_*``, ``l2r_en_grant``, ``l2c_park_used`` and the room flags
+``l2u_rsp_room``, ``l2u_snpq_room``, ``l2c_ans_room`` and ``l2m_wbb_room``.
 
 6.2 grf_l2_data
 ---------------
@@ -500,7 +513,9 @@ LSU snoop id                   open from its snoop until the answer flit and, wh
                                follows, both beats are in. The beats may come first
 Flit of a closed id            dropped and reported on ``l2u_proto_*``, as are a CompAck
                                with no fill sent, a beat of a WriteBack with no REQ, and a
-                               REQ for a tracker in use
+                               REQ for a tracker in use. An RSP flit is reported a cycle
+                               later than the others, because its id is looked up at the
+                               port
 Snoop at the queue head        waits while a fill of its line waits for the LSU's CompAck.
                                An error fill does not pass the pipe, so a snoop of its line
                                may already be queued
@@ -675,7 +690,9 @@ Clean claim               A claim with ``l2p_t2_wbb_dirty`` clear takes no entry
                           order, so ``l2d_d2_tag`` is not used.
 Order of reads            The read of miss n waits until the CompAck of the previous fill of txn n
                           has been taken by grf_l2_coh, and while a WriteBack of its line waits for
-                          its WbAck (section 12, rule 8, of the specification).
+                          its WbAck (section 12, rule 8, of the specification). A claim of a
+                          write-back buffer entry is compared with the lines of the misses in the
+                          cycle after its pass, and holds their reads in that cycle.
 Error fill                ``l2m_err_valid`` is a pulse of one cycle, sent once both beats are in and
                           the victim has left. It frees the miss, and its CompAck follows.
 Snoop of a WriteBack      A queued WriteBack whose line is in t2 is not loaded into the REQ flop, so a
@@ -712,18 +729,20 @@ l2k_t2_pins_full          1                 pipe         t2     GRF_L2_MAX_PINNE
 l2k_clk_gated             1                 regs         reg    mirror clock gated
 ========================  ================  ===========  =====  ===============================================
 
-Its inputs are ``l2p_ent_ready``, ``l2p_t1_set``, ``l2p_t2_valid``,
+Its inputs are ``l2p_ent_ready``, ``l2p_t1_line``, ``l2p_t2_valid``,
 ``l2p_t2_line``, ``l2p_t2_set``, ``l2p_t2_grant*``,
 ``l2p_t2_refuse_cause`` (bound checker only), ``l2p_t2_park_*``,
-``l2p_t2_parkdone_*``, ``l2r_en_clkgate`` and ``l2r_force_on``. The match
-is combinational from the mirror registers and the pipe's t2 registers. The
-pin mask is matched against ``l2p_t1_set`` and registered, and the grant of
-the op in t2 one cycle before is added to it, so that the mirror compare
-stays off the victim choice (section 2.2). A free is applied at the end of
-the cycle after it arrives, and the answer flops ``l2_ent_rsp_*`` are
-loaded at the end of the deciding t2. A parked snoop keeps its way pinned
-in a register of its own until its completion pass, also past the free of
-its entry and a new grant of the index.
+``l2p_t2_parkdone_*``, ``l2r_en_clkgate`` and ``l2r_force_on``. The mirror
+match and the pin mask are taken against ``l2p_t1_line`` and registered, so
+that the mirror compare stays off the decision and the victim choice of t2
+(section 2.2). The mirror changes at the end of t1 by the grant decided in
+t2 and by a free, and both are applied to the match and the pins before the
+registers, so the match in t2 equals a compare of the mirror in t2. A grant
+wins over a free of the same entry, as in the mirror. A free is applied at
+the end of the cycle after it arrives, and the answer flops
+``l2_ent_rsp_*`` are loaded at the end of the deciding t2. A parked snoop
+keeps its way pinned in a register of its own until its completion pass,
+also past the free of its entry and a new grant of the index.
 
 6.7 grf_l2_regs
 ---------------
@@ -749,3 +768,38 @@ are taken and not used, because no register of the specification, section
 at the next edge if CNT_CTRL[0] is set in that cycle, so it is seen by a read
 whose setup phase is two cycles after the pulse. An address that is not a
 multiple of four is unmapped.
+
+7 Synthesis
+===========
+
+``make synth-l2`` synthesizes ``grf_l2_top`` at the slow corner of the
+load-store unit. The constraints in ``syn/grf_l2_top.sdc`` give every port
+the budget of the interface specification, section 8.1, so the forward of a
+released answer from ``lsu_rsp_*`` to the ``l2_rsp_*`` registers is timed
+whole against the input budget. The figures of the current RTL are listed
+below.
+
+===========================================  ==========================================================
+Figure                                       Value (make synth-l2)
+===========================================  ==========================================================
+Cells                                        140,258, of them 34,829 registers, 76 macros and 6 clock
+                                             gates
+Area                                         210,587.1 um2, of it 177,878.8 um2 in grf_l2_data
+Worst slack before buffering, register to    -365.6 ps, from the registered pin mask through the
+register                                     victim choice and the t2 decision to the record row of
+                                             the next op
+Worst slack before buffering, from an input  -41.7 ps, ``lsu_rsp_id`` to the answer-line tracking of
+                                             grf_l2_up
+Released-answer forward before buffering     +190.1 ps, ``lsu_rsp_*`` to the ``l2_rsp_*`` registers
+Worst slack to an output                     +957.2 ps (every output leaves a register)
+Layout estimate                              +7.4 ps, pin mask to the enable of the source-line clock
+                                             gate of grf_l2_data
+===========================================  ==========================================================
+
+The t2 decision is the longest logic of the block. Its inputs all come from
+registers (record row, mirror match, pin mask and the busy answers), and the
+paths that end after it reach the record row and PLRU of the next op, the
+offer registers of grf_l2_up and the write-back buffer of grf_l2_mshr.
+Synthesis builds to its layout estimate and trades the remaining time for
+area, so the slack before buffering moves by a few hundred picoseconds when
+one unit changes.

@@ -1673,3 +1673,41 @@ l2_regs    APB master with random gaps and back-to-back transfers. Reset values 
 
 The data unit has no flow control, so its testbench varies the load with
 bursts and idle stretches instead of backpressure.
+
+9.7 Directed run of grf_l2_top
+------------------------------
+
+``make test-l2_top`` (the simulator) and ``make test-l2_top_vlt``
+(Verilator) run ``grf_l2_top`` with every unit checker and the port checker
+``grf_l2_top_sva`` bound, on seed 1. The testbench drives the LSU and the
+home ports in turn from one script, returns every credit in the cycle after
+its flit, and keeps the data of every line as a pattern, both the latest
+copy and the home's memory. It is a sanity run of the wiring and does not
+replace the cluster tests of section 9.2. Its steps are listed below.
+
+=========================  ===========================================================
+Step                       Checks
+=========================  ===========================================================
+Read miss                  ReadShared to the home with the LSU's txn, fill granted E,
+                           both CompAcks
+Read hit                   fill granted E from the L2's copy, first beat 6 cycles
+                           after the request (at most GRF_L2_HIT_LATENCY), nothing
+                           sent to the home
+Write-back                 WbAck of the LSU's WriteBack
+Filtered snoop             SnpShared of a line the L1 no longer holds, answered
+                           GRF_SNPRESP_S_D with the written-back data, no snoop to
+                           the LSU
+Forwarded snoop            SnpUnique of a line the LSU holds, sent unmarked, the
+                           LSU's GRF_SNPRESP_I_D and data passed to the home
+Marked snoop               store entry granted 4 cycles after its request, SnpUnique
+                           marked with the entry, no answer before the release, the
+                           released answer at ``l2_rsp_*`` one cycle after it is at
+                           ``lsu_rsp_*``
+Eviction in the miss pass  a ninth read into a set of eight written-back lines: the
+                           victim leaves with a WriteBack of its latest data, and a
+                           read of it returns that data from the home
+Eviction by recall         a ninth read into a set of eight lines the LSU holds: one
+                           recall, answered GRF_SNPRESP_I_D with new data, which the
+                           WriteBack and a later read of the line carry
+End                        ERR_STATUS reads zero and no flit is left unexpected
+=========================  ===========================================================
