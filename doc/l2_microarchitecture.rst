@@ -65,10 +65,10 @@ t1     Tag row out of the macro and compared way by way (tag match vector).
        kind.
 t2     A way hits when its tag matches and its state is valid. The record
        row, the mirror match and the pin mask come from registers. The op is
-       decided (hit, miss, victim, grant or refusal,
-       snoop outcome, or held). At the end of t2 the record, set-valid bit
-       and PLRU are written, a fill writes its tag row, the data macros are
-       read or written, and claims and events leave for the other units.
+       decided (hit, miss, victim, grant or refusal, snoop outcome, or
+       held). At the end of t2 the record, set-valid bit and PLRU are
+       written, a fill writes its tag row, the data macros are read or
+       written, and claims and events leave for the other units.
 =====  =========================================================================
 
 The decision of each operation in t2 is listed below.
@@ -143,11 +143,11 @@ sent to the write-back buffer, a fill sent to the LSU) and registers the
 result. The op two ahead counts because a line it sends to the write-back
 buffer reaches the buffer only at the end of its d2. The way that the op one
 ahead reserved, or whose snoop it sent to the LSU, is added to the busy ways
-of its set in the same way. The mirror is written at the end of t2. The mirror
-match and the pin mask are taken in t1 with the grant decided in t2 in the
-same cycle, and registered (section 6.6), so the next op sees every grant.
-A completion pass of the op one ahead is seen one op later, which only
-keeps a way pinned one cycle longer.
+of its set in the same way. The mirror is written at the end of t2. The
+mirror match and the pin mask are taken in t1 with the grant decided in t2
+in the same cycle, and registered (section 6.6), so the next op sees every
+grant. A completion pass of the op one ahead is seen one op later, which
+only keeps a way pinned one cycle longer.
 
 Each op kind reads the busy answers listed below. A held op is offered
 again by its source, and a refused entry request is answered.
