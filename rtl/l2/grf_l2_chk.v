@@ -19,7 +19,7 @@ module grf_l2_chk (
     l2k_ent_line,
     l2k_ent_store,
     l2p_ent_ready,
-    l2p_t1_set,
+    l2p_t1_line,
     l2p_t2_valid,
     l2p_t2_line,
     l2p_t2_set,
@@ -75,7 +75,7 @@ module grf_l2_chk (
   output reg [LINE_W-1:0] l2k_ent_line;
   output reg l2k_ent_store;
   input l2p_ent_ready;
-  input [SET_W-1:0] l2p_t1_set;
+  input [LINE_W-1:0] l2p_t1_line;
   input l2p_t2_valid;
   input [LINE_W-1:0] l2p_t2_line;
   input [SET_W-1:0] l2p_t2_set;
@@ -288,66 +288,77 @@ module grf_l2_chk (
   // --------------------------------------------------------------------------
 
   // The pins are matched against the t1 set and registered, to keep the
-  // mirror compare off the victim choice of t2. t2 adds the grant of the op
-  // one ahead. A free or completion pass of that op is seen one op late,
-  // which only keeps a way pinned a cycle longer.
+  // mirror compare off the victim choice of t2. The grant decided in t2
+  // meanwhile is added before the register. A free or completion pass of
+  // that op is seen one op late, which only keeps a way pinned a cycle
+  // longer.
+  wire [SET_W-1:0] t1_set = l2p_t1_line[SET_W-1:0];
   reg [WAYS-1:0] t1_pin_mask;
   reg [WAYS-1:0] t2_pin_mask_q;
-  reg grant_one_ahead;
-  reg [SET_W-1:0] grant_set_q;
-  reg [WAY_W-1:0] grant_way_q;
   integer way;
 
   always @(*) begin
     t1_pin_mask = {WAYS{1'b0}};
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
       for (way = 0; way < WAYS; way = way + 1) begin
-        if (mirror_valid[entry] && mirror_line[entry][SET_W-1:0] == l2p_t1_set &&
+        if (mirror_valid[entry] && mirror_line[entry][SET_W-1:0] == t1_set &&
             mirror_way[entry] == way[WAY_W-1:0]) begin
           t1_pin_mask[way] = 1'b1;
         end
-        if (park_valid[entry] && park_set[entry] == l2p_t1_set && park_way[entry] == way[WAY_W-1:0]) begin
+        if (park_valid[entry] && park_set[entry] == t1_set && park_way[entry] == way[WAY_W-1:0]) begin
           t1_pin_mask[way] = 1'b1;
         end
       end
     end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      grant_one_ahead <= 1'b0;
-    end else begin
-      grant_one_ahead <= grant_write;
+    if (grant_write && l2p_t2_set == t1_set) begin
+      t1_pin_mask[l2p_t2_grant_way] = 1'b1;
     end
   end
 
   always @(posedge clk) begin
     t2_pin_mask_q <= t1_pin_mask;
-    grant_set_q   <= l2p_t2_set;
-    grant_way_q   <= l2p_t2_grant_way;
+  end
+
+  // --------------------------------------------------------------------------
+  // Match of the t1 line
+  // --------------------------------------------------------------------------
+
+  // The mirror is compared with the line in t1 and the result registered, to
+  // keep the compare off the decision of t2. The mirror changes at the end of
+  // t1 by the grant of the op in t2 and by a free, and both are applied
+  // before the register, so that t2 sees a compare of the mirror as it is
+  // then. A grant wins over a free of the same entry, as in the mirror.
+  reg [ENTRIES-1:0] t1_match_vec;
+  reg [ENTRIES-1:0] t2_match_q;
+
+  always @(*) begin
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      t1_match_vec[entry] = mirror_valid[entry] && mirror_line[entry] == l2p_t1_line;
+    end
+    if (free_valid_q) begin
+      t1_match_vec[free_idx_q] = 1'b0;
+    end
+    if (grant_write) begin
+      t1_match_vec[l2p_t2_grant_idx] = l2p_t2_line == l2p_t1_line;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t2_match_q <= {ENTRIES{1'b0}};
+    end else begin
+      t2_match_q <= t1_match_vec;
+    end
   end
 
   // --------------------------------------------------------------------------
   // Match and pins of the t2 operation
   // --------------------------------------------------------------------------
 
-  reg [ENTRIES-1:0] match_vec;
-  reg [WAYS-1:0] pin_mask;
+  wire [ENTRIES-1:0] match_vec = t2_match_q & {ENTRIES{l2p_t2_valid}};
+  wire [WAYS-1:0] pin_mask = t2_pin_mask_q;
   reg [IDX_W-1:0] match_idx;
   reg [COUNT_W-1:0] pin_count;
-
-  always @(*) begin
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      match_vec[entry] = l2p_t2_valid && mirror_valid[entry] && mirror_line[entry] == l2p_t2_line;
-    end
-  end
-
-  always @(*) begin
-    pin_mask = t2_pin_mask_q;
-    if (grant_one_ahead && grant_set_q == l2p_t2_set) begin
-      pin_mask[grant_way_q] = 1'b1;
-    end
-  end
 
   // One entry holds a line at most, so the lowest match is the match
   always @(*) begin

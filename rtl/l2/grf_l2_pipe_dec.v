@@ -25,7 +25,7 @@ module grf_l2_pipe_dec (
     hist_recall,
     hist_wbq,
     hist_unacked,
-    park_pending,
+    l2c_park_used,
     l2u_t2_unacked,
     l2u_t2_wbpend,
     l2u_rsp_room,
@@ -56,8 +56,6 @@ module grf_l2_pipe_dec (
     tag_row,
     acc,
     acc_way,
-    wr,
-    wsrc,
     out,
     out_src,
     out_dest,
@@ -165,7 +163,7 @@ module grf_l2_pipe_dec (
   input hist_recall;
   input hist_wbq;
   input hist_unacked;
-  input [ENTRIES-1:0] park_pending;
+  input [ENTRIES-1:0] l2c_park_used;
   input l2u_t2_unacked;
   input l2u_t2_wbpend;
   input l2u_rsp_room;
@@ -196,8 +194,6 @@ module grf_l2_pipe_dec (
   output reg [TAG_LINE_W-1:0] tag_row;
   output reg acc;
   output reg [WAY_W-1:0] acc_way;
-  output reg wr;
-  output reg [GRF_L2_WSRC_W-1:0] wsrc;
   output reg out;
   output reg out_src;
   output reg [GRF_L2_DEST_W-1:0] out_dest;
@@ -422,8 +418,6 @@ module grf_l2_pipe_dec (
     tag_write      = 1'b0;
     acc            = 1'b0;
     acc_way        = hit_way;
-    wr             = 1'b0;
-    wsrc           = GRF_L2_WSRC_FILL;
     out            = 1'b0;
     out_src        = 1'b0;
     out_dest       = GRF_L2_DEST_UP;
@@ -495,8 +489,6 @@ module grf_l2_pipe_dec (
             tag_write                = 1'b1;
             acc                      = 1'b1;
             acc_way                  = t2_way;
-            wr                       = 1'b1;
-            wsrc                     = GRF_L2_WSRC_FILL;
             out                      = 1'b1;
             out_src                  = 1'b1;
             out_dest                 = GRF_L2_DEST_UP;
@@ -520,8 +512,6 @@ module grf_l2_pipe_dec (
             new_state = GRF_MESI_M;
             new_inc   = GRF_L2_INC_I;
             acc       = 1'b1;
-            wr        = 1'b1;
-            wsrc      = GRF_L2_WSRC_WB;
             ev_wb_in  = 1'b1;
           end else begin
             proto = 1'b1;
@@ -637,7 +627,6 @@ module grf_l2_pipe_dec (
                 wbq_cancel = 1'b1;
                 out        = 1'b1;
                 out_src    = 1'b1;
-                wsrc       = GRF_L2_WSRC_WBB;
                 out_dest   = GRF_L2_DEST_ANS;
               end
             end else if (l2m_t2_wbq_hit) begin
@@ -650,7 +639,7 @@ module grf_l2_pipe_dec (
               ev_snp_filter = 1'b1;
             end
           end else if (mark) begin
-            held = lsu_hold || park_pending[l2k_t2_match_idx];
+            held = lsu_hold || l2c_park_used[l2k_t2_match_idx];
             if (!held) begin
               snp_out                = GRF_L2_SNPOUT_PARK;
               snp_dirty              = hit_dirty;
@@ -745,6 +734,7 @@ module grf_l2_pipe_dec (
             snp_out        = GRF_L2_SNPOUT_ANSWER;
             rec_write      = hit;
             parkdone_valid = t2_marked;
+            ans_release    = t2_ans_valid;
             if (use_l2_data) begin
               ans_claim = 1'b1;
               acc       = 1'b1;
@@ -752,10 +742,7 @@ module grf_l2_pipe_dec (
               out_dest  = GRF_L2_DEST_ANS;
             end
             if (!t2_unique && t2_resp == GRF_SNPRESP_S_D && t2_ans_valid && hit) begin
-              acc         = 1'b1;
-              wr          = 1'b1;
-              wsrc        = GRF_L2_WSRC_ANS;
-              ans_release = 1'b1;
+              acc = 1'b1;
             end
           end
         end
@@ -813,7 +800,6 @@ module grf_l2_pipe_dec (
               wbb_dirty   = 1'b1;
               out         = 1'b1;
               out_src     = 1'b1;
-              wsrc        = GRF_L2_WSRC_ANS;
               out_dest    = GRF_L2_DEST_WBB;
               ans_release = 1'b1;
             end else if (victim_here && hit_dirty) begin
