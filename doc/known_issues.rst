@@ -261,7 +261,7 @@ The features below are specified and not yet built.
      - Specified in the Griffin-L2 specification and its microarchitecture
        document. The seven L2 units and ``grf_l2_top`` are written. The units
        pass their unit tests (test plan, sections 9.3, 9.5 and 9.6), and
-       ``grf_l2_top`` passes a directed run (section 9.7). The GRF_L2
+       ``grf_l2_top`` passes a directed run (test plan, section 9.8). The GRF_L2
        parameter of ``grf_top`` and ``grf_cluster`` are not written, so the
        cluster tests, the cover points of section 9.4 of the test plan and
        the tests named for DR-32 to DR-36 in the design review do not exist
