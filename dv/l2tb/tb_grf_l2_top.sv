@@ -120,6 +120,7 @@ module tb_grf_l2_top;
     bus.rst_n = 1'b1;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     #0.001;
+    bus.rst_n = 1'b0;
     env = new(bus, seed);
     env.main();
   end
