@@ -523,6 +523,10 @@ class tb_l2_lsu;
     ent_store   = store_entry;
     ent_keep    = keep;
     ent_at      = at > board.cycle ? at : board.cycle;
+
+    // The LSU drives its ports from flops, so it can send the next request
+    // in the cycle after an answer at the earliest.
+    if (ent_at <= ent_last_cycle) ent_at = ent_last_cycle + 1;
     return 1'b1;
   endfunction
 
