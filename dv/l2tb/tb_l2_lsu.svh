@@ -88,6 +88,7 @@ class tb_l2_lsu_wb;
   tb_l2_data_t data;
   tb_l2_wb_e   state;
   longint      send_at;
+  bit          req_sent;
   int          beats_sent;
 endclass
 
@@ -505,6 +506,7 @@ class tb_l2_lsu;
     wb.line       = line;
     wb.data       = l1_data[line];
     wb.state      = WB_QUEUED;
+    wb.req_sent   = 1'b0;
     wb.beats_sent = 0;
     wb.send_at    = board.cycle + (queue_cycles == TB_L2_NONE ? rng.range(0, knobs.wb_queue_max) : queue_cycles);
     l1_state[line] = GRF_MESI_I;
@@ -1206,12 +1208,19 @@ class tb_l2_lsu;
     vif.lsu_ent_free_idx   = 4'(rng.next());
   endfunction
 
+  // A WriteBack beat waits for its REQ flit, which may leave in the same
+  // cycle, because the L2 drops a beat of a WriteBack it has not seen.
+  function bit flit_ready(tb_l2_up_flit flit);
+    if (flit.ready_at > board.cycle) return 1'b0;
+    return !(flit.channel == TB_L2_UP_DAT && flit.wb != null && !flit.wb.req_sent);
+  endfunction
+
   // First ready flit of a queue, marked ones first when asked
   function int pick(ref tb_l2_up_flit flits[$], input bit marked_first);
     if (marked_first) begin
-      foreach (flits[i]) if (flits[i].marked && flits[i].ready_at <= board.cycle) return i;
+      foreach (flits[i]) if (flits[i].marked && flit_ready(flits[i])) return i;
     end
-    foreach (flits[i]) if (flits[i].ready_at <= board.cycle) return i;
+    foreach (flits[i]) if (flit_ready(flits[i])) return i;
     return TB_L2_NONE;
   endfunction
 
@@ -1229,6 +1238,7 @@ class tb_l2_lsu;
     vif.lsu_req_txn    = 4'(flit.txn);
     vif.lsu_req_addr   = flit.line;
     note($sformatf("REQ opcode %0d txn %0d line %h", flit.opcode, flit.txn, flit.line));
+    if (flit.wb != null) flit.wb.req_sent = 1'b1;
     if (flit.read != null) begin
       flit.read.req_sent  = 1'b1;
       flit.read.req_cycle = board.cycle;
