@@ -199,7 +199,8 @@ TESTS          += $(filter $(TB_VLT_TESTS),$(TB_VLT_IN_TEST))
 # Tests that fail for a reason listed in doc/known_issues.rst. In the
 # Verilator build, top-fig-lock-vlt runs the program of top-fig-lock, which
 # misses its target.
-KNOWN_FAILING ?= top-fig-lock top-fig-lock-vlt top-rrb-p3 top-rrb-p3-vlt
+KNOWN_FAILING ?= top-fig-lock top-fig-lock-vlt top-rrb-p3 top-rrb-p3-vlt \
+                 l2-reset l2-reset-vlt l2-backpressure l2-backpressure-vlt
 
 # make test and make coverage run their tests in a make of their own, under
 # -j TEST_JOBS unless they already run under -j. test-summary and
@@ -232,7 +233,7 @@ $(call test_results,$(TB_VLT_TESTS)): | $(TB_VLT_EXE)
 # Verilator run of the unit and top-level tests. A test named in
 # COVERAGE_LEFT_OUT must have a row of kind "test" in the exclusion table,
 # which gives the reason, and the report repeats it.
-COVERAGE_ALL      := $(filter %_vlt,$(TESTS)) $(TB_VLT_TESTS)
+COVERAGE_ALL      := $(filter %_vlt,$(TESTS)) $(TB_VLT_TESTS) $(L2TB_VLT_TESTS)
 COVERAGE_LEFT_OUT ?= top-fig-lock-vlt
 COVERAGE_TESTS    ?= $(filter-out $(COVERAGE_LEFT_OUT),$(COVERAGE_ALL))
 COVERAGE_EXCLUDE  := dv/coverage/exclusions.tsv

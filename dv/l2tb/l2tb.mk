@@ -15,8 +15,10 @@ L2TB_TESTS := l2-read l2-writeback l2-snoop l2-recall l2-ent-order l2-park \
 
 L2TB_VLT_TESTS := $(addsuffix -vlt,$(L2TB_TESTS))
 
-# These tests join TESTS once they compile against the real grf_l2_top.
-# Until then they run only when named.
+# Every test and its Verilator twin are part of make test, and the twins are
+# part of make coverage as well
+L2TB_VLT_IN_TEST ?= $(L2TB_VLT_TESTS)
+TESTS            += $(L2TB_TESTS) $(filter $(L2TB_VLT_TESTS),$(L2TB_VLT_IN_TEST))
 
 .PHONY: $(addprefix test-,$(L2TB_TESTS) $(L2TB_VLT_TESTS)) l2tb-lint
 
@@ -118,6 +120,9 @@ L2TB_VLT_EXE  := $(L2TB_VLT_DIR)/Vtb_grf_l2_top
 L2TB_VLT_JOBS ?= $(VLT_JOBS)
 L2TB_VLT_DEPS  = $(wildcard rtl/*.f rtl/*/*.v rtl/include/*.vh dv/sva/*.sv dv/l2tb/*.sv dv/l2tb/*.svh \
                    dv/tb/tb_rand.svh) $(MACRO_MODELS)
+
+# Runs started together wait for the one build
+$(call test_results,$(L2TB_VLT_TESTS)): | $(L2TB_VLT_EXE)
 
 $(L2TB_VLT_EXE): $(L2TB_VLT_DEPS)
 	@test -f $(L2TB_RTL) || { echo "l2tb: $(L2TB_RTL) not found, grf_l2_top cannot be built"; exit 1; }
