@@ -1767,11 +1767,13 @@ them.
 The LSU model keeps an L1 shadow of line states and data. It reads with
 ReadShared and ReadUnique, upgrades lines it holds in S, stores into lines it
 owns, drops clean lines silently and writes dirty ones back, holding some
-WriteBacks queued before their REQ flit. It answers snoops and recalls from
+WriteBacks queued before their REQ flit. The beats of a WriteBack leave no
+earlier than its REQ flit. It answers snoops and recalls from
 the shadow within a few cycles, cancelling a queued WriteBack or answering
 GRF_SNPRESP_I_WB for a sent one. It asks for RRB entries on the sideband with
 its own pin cap of seven per L1 set, makes each granted entry in the next
-cycle or returns the grant unused, and frees entries at a random age. A
+cycle or returns the grant unused, and frees entries at a random age. A new
+request goes out no earlier than the cycle after the answer to the last. A
 marked snoop parks in its entry when the entry holds the line and is served
 at once otherwise. A release writes the store of a store entry and then
 sends the parked answer within 6 cycles. Releases start only while
@@ -1786,8 +1788,9 @@ directory says it holds them and sometimes when it does not. Latencies and
 credit returns are random. Credit returns can be held for a set time or
 starved in windows.
 
-The testbench takes the first cycle in which ``apb_pready`` is high as the
-first cycle after reset. The checks are listed below.
+Reset is asserted before the first clock edge. The testbench takes the
+first cycle in which ``apb_pready`` is high as the first cycle after reset.
+The checks are listed below.
 
 =====================================  ===========================================================
 Check                                  Rule
@@ -1893,11 +1896,54 @@ l2-backpressure        As l2-random without fill errors, with every credit retur
                        and of the LSU starved in windows, and slow answers and CompAcks
 =====================  ===========================================================================
 
-The tests are in ``L2TB_TESTS`` and not in TESTS, because ``grf_l2_top`` is
-not in the tree. None has run against the block yet, and no figure is
-given. ``L2TB_RTL`` names the file list of the block (``rtl/l2.f``), and a
-test fails when the list is missing. ``make l2tb-lint`` compiles the
-testbench with slang.
+Every test of ``L2TB_TESTS`` is in TESTS. Its Verilator twin is named in
+``L2TB_VLT_IN_TEST``, which puts it in TESTS as well, and every twin is in
+the coverage set. ``L2TB_RTL`` names the file list of the block
+(``rtl/l2.f``), and a test fails when the list is missing. ``make
+l2tb-lint`` compiles the testbench with slang.
+
+The results against ``grf_l2_top`` of the tree are listed below. The last
+column counts the released answers whose forward was checked. l2-reset and
+l2-backpressure fail in both builds and are in KNOWN_FAILING, with the
+reasons given in the known issues list, section 1.1.
+
+=====================  =========  =========  ========  ========
+Target                 Simulator  Verilator  Cycles    Forwards
+=====================  =========  =========  ========  ========
+l2-read                pass       pass       758       0
+l2-writeback           pass       pass       736       0
+l2-snoop               pass       pass       1,968     0
+l2-recall              pass       pass       2,128     0
+l2-ent-order           pass       pass       8,560     30
+l2-park                pass       pass       2,140     10
+l2-dr32                pass       pass       923       8
+l2-dr33                pass       pass       2,595     4
+l2-dr34-credits        pass       pass       1,513     5
+l2-dr35                pass       pass       684       0
+l2-fig-hit             pass       pass       804       0
+l2-reset               fail       fail       1,538     8
+l2-fill-err            pass       pass       996       0
+l2-regs                pass       pass       623       0
+l2-random              pass       pass       31,085    123
+l2-random-set          pass       pass       30,334    98
+l2-backpressure        fail       fail       80,013    22
+=====================  =========  =========  ========  ========
+
+The figures measured are listed below. Both builds gave the same figures.
+
+=============================  ==============================  ============================  ======================
+Figure                         Specification                   Measured                      Make target
+=============================  ==============================  ============================  ======================
+First beat of a hit at an      at most GRF_L2_HIT_LATENCY (8)  6 cycles                      ``make test-l2-fig-hit``
+idle L2                        cycles after the request
+Eight hits requested in        one line per 2 cycles           2.0 cycles a line, first      ``make test-l2-fig-hit``
+consecutive cycles                                             beat 6 cycles after the
+                                                               first request
+Released answer at             the cycle after it is at        the next cycle for all 278    ``make test-l2-random``
+``l2_rsp_*``                   ``lsu_rsp_*``                   answers of the passing tests  and the other passing
+                                                                                             tests with forwards
+Entry answer at an idle L2     4 cycles after the request      4 cycles                      ``make test-l2-ent-order``
+=============================  ==============================  ============================  ======================
 
 
 9.8 Directed run of grf_l2_top
