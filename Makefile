@@ -135,7 +135,8 @@ vlt_run = $(call vlt_build,$(1),$(2),$(3),,$(VLT_UNIT_OPT)) && $(call vlt_exec,$
 FORMAL :=
 
 # Units whose planted test bugs run in CI
-MUTANT_UNITS := lq sq sb rrb dpipe mshr coh atom pf regs
+MUTANT_UNITS := lq sq sb rrb dpipe mshr coh atom pf regs \
+                l2_pipe l2_chk l2_up l2_coh l2_data l2_mshr l2_regs
 
 -include dv/unit/*/unit.mk dv/tb/tb.mk dv/l2tb/l2tb.mk dv/ref/ref.mk dv/mutants/mutants.mk
 -include dv/formal/*/formal.mk

@@ -539,12 +539,6 @@ def candidates_in(path, root):
 # Draw
 # ----------------------------------------------------------------------------
 
-def unit_files(root, unit):
-    files = sorted(glob.glob(os.path.join(root, "rtl", unit, "*.v")) +
-                   glob.glob(os.path.join(root, "rtl", unit, "*.sv")))
-    return [os.path.relpath(path, root) for path in files]
-
-
 def shuffled(items, seed):
     result = subprocess.run(["bash", "-c", 'shuf --random-source=<(yes "$1")', "shuf", str(seed)],
                             input="".join(f"{item}\n" for item in items), capture_output=True, text=True,
@@ -586,7 +580,7 @@ def new_row(number, unit, file, line, category, fault):
     operator, old, new = fault
     return {
         "id": f"m{number:02d}", "unit": unit, "file": file, "line": line, "old": old, "new": new,
-        "class": category, "test": f"test-{unit}", "operator": operator, "waiver": "-",
+        "class": category, "test": f"test-{mutant_table.bench(unit)}", "operator": operator, "waiver": "-",
     }
 
 
@@ -604,15 +598,15 @@ def draw_new(table, pool, units, seed, count):
         number += 1
     short = {key: count for key, count in wanted.items() if count > 0}
     for (unit, category), missing in sorted(short.items()):
-        print(f"draw: rtl/{unit}/ has {missing} {category} line(s) too few")
+        print(f"draw: {unit} has {missing} {category} line(s) too few")
     return added, bool(short)
 
 
 def draw_added(table, pool, units, seed, arguments, files):
-    """A later draw: only the rows that bring the live drawn rows back to the count."""
+    """A later draw: only the rows that bring the live drawn rows of the units back to the count."""
     live = []
     for row in table.rows:
-        if row["id"] not in table.drawn:
+        if row["id"] not in table.drawn or row["unit"] not in units:
             continue
         number, problem = mutant_table.locate(arguments.root, row)
         if number is None and problem.startswith("gone"):
@@ -695,16 +689,16 @@ def draw(arguments):
         if not found:
             raise SystemExit(f"draw: {pattern} matches no file")
         files |= {os.path.relpath(name, root) for name in found}
-    outside = sorted(file for file in files if file.split("/")[1] not in units)
+    outside = sorted(file for file in files if mutant_table.file_unit(file) not in units)
     if outside:
         raise SystemExit(f"draw: {' '.join(outside)} not in the units drawn from")
 
     # candidate lines
     pool = {}
     for unit in units:
-        unit_sources = unit_files(root, unit)
+        unit_sources = mutant_table.unit_files(root, unit)
         if not unit_sources:
-            raise SystemExit(f"draw: no RTL in rtl/{unit}/")
+            raise SystemExit(f"draw: no RTL of {unit}")
         for file in unit_sources:
             for number, text, category in candidates_in(file, root):
                 fault = choose_fault(seed, file, number, text)

@@ -22,10 +22,11 @@ MUTANT_WRITE      ?=
 # ----------------------------------------------------------------------------
 
 # Each copy must pass these before its test runs, so that a mutant which does
-# not compile is reported as not built instead of killed. {unit} is replaced
-# by the row's unit.
-MUTANT_CHECK_RTL := slang --quiet $(addprefix -I ,$(INCLUDE_DIRS)) $(addprefix -v ,$(MACRO_MODELS)) -f rtl/{unit}.f
-MUTANT_CHECK_SIM := $(if $(value sim_build),$(call sim_build,tb_grf_{unit},-f dv/unit/{unit}/tb.f))
+# not compile is reported as not built instead of killed. {rtl} is replaced by
+# the name of the row's RTL file list (l2 for every L2 unit) and {bench} by its
+# unit testbench (l2_chk for l2_pipe).
+MUTANT_CHECK_RTL := slang --quiet $(addprefix -I ,$(INCLUDE_DIRS)) $(addprefix -v ,$(MACRO_MODELS)) -f rtl/{rtl}.f
+MUTANT_CHECK_SIM := $(if $(value sim_build),$(call sim_build,tb_grf_{bench},-f dv/unit/{bench}/tb.f))
 
 # ----------------------------------------------------------------------------
 # Targets

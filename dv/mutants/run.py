@@ -153,8 +153,11 @@ def apply_fault(copy, row):
 
 
 def build_checks(copy, unit, checks, log, limit):
+    names = {"{unit}": unit, "{rtl}": mutant_table.file_list(unit), "{bench}": mutant_table.bench(unit)}
     for check in checks:
-        if run_logged(check.replace("{unit}", unit), copy, log, limit) != 0:
+        for name, value in names.items():
+            check = check.replace(name, value)
+        if run_logged(check, copy, log, limit) != 0:
             return False
     return True
 
@@ -172,12 +175,19 @@ def run_tests(copy, tests, log, limit, make):
 # ----------------------------------------------------------------------------
 
 def baseline(options, tests, units):
-    """Runs the unmutated tests once in a copy of their own, per unit."""
+    """Runs the unmutated tests once in a copy of their own, per testbench."""
     copy = os.path.join(options.work, "baseline")
     log = os.path.join(options.work, "baseline.log")
     open(log, "w", encoding="utf-8").close()
     if not make_copy(options.root, copy, log):
         return {unit: f"copy failed, log {log}" for unit in units}
+
+    # Units that share a testbench and its tests run them once, because two
+    # runs of one testbench in the same copy would build into the same place.
+    first = {}
+    for unit in units:
+        first.setdefault((mutant_table.bench(unit), tests[unit]), unit)
+    runs = list(first.values())
 
     def one(unit):
         unit_log = os.path.join(options.work, f"baseline-{unit}.log")
@@ -193,12 +203,15 @@ def baseline(options, tests, units):
 
     problems = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        for unit, problem, seconds in pool.map(in_slot(one), units):
+        for unit, problem, seconds in pool.map(in_slot(one), runs):
+            sharing = [other for other in units
+                       if first[(mutant_table.bench(other), tests[other])] == unit]
             if problem:
-                problems[unit] = problem
-                print(f"BASELINE FAIL {unit}: {problem}", flush=True)
+                for other in sharing:
+                    problems[other] = problem
+                print(f"BASELINE FAIL {' '.join(sharing)}: {problem}", flush=True)
             else:
-                print(f"baseline {unit}: {tests[unit]} passed ({seconds:.0f} s)", flush=True)
+                print(f"baseline {' '.join(sharing)}: {tests[unit]} passed ({seconds:.0f} s)", flush=True)
     return problems
 
 

@@ -2,10 +2,32 @@
 # table.py : reads and writes the mutant table
 # ============================================================================
 
+import fnmatch
+import glob
 import os
 import re
 
-UNITS = ("lq", "sq", "sb", "rrb", "dpipe", "mshr", "coh", "atom", "pf", "regs")
+UNITS = ("lq", "sq", "sb", "rrb", "dpipe", "mshr", "coh", "atom", "pf", "regs",
+         "l2_pipe", "l2_chk", "l2_up", "l2_coh", "l2_data", "l2_mshr", "l2_regs")
+
+# ----------------------------------------------------------------------------
+# Units of the L2
+# ----------------------------------------------------------------------------
+
+# The L2 units share rtl/l2/ and its file list, so each is named by its files.
+# grf_l2_arb serves both grf_l2_up and grf_l2_coh and grf_l2_top only wires the
+# units together, so neither gives rows. The pipe has no testbench of its own
+# and is tested with the checker.
+L2_FILES = {
+    "l2_pipe": ("rtl/l2/grf_l2_pipe.v", "rtl/l2/grf_l2_pipe_*.v"),
+    "l2_chk":  ("rtl/l2/grf_l2_chk.v",),
+    "l2_up":   ("rtl/l2/grf_l2_up.v", "rtl/l2/grf_l2_up_*.v"),
+    "l2_coh":  ("rtl/l2/grf_l2_coh.v", "rtl/l2/grf_l2_coh_*.v"),
+    "l2_data": ("rtl/l2/grf_l2_data.v", "rtl/l2/grf_l2_data_*.v"),
+    "l2_mshr": ("rtl/l2/grf_l2_mshr.v", "rtl/l2/grf_l2_mshr_*.v"),
+    "l2_regs": ("rtl/l2/grf_l2_regs.v",),
+}
+BENCHES = {"l2_pipe": "l2_chk"}
 CLASSES = ("control", "datapath")
 COLUMNS = ("id", "unit", "file", "line", "old", "new", "class", "test", "operator", "waiver")
 MAX_WAIVED = 2
@@ -116,8 +138,8 @@ def check_row(row, where):
         raise TableError(f"{where}: bad id {row['id']}")
     if row["unit"] not in UNITS:
         raise TableError(f"{where}: unknown unit {row['unit']}")
-    if not row["file"].startswith(f"rtl/{row['unit']}/"):
-        raise TableError(f"{where}: {row['file']} is not under rtl/{row['unit']}/")
+    if not owns(row["unit"], row["file"]):
+        raise TableError(f"{where}: {row['file']} is not a file of {row['unit']}")
     if not row["line"].isdigit() or int(row["line"]) < 1:
         raise TableError(f"{where}: bad line number {row['line']}")
     if row["class"] not in CLASSES:
@@ -128,6 +150,35 @@ def check_row(row, where):
         raise TableError(f"{where}: no test target")
     if not row["waiver"].strip():
         raise TableError(f"{where}: waiver must be - or a reason")
+
+
+def file_patterns(unit):
+    return L2_FILES.get(unit, (f"rtl/{unit}/*.v", f"rtl/{unit}/*.sv"))
+
+
+def owns(unit, file):
+    return any(fnmatch.fnmatchcase(file, pattern) for pattern in file_patterns(unit))
+
+
+def unit_files(root, unit):
+    found = set()
+    for pattern in file_patterns(unit):
+        found |= {os.path.relpath(path, root) for path in glob.glob(os.path.join(root, pattern))}
+    return sorted(found)
+
+
+def file_unit(file):
+    return next((unit for unit in UNITS if owns(unit, file)), None)
+
+
+def bench(unit):
+    """Unit testbench that exercises the unit's RTL (dv/unit/NAME, tb_grf_NAME)."""
+    return BENCHES.get(unit, unit)
+
+
+def file_list(unit):
+    """RTL file list of the unit, rtl/NAME.f."""
+    return "l2" if unit in L2_FILES else unit
 
 
 def new_text(path, seed):
