@@ -24,9 +24,10 @@ MUTANT_WRITE      ?=
 # Each copy must pass these before its test runs, so that a mutant which does
 # not compile is reported as not built instead of killed. {rtl} is replaced by
 # the name of the row's RTL file list (l2 for every L2 unit) and {bench} by its
-# unit testbench (l2_chk for l2_pipe).
+# unit testbench (l2_chk for l2_pipe). Some testbenches take the macro models
+# from their make fragment rather than tb.f, so the check adds them all.
 MUTANT_CHECK_RTL := slang --quiet $(addprefix -I ,$(INCLUDE_DIRS)) $(addprefix -v ,$(MACRO_MODELS)) -f rtl/{rtl}.f
-MUTANT_CHECK_SIM := $(if $(value sim_build),$(call sim_build,tb_grf_{bench},-f dv/unit/{bench}/tb.f))
+MUTANT_CHECK_SIM := $(if $(value sim_build),$(call sim_build,tb_grf_{bench},-f dv/unit/{bench}/tb.f $(MACRO_MODELS)))
 
 # ----------------------------------------------------------------------------
 # Targets
