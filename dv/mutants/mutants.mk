@@ -4,6 +4,7 @@
 
 MUTANT_TABLE   ?= dv/mutants/mutants.tsv
 MUTANT_UNITS   ?=
+MUTANT_IDS     ?=
 MUTANT_JOBS    ?= $(shell nproc)
 MUTANT_TIMEOUT ?= 300
 MUTANT_DIR     := $(BUILD)/mutants
@@ -37,6 +38,7 @@ MUTANT_CHECK_SIM := $(if $(value sim_build),$(call sim_build,tb_grf_{bench},-f d
 
 mutants:
 	python3 -B dv/mutants/run.py --table $(MUTANT_TABLE) --units "$(MUTANT_UNITS)" --work $(MUTANT_DIR) \
+	  $(if $(MUTANT_IDS),--ids "$(MUTANT_IDS)") \
 	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --make "$(MAKE)" \
 	  --check '$(MUTANT_CHECK_RTL)' --check '$(MUTANT_CHECK_SIM)'
 
