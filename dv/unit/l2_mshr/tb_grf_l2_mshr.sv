@@ -205,6 +205,14 @@ module tb_grf_l2_mshr;
     wb_line_pct = 30;
     run_phase("hot sets", 4000);
     drain("hot sets drain");
+
+    // Dirty victims on the lines of reads held at a slow REQ port
+    req_ready_pct = 30;
+    vic_read_pct = 100;
+    run_phase("victims of waiting reads", 3000);
+    drain("victims of waiting reads drain");
+    req_ready_pct = 80;
+    vic_read_pct = 0;
     hot_sets = 8;
     cancel_pct = 30;
     wb_line_pct = 10;
@@ -220,11 +228,11 @@ module tb_grf_l2_mshr;
     drain("final drain");
 
     $display(
-        "tb_grf_l2_mshr: %0d misses, %0d fills, %0d error fills, %0d recalls, %0d WriteBacks, %0d cancels, %0d checks, %0d failures",
+        "tb_grf_l2_mshr: %0d misses, %0d fills, %0d error fills, %0d recalls, %0d WriteBacks, %0d cancels, %0d victims of waiting reads, %0d checks, %0d failures",
         stat_misses, stat_fills, stat_error_fills, stat_recalls, stat_writebacks, stat_cancels,
-        checks, errors);
+        stat_vic_reads, checks, errors);
     if (errors != 0 || stat_fills == 0 || stat_writebacks == 0 || stat_cancels == 0 ||
-        stat_recalls == 0 || stat_error_fills == 0) begin
+        stat_recalls == 0 || stat_error_fills == 0 || stat_vic_reads == 0) begin
       $fatal(1, "FAIL: %0d errors", errors);
     end
     $display("PASS");

@@ -13,6 +13,7 @@ int max_misses;
 int hot_sets;
 int cancel_pct;
 int wb_line_pct;
+int vic_read_pct;
 int error_pct;
 int req_ready_pct;
 int wbdat_ready_pct;
@@ -29,6 +30,7 @@ function automatic void env_defaults();
   hot_sets          = 8;
   cancel_pct        = 30;
   wb_line_pct       = 10;
+  vic_read_pct      = 0;
   error_pct         = 5;
   req_ready_pct     = 80;
   wbdat_ready_pct   = 80;
@@ -307,6 +309,20 @@ function automatic void decide_t2(op_t op);
         do dec.miss_way = 3'($urandom); while (!free_ways[dec.miss_way]);
         dec.miss = 1;
         dec.miss_vic_line = dec.miss_vic == VIC_NONE ? LW'(0) : fresh_line(op.line[9:0]);
+
+        // A dirty victim on the line of a read still to be sent. The claim holds
+        // the read from the next cycle, so the full REQ flop is kept this cycle
+        // to avoid loading the read in the claiming pass.
+        if (dec.miss_vic == VIC_GONE && dec.vic_dirty && l2m_req_valid && roll(vic_read_pct)) begin
+          foreach (m_miss[index]) begin
+            if (m_miss[index].active && !m_miss[index].req_loaded && !m_miss[index].req_sent &&
+                m_miss[index].line[9:0] == op.line[9:0] && tracker_of(m_miss[index].line) < 0) begin
+              dec.miss_vic_line = m_miss[index].line;
+              l2c_req_ready     = 1'b0;
+              stat_vic_reads++;
+            end
+          end
+        end
         l2p_t2_miss_valid = 1'b1;
         l2p_t2_miss_idx = 3'(op.idx);
         l2p_t2_miss_line = op.line;

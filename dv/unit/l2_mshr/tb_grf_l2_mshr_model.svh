@@ -109,6 +109,7 @@ int stat_error_fills;
 int stat_recalls;
 int stat_writebacks;
 int stat_cancels;
+int stat_vic_reads;
 
 function automatic void fail(string message);
   errors++;

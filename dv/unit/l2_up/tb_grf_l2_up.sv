@@ -1419,6 +1419,21 @@ module tb_grf_l2_up;
     drain();
   endtask
 
+  // Answer beat for an id with no snoop out, after the random traffic so that
+  // the traffic keeps its schedule
+  task automatic test_stray_answer_beat();
+    $display("[%0d] test: answer beat that matches no snoop", cycle);
+    traffic       = 0;
+    proto_allowed = 1;
+    tick(5);
+    inject_beat = '{kind: DAT_SNP, id: 6'h25, beat: 1'b0, data: 256'd0};
+    inject_beat_valid = 1;
+    expect_proto(38'h25, 5);
+    tick(5);
+    proto_allowed = 0;
+    drain();
+  endtask
+
   // The flit was driven for the cycle now running
   task automatic expect_proto(logic [37:0] line, int cycles = 4);
     proto_seen = 0;
@@ -1483,6 +1498,7 @@ module tb_grf_l2_up;
     traffic = 1;
     tick(500);
     drain();
+    test_stray_answer_beat();
 
     $display("checks %0d, reads %0d, hits %0d, fills %0d, error fills %0d, held %0d", checks,
              n_reads, n_hits, n_fills, n_errors, n_held);
