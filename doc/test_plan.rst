@@ -1157,6 +1157,57 @@ control logic. The draw prints the rows and writes them, under a ``# draw seed N
 ``MUTANT_WRITE=1``. ``make mutants`` reports a row whose line is gone as
 retired, neither killed nor survived, and such a row does not fail the target.
 
+7.1.7 Drawn faults of the L2 units
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The seven L2 units share ``rtl/l2/`` and are named by their files in
+``dv/mutants/table.py``. ``grf_l2_arb`` serves both grf_l2_up and grf_l2_coh
+and ``grf_l2_top`` only connects the units, so neither gives rows. The rows
+of grf_l2_pipe run ``test-l2_chk``, whose testbench holds the pipe, and the
+others run the unit's own simulator target. A later draw counts only the
+live drawn rows of the units it draws from, so the L2 units keep a count of
+their own (14) beside the 30 of the LSU units. The draw with seed 20261224
+(``make mutants-draw MUTANT_SEED=20261224 MUTANT_COUNT=14
+MUTANT_DRAW_UNITS="l2_pipe l2_chk l2_up l2_coh l2_data l2_mshr l2_regs"
+MUTANT_DRAW_FILES= MUTANT_WRITE=1``) wrote two rows per unit, seven of them in
+control logic, and the table was committed before any row was run.
+
+The results of ``make mutants MUTANT_UNITS="l2_pipe l2_chk l2_up l2_coh
+l2_data l2_mshr l2_regs" MUTANT_JOBS=2`` are listed below. The failure column
+gives the first check that failed in the test log.
+
+=====  ==========================================  ============  ===========================================  ======
+Row    Planted bug                                 Test          Failure                                      Result
+=====  ==========================================  ============  ===========================================  ======
+m41    a stray answer beat is not reported         test-l2_up    no protocol error for the beat's id          killed
+m42    a WriteBack tracker counts as done in       test-l2_mshr  WriteBack loaded for a free tracker          killed
+       every state but DONE
+m43    a parked entry records set 0                test-l2_chk   miss way of a read differs                   killed
+m44    a parked snoop completes in every state     test-l2_coh   completion pass of an entry differs          killed
+       but DONE
+m45    APB reads return zero, writes return data   test-l2_regs  ID register reads zero                       killed
+m46    the entry request class never asks for      test-l2_chk   traffic does not drain (cycle watchdog)      killed
+       the pipe
+m47    every data access goes to group 0           test-l2_data  ``grf_l2_data_sva``, access not announced    killed
+m48    an LSU snoop id never opens                 test-l2_up    answer not reported after its flit           killed
+m49    a parked entry records way 0                test-l2_chk   miss way of a read differs                   killed
+m50    home RSP credits are subtracted on return   test-l2_coh   cycle watchdog                               killed
+m51    a miss tag carries ones above the index     test-l2_chk   fill tag differs                             killed
+m52    a WriteBack claim holds reads of its line   test-l2_mshr  read sent behind a WriteBack                 killed
+       on tracker 0
+m53    a data group's idle count counts down       test-l2_data  ``grf_l2_data_sva``, idle count past 16      killed
+m54    events are never counted                    test-l2_regs  counter reads zero                           killed
+=====  ==========================================  ============  ===========================================  ======
+
+m41 and m52 survived the first run and are killed by tests added for them.
+The up testbench sends an answer beat for a snoop id that has no snoop out,
+after the random traffic so that the traffic keeps its schedule. The MSHR
+testbench has a phase in which a miss pass gives a dirty victim on the line
+of a read that waits at a slow REQ port. The claim holds a read only from
+the cycle after its pass, so the testbench keeps the full REQ flop in the
+claiming cycle. The pipe holds a read of a line that is a victim, so this
+stimulus goes beyond what grf_l2_pipe sends. The L2 rows have no waiver.
+
 7.2 Proofs
 ----------
 
@@ -1703,7 +1754,8 @@ Snoops to the LSU (up)                 queued order and fields, ids, the home's 
                                        toward the LSU, answers reported the cycle after their flit
 Answer lines (up)                      data as sent by the LSU, each line given again only after
                                        every user released it
-Flits of no transaction (up)           stray CompAck, answer and write-back beat reported
+Flits of no transaction (up)           stray CompAck, answer, answer beat and write-back beat
+                                       reported
 Answers to the home (coh)              response and data of every snoop as the pipe and the LSU
                                        decided them, data after the RSP flit
 Released answers (coh)                 at ``l2_rsp_*`` in the cycle after the LSU's answer, while
@@ -1740,7 +1792,8 @@ l2_mshr    Pipe, home, LSU and data models around the unit. Misses with every vi
            recall passes and eviction passes that are held at random, fills that are
            held, recall answers I, I_D and I_WB with their data before or after the flit,
            error fills, snoop checks in t1 that cancel queued WriteBacks, reads of lines
-           whose WriteBack waits for its WbAck, and early WbAcks. The home starves REQ,
+           whose WriteBack waits for its WbAck, dirty victims on the lines of reads that
+           wait at a slow REQ port, and early WbAcks. The home starves REQ,
            DAT out and CompAck in turn, and the pipe starves the offers. A model of the
            misses and trackers checks every offer, every flit and beat, the t2 answers,
            the room flag and the events, and a drain after each phase checks that every
