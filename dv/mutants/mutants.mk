@@ -4,6 +4,7 @@
 
 MUTANT_TABLE   ?= dv/mutants/mutants.tsv
 MUTANT_UNITS   ?=
+MUTANT_IDS     ?=
 MUTANT_JOBS    ?= $(shell nproc)
 MUTANT_TIMEOUT ?= 300
 MUTANT_DIR     := $(BUILD)/mutants
@@ -22,10 +23,12 @@ MUTANT_WRITE      ?=
 # ----------------------------------------------------------------------------
 
 # Each copy must pass these before its test runs, so that a mutant which does
-# not compile is reported as not built instead of killed. {unit} is replaced
-# by the row's unit.
-MUTANT_CHECK_RTL := slang --quiet $(addprefix -I ,$(INCLUDE_DIRS)) $(addprefix -v ,$(MACRO_MODELS)) -f rtl/{unit}.f
-MUTANT_CHECK_SIM := $(if $(value sim_build),$(call sim_build,tb_grf_{unit},-f dv/unit/{unit}/tb.f))
+# not compile is reported as not built instead of killed. {rtl} is replaced by
+# the name of the row's RTL file list (l2 for every L2 unit) and {bench} by its
+# unit testbench (l2_chk for l2_pipe). Some testbenches take the macro models
+# from their make fragment rather than tb.f, so the check adds them all.
+MUTANT_CHECK_RTL := slang --quiet $(addprefix -I ,$(INCLUDE_DIRS)) $(addprefix -v ,$(MACRO_MODELS)) -f rtl/{rtl}.f
+MUTANT_CHECK_SIM := $(if $(value sim_build),$(call sim_build,tb_grf_{bench},-f dv/unit/{bench}/tb.f $(MACRO_MODELS)))
 
 # ----------------------------------------------------------------------------
 # Targets
@@ -35,6 +38,7 @@ MUTANT_CHECK_SIM := $(if $(value sim_build),$(call sim_build,tb_grf_{unit},-f dv
 
 mutants:
 	python3 -B dv/mutants/run.py --table $(MUTANT_TABLE) --units "$(MUTANT_UNITS)" --work $(MUTANT_DIR) \
+	  $(if $(MUTANT_IDS),--ids "$(MUTANT_IDS)") \
 	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --make "$(MAKE)" \
 	  --check '$(MUTANT_CHECK_RTL)' --check '$(MUTANT_CHECK_SIM)'
 
