@@ -1283,7 +1283,10 @@ module tb_grf_l2_up;
     int waited;
     traffic = 0;
     waited  = 0;
-    while (!idle() && waited < 20 * WATCHDOG_CYCLES) begin
+    // The LSU model returns its credits at return_rate, which can be as low
+    // as 5 %, so the credits it still owes are waited for as well
+    while (!(idle() && snp_owed == 0 && rspin_owed == 0 && datin_owed == 0) &&
+           waited < 20 * WATCHDOG_CYCLES) begin
       tick();
       waited++;
     end
@@ -1293,7 +1296,8 @@ module tb_grf_l2_up;
       fail($sformatf("credits at the LSU %0d %0d %0d after drain", req_credits, rsp_credits,
                      dat_credits));
     if (snp_held != 0 || rspin_held != 0 || datin_held != 0)
-      fail("credits toward the LSU not all back");
+      fail($sformatf("credits toward the LSU not all back: SNP %0d, RSP-in %0d, DAT-in %0d held",
+                     snp_held, rspin_held, datin_held));
     if (dat_returns != beats_sent) fail("DAT credits returned differ from beats sent");
     if (unanswered != 0) fail($sformatf("%0d snoops left unanswered", unanswered));
     for (int l = 0; l < ANS_LINES; l++) if (line_busy[l]) fail($sformatf("answer line %0d held", l));
