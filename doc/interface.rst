@@ -333,7 +333,9 @@ While requests are parked, a home that keeps the other credits back
 therefore delays CompAcks and plain snoop answers. The bound holds
 for error fills as well, and with a fill arriving for every MSHR at once. No
 CompAck waits for an RRB release, because a parked replacement is withdrawn
-after GRF_REPL_PARK_LIMIT cycles (memory model, section 4).
+after GRF_REPL_PARK_LIMIT cycles (memory model, section 4). The home tracks
+a read by its txn until its CompAck, so the unit sends a read with a txn only
+in a later cycle than the CompAck of the previous read with that txn.
 
 A WriteBack is a REQ flit followed by two DAT-out beats of kind GRF_DAT_WB
 with the WriteBack's txn. The home answers every WriteBack it receives with

@@ -42,23 +42,6 @@ The failing tests are listed below.
        SQ's commit hint names a held line and way, which is not proved, and
        the maintenance pipe's share is checked in simulation by
        ``a_drain_line_kept``.
-   * - l2-backpressure, l2-backpressure-vlt
-     - ``grf_l2_top`` sends a read to the home with txn {0, n} while the
-       CompAck of the previous read of txn n has not yet left ``l2_rsp_*``,
-       so the home sees the txn reused before its CompAck. With seed 133 the
-       LSU reads line 0xe2c51 as txn 0 (ReadUnique, cycle 312), the L2 sends
-       it to the home (318), and the home fills it with M (beats in cycles
-       396 and 397) while holding RSP-out credits back. The LSU sends its
-       CompAck (416) and reuses txn 0 for line 0xe1807 (419). The L2 sends
-       that read as txn 0 in cycle 425, and the CompAck of the first read
-       leaves only in cycle 551. Eight such reuses are reported, seven of
-       them in the first 552 cycles. The home model drops the second read,
-       so the run then stops for lack of progress. The L2 microarchitecture,
-       section 6.5, holds the read only until grf_l2_coh has taken the
-       CompAck, not until the CompAck has left. The interface specification,
-       section 5, names a read by its txn up to its CompAck but does not
-       state the reuse rule in a sentence of its own, so the rule of the
-       test plan, section 9.7, needs the lead's confirmation.
    * - l2-reset, l2-reset-vlt
      - Open question of the Griffin-L2 specification, section 8, which does
        not say which output marks the first cycle after reset. The

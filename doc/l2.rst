@@ -372,6 +372,12 @@ in its snoop queue entry or miss. The L2 sends its own CompAck to the home
 after the install pass of the fill, whether or not the LSU has acknowledged
 its fill yet.
 
+Toward the home the L2 keeps the txn reuse rule of the interface
+specification, section 5.3. The LSU may reuse its txn n as soon as it has
+sent its own CompAck, so a new read of txn n can arrive while the L2's
+CompAck of txn n still waits for an RSP-out credit. That read waits in miss
+n and is sent as {0, n} only after the L2's CompAck has left ``l2_rsp_*``.
+
 5 Configuration-1 sideband protocol
 ===================================
 

@@ -552,6 +552,7 @@ l2c_ans_release_idx       L2_UP_ANS_LINE_W  up           reg    the line
 l2c_req_ready             1                 mshr         reg    REQ flit taken
 l2c_wbdat_ready           1                 mshr         reg    WriteBack beat taken
 l2c_compack_ready         1                 mshr         reg    CompAck taken
+l2c_compack_owed          L2_MSHR_ENTRIES   mshr         reg    CompAck of read txn n taken and not yet sent
 l2c_fill_valid            1                 mshr         reg    DAT-in beat
 l2c_fill_txn              TXN_W             mshr         reg    read txn
 l2c_fill_beat             1                 mshr         reg    beat
@@ -669,7 +670,8 @@ Its inputs are ``l2p_fill_ready``, ``l2p_vic_ready``, ``l2p_t1_*``,
 ``l2p_t2_miss_*``, ``l2p_t2_vic_*``, ``l2p_t2_wbb_*``,
 ``l2p_t2_wbq_cancel``, ``l2p_t2_fill_*``, ``l2d_d2_*`` with destination WBB,
 ``l2u_ans*``, ``l2c_req_ready``, ``l2c_wbdat_ready``,
-``l2c_compack_ready``, ``l2c_fill_*`` and ``l2c_wback_*``.
+``l2c_compack_ready``, ``l2c_compack_owed``, ``l2c_fill_*`` and
+``l2c_wback_*``.
 
 The rules below complete the signal table.
 
@@ -688,9 +690,11 @@ Recall answer             The answer flit and its data line may arrive in either
 Clean claim               A claim with ``l2p_t2_wbb_dirty`` clear takes no entry, and the line
                           delivered for it is dropped. Victim lines are matched to their claims by
                           order, so ``l2d_d2_tag`` is not used.
-Order of reads            The read of miss n waits until the CompAck of the previous fill of txn n
-                          has been taken by grf_l2_coh, and while a WriteBack of its line waits for
-                          its WbAck (section 12, rule 8, of the specification). A claim of a
+Order of reads            The read of miss n waits while the CompAck of the previous fill of txn n is
+                          in the CompAck flop or owed by grf_l2_coh (``l2c_compack_owed``), so it
+                          reaches ``l2_req_*`` at least two cycles after that CompAck is at
+                          ``l2_rsp_*``. It also waits while a WriteBack of its line waits for its
+                          WbAck (section 12, rule 8, of the specification). A claim of a
                           write-back buffer entry is compared with the lines of the misses in the
                           cycle after its pass, and holds their reads in that cycle.
 Error fill                ``l2m_err_valid`` is a pulse of one cycle, sent once both beats are in and

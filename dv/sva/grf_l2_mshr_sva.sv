@@ -9,7 +9,8 @@ module grf_l2_mshr_sva #(
     parameter int WBT    = 8,
     parameter int TXN_W  = 4,
     parameter int LINE_W = 512,
-    parameter int BEAT_W = 256
+    parameter int BEAT_W = 256,
+    parameter int MISSES = 8
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -28,6 +29,7 @@ module grf_l2_mshr_sva #(
     input logic              l2c_req_ready,
     input logic              l2c_wbdat_ready,
     input logic              l2c_compack_ready,
+    input logic [MISSES-1:0] l2c_compack_owed,
     input logic              l2c_fill_valid,
     input logic [ TXN_W-1:0] l2c_fill_txn,
     input logic              l2m_fill_valid,
@@ -191,6 +193,16 @@ module grf_l2_mshr_sva #(
   a_compack_txn_kind :
   assert property (@(posedge clk) disable iff (!rst_n) l2m_compack_valid |-> !l2m_compack_txn[TXN_W-1])
   else $error("grf_l2_mshr: CompAck with a WriteBack txn");
+
+  // The read of a txn waits until the CompAck of its previous fill has left.
+  // No fill of a read can come before its REQ, so a read in the REQ flop
+  // never meets a CompAck of its own txn.
+  a_read_after_compack :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l2m_req_valid && l2m_req_opcode != REQ_WRITEBACK |->
+      !l2c_compack_owed[l2m_req_txn[IDX_W-1:0]] &&
+      !(l2m_compack_valid && l2m_compack_txn == l2m_req_txn))
+  else $error("grf_l2_mshr: read of txn %h while its last CompAck has not left", l2m_req_txn);
 
   // No read of a line leaves while a WriteBack of it waits for WbAck
   logic read_meets_wb;
@@ -385,7 +397,8 @@ bind grf_l2_mshr grf_l2_mshr_sva #(
     .WBT   (WBT),
     .TXN_W (TXN_W),
     .LINE_W(LINE_W),
-    .BEAT_W(BEAT_W)
+    .BEAT_W(BEAT_W),
+    .MISSES(MISSES)
 ) u_grf_l2_mshr_sva (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -404,6 +417,7 @@ bind grf_l2_mshr grf_l2_mshr_sva #(
     .l2c_req_ready      (l2c_req_ready),
     .l2c_wbdat_ready    (l2c_wbdat_ready),
     .l2c_compack_ready  (l2c_compack_ready),
+    .l2c_compack_owed   (l2c_compack_owed),
     .l2c_fill_valid     (l2c_fill_valid),
     .l2c_fill_txn       (l2c_fill_txn),
     .l2m_fill_valid     (l2m_fill_valid),

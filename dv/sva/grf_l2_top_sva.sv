@@ -23,6 +23,8 @@ module grf_l2_top_sva #(
     input logic         apb_pready,
     input logic         l2_irq,
     input logic         l2_req_valid,
+    input logic [  1:0] l2_req_opcode,
+    input logic [  3:0] l2_req_txn,
     input logic         home_req_credit,
     input logic         l2_rsp_valid,
     input logic         l2_rsp_opcode,
@@ -68,6 +70,7 @@ module grf_l2_top_sva #(
     input logic         l2_resv_ok
 );
 
+  localparam logic [1:0] REQ_WRITEBACK = 2'd2;
   localparam logic RSP_SNPRESP = 1'b0;
   localparam logic RSP_COMPACK = 1'b1;
   localparam logic [2:0] R_I = 3'd0;
@@ -225,6 +228,27 @@ module grf_l2_top_sva #(
                  !up_dat_credit && !up_snp_valid && !up_rspin_valid && !up_dat_valid &&
                  !l2_ent_rsp_valid && !apb_pready && !l2_resv_ok)
   else $error("grf_l2_top: valid, credit or ready output during reset");
+
+  // --------------------------------------------------------------------------
+  // Read txns toward the home
+  // --------------------------------------------------------------------------
+
+  // A read txn is open at the home from its REQ flit until its CompAck
+  logic [READS-1:0] home_read_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      home_read_open <= '0;
+    end else begin
+      if (l2_rsp_valid && l2_rsp_opcode == RSP_COMPACK) home_read_open[l2_rsp_id[2:0]] <= 1'b0;
+      if (l2_req_valid && l2_req_opcode != REQ_WRITEBACK) home_read_open[l2_req_txn[2:0]] <= 1'b1;
+    end
+  end
+
+  a_home_read_txn_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l2_req_valid && l2_req_opcode != REQ_WRITEBACK |-> !home_read_open[l2_req_txn[2:0]])
+  else $error("grf_l2_top: read txn %0d sent before the CompAck of its last read left", l2_req_txn);
 
   // --------------------------------------------------------------------------
   // Guarantees of the home toward the LSU

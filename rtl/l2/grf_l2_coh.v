@@ -57,6 +57,7 @@ module grf_l2_coh (
     l2c_req_ready,
     l2c_wbdat_ready,
     l2c_compack_ready,
+    l2c_compack_owed,
     l2c_fill_valid,
     l2c_fill_txn,
     l2c_fill_beat,
@@ -189,6 +190,7 @@ module grf_l2_coh (
   output reg l2c_req_ready;
   output l2c_wbdat_ready;
   output l2c_compack_ready;
+  output [GRF_L2_MSHR_ENTRIES-1:0] l2c_compack_owed;
   output l2c_fill_valid;
   output [GRF_TXN_W-1:0] l2c_fill_txn;
   output l2c_fill_beat;
@@ -602,6 +604,7 @@ module grf_l2_coh (
       .l2m_compack_valid(l2m_compack_valid),
       .l2m_compack_txn  (l2m_compack_txn),
       .l2c_compack_ready(l2c_compack_ready),
+      .l2c_compack_owed (l2c_compack_owed),
       .parked           (parked),
       .park_new         (t2_parks),
       .first_count      (first_count),

@@ -22,6 +22,7 @@ module grf_l2_coh_rsp (
     l2m_compack_valid,
     l2m_compack_txn,
     l2c_compack_ready,
+    l2c_compack_owed,
     parked,
     park_new,
     first_count,
@@ -70,6 +71,7 @@ module grf_l2_coh_rsp (
   input l2m_compack_valid;
   input [GRF_TXN_W-1:0] l2m_compack_txn;
   output reg l2c_compack_ready;
+  output [MISSES-1:0] l2c_compack_owed;
 
   // reservation
   input [COUNT_W-1:0] parked;
@@ -115,6 +117,8 @@ module grf_l2_coh_rsp (
   wire ck_found;
   wire [MISS_W-1:0] ck_pick;
   wire ck_sent;
+
+  assign l2c_compack_owed = compack_q;
 
   grf_l2_arb #(
       .COUNT  (MISSES),

@@ -40,6 +40,7 @@ module grf_l2_mshr (
     l2c_req_ready,
     l2c_wbdat_ready,
     l2c_compack_ready,
+    l2c_compack_owed,
     l2c_fill_valid,
     l2c_fill_txn,
     l2c_fill_beat,
@@ -151,6 +152,7 @@ module grf_l2_mshr (
   input l2c_req_ready;
   input l2c_wbdat_ready;
   input l2c_compack_ready;
+  input [MISSES-1:0] l2c_compack_owed;
   input l2c_fill_valid;
   input [TXN_W-1:0] l2c_fill_txn;
   input l2c_fill_beat;
@@ -395,7 +397,9 @@ module grf_l2_mshr (
   // Picks
   // --------------------------------------------------------------------------
 
-  // A read also waits while the CompAck of its txn sits in the CompAck flop
+  // A read also waits while the CompAck of its txn is in the CompAck flop or
+  // queued in grf_l2_coh. The home closes a read txn only on its CompAck, so
+  // the new read must not reach l2_req_* before that flit has left l2_rsp_*.
   reg [MISSES-1:0] compack_offered;
 
   always @(*) begin
@@ -404,13 +408,15 @@ module grf_l2_mshr (
     end
   end
 
+  wire [MISSES-1:0] compack_unsent = compack_offered | l2c_compack_owed;
+
   grf_l2_mshr_pick #(
       .N(MISSES),
       .W(IDX_W)
   ) u_rd_pick (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(want_req & ~compack_offered),
+      .request(want_req & ~compack_unsent),
       .advance(rd_load),
       .found  (rd_found),
       .index  (rd_pick)

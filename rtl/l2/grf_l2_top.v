@@ -381,6 +381,7 @@ module grf_l2_top (
   wire l2c_req_ready;
   wire l2c_wbdat_ready;
   wire l2c_compack_ready;
+  wire [GRF_L2_MSHR_ENTRIES-1:0] l2c_compack_owed;
   wire l2c_fill_valid;
   wire [TXN_W-1:0] l2c_fill_txn;
   wire l2c_fill_beat;
@@ -783,6 +784,7 @@ module grf_l2_top (
       .l2c_req_ready      (l2c_req_ready),
       .l2c_wbdat_ready    (l2c_wbdat_ready),
       .l2c_compack_ready  (l2c_compack_ready),
+      .l2c_compack_owed   (l2c_compack_owed),
       .l2c_fill_valid     (l2c_fill_valid),
       .l2c_fill_txn       (l2c_fill_txn),
       .l2c_fill_beat      (l2c_fill_beat),
@@ -877,6 +879,7 @@ module grf_l2_top (
       .l2c_req_ready       (l2c_req_ready),
       .l2c_wbdat_ready     (l2c_wbdat_ready),
       .l2c_compack_ready   (l2c_compack_ready),
+      .l2c_compack_owed    (l2c_compack_owed),
       .l2c_fill_valid      (l2c_fill_valid),
       .l2c_fill_txn        (l2c_fill_txn),
       .l2c_fill_beat       (l2c_fill_beat),

@@ -115,6 +115,7 @@ module tb_grf_l2_coh;
   logic         l2c_req_ready;
   logic         l2c_wbdat_ready;
   logic         l2c_compack_ready;
+  logic [  7:0] l2c_compack_owed;
   logic         l2c_fill_valid;
   logic [  3:0] l2c_fill_txn;
   logic         l2c_fill_beat;
@@ -524,6 +525,18 @@ module tb_grf_l2_coh;
     foreach (park_at[i]) if (park_at[i] >= cycle - 2) p--;
     return (p > GROUP) ? GROUP : p;
   endfunction
+
+  // A CompAck is owed from the cycle after it is taken until its flit is at
+  // l2_rsp_*
+  task automatic check_compack_owed();
+    bit owed;
+    for (int t = 0; t < MISSES; t++) begin
+      owed = rd_compack[t] && !(l2_rsp_valid && l2_rsp_opcode == RSP_COMPACK && l2_rsp_id == 6'(t));
+      checks++;
+      if (l2c_compack_owed[t] !== owed)
+        fail($sformatf("CompAck of txn %0d owed %b, expected %b", t, l2c_compack_owed[t], owed));
+    end
+  endtask
 
   task automatic home_receive();
     // answers and CompAcks
@@ -1277,6 +1290,7 @@ module tb_grf_l2_coh;
         fail("valid or credit output during reset");
     end else begin
       busy_before = (t1_op.valid && pool_of(t1_op.line) >= 0) ? pool_busy[pool_of(t1_op.line)] : 0;
+      check_compack_owed();
       home_receive();
       if (fwd_pending) begin
         fwd_due      = 1;

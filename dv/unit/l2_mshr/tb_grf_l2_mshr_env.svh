@@ -18,6 +18,7 @@ int error_pct;
 int req_ready_pct;
 int wbdat_ready_pct;
 int compack_ready_pct;
+int compack_queue_max;
 bit allow_misses;
 
 logic [9:0] set_pool[8];
@@ -35,6 +36,7 @@ function automatic void env_defaults();
   req_ready_pct     = 80;
   wbdat_ready_pct   = 80;
   compack_ready_pct = 80;
+  compack_queue_max = 6;
   allow_misses      = 1;
   errors            = 0;
   checks            = 0;
@@ -374,6 +376,16 @@ function automatic void drive_inputs();
   l2c_wbdat_ready   = roll(wbdat_ready_pct);
   l2c_compack_ready = roll(compack_ready_pct);
 
+  // A CompAck taken waits in the queue of grf_l2_coh, and its txn is free
+  // once the queue has sent it
+  foreach (m_compack_queued[index]) begin
+    if (m_compack_taken[index] && m_compack_queued[index] == 0) begin
+      m_compack[index]       = 0;
+      m_compack_taken[index] = 0;
+    end
+    l2c_compack_owed[index] = m_compack_queued[index] > 0;
+  end
+
   // One fill beat a cycle, the earliest due
   l2c_fill_valid    = 1'b0;
   l2c_fill_txn      = 4'($urandom);
@@ -478,6 +490,7 @@ function automatic void drive_idle();
   l2c_req_ready     = 1'b0;
   l2c_wbdat_ready   = 1'b0;
   l2c_compack_ready = 1'b0;
+  l2c_compack_owed  = '0;
   l2c_fill_valid    = 1'b0;
   l2c_wback_valid   = 1'b0;
   l2u_ans_valid     = 1'b0;
@@ -645,9 +658,13 @@ function automatic void step(bit fill_grant, bit vic_grant, op_t granted);
   end
 
   // CompAck
+  foreach (m_compack_queued[index]) begin
+    if (m_compack_queued[index] > 0) m_compack_queued[index]--;
+  end
   if (l2m_compack_valid && l2c_compack_ready) begin
     idx = l2m_compack_txn[2:0];
-    m_compack[idx] = 0;
+    m_compack_taken[idx]  = 1;
+    m_compack_queued[idx] = between(1, compack_queue_max);
     progress();
   end
 

@@ -52,7 +52,9 @@ typedef struct {
 } tracker_t;
 
 miss_t m_miss[MISSES];
-bit m_compack[MISSES];
+bit m_compack[MISSES];  // owed until the CompAck has left RSP out
+bit m_compack_taken[MISSES];
+int m_compack_queued[MISSES];  // cycles left in the CompAck queue of grf_l2_coh
 tracker_t m_wb[WBT];
 int m_beat_queue[$];  // trackers whose REQ was taken, in order
 bit m_beat_next;
@@ -133,6 +135,8 @@ function automatic void model_reset();
     m_miss[index].vic_busy  = 0;
     m_miss[index].fill_busy = 0;
     m_compack[index]        = 0;
+    m_compack_taken[index]  = 0;
+    m_compack_queued[index] = 0;
   end
   foreach (m_wb[index]) begin
     m_wb[index].state = T_FREE;
