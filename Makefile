@@ -200,8 +200,7 @@ TESTS          += $(filter $(TB_VLT_TESTS),$(TB_VLT_IN_TEST))
 # Tests that fail for a reason listed in doc/known_issues.rst. In the
 # Verilator build, top-fig-lock-vlt runs the program of top-fig-lock, which
 # misses its target.
-KNOWN_FAILING ?= top-fig-lock top-fig-lock-vlt top-rrb-p3 top-rrb-p3-vlt \
-                 l2-reset l2-reset-vlt
+KNOWN_FAILING ?= top-fig-lock top-fig-lock-vlt top-rrb-p3 top-rrb-p3-vlt
 
 # make test and make coverage run their tests in a make of their own, under
 # -j TEST_JOBS unless they already run under -j. test-summary and

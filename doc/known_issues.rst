@@ -42,19 +42,6 @@ The failing tests are listed below.
        SQ's commit hint names a held line and way, which is not proved, and
        the maintenance pipe's share is checked in simulation by
        ``a_drain_line_kept``.
-   * - l2-reset, l2-reset-vlt
-     - Open question of the Griffin-L2 specification, section 8, which does
-       not say which output marks the first cycle after reset. The
-       testbench takes the first cycle with ``apb_pready`` high, as the
-       release 1.0 unit does with ``lsu_core_ready`` (interface
-       specification, section 2). ``grf_l2_top`` accepts transfers one cycle
-       earlier. With seed 121, ``rst_n`` is released at the falling edge of
-       cycle 1519, the synchronized reset rises after the edge that ends
-       cycle 1520, and ``apb_pready`` rises a cycle later. The entry free,
-       entry request and credit returns that the testbench toggles at random
-       until ``apb_pready`` rises are taken in cycle 1521, and every credit
-       counter is then off by one. With the inputs held idle from the release
-       of ``rst_n``, the same test passes.
 
 1.2 Targets
 -----------

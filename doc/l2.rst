@@ -641,10 +641,18 @@ bit is clear, so the cache is empty, every tracker, queue, mirror entry and
 buffer is empty, every credit counter holds its reset value, and every
 register holds the reset value of section 10. The tag, record and data
 macros are not cleared, because a set whose valid bit is clear reads as
-empty. A request, snoop, entry request or APB access in the first cycle after
-reset is accepted normally. A reset in mid-traffic discards everything in
-flight in both blocks, and the testbench must reset the home model's view of
-the cluster at the same time.
+empty.
+
+``apb_pready`` rises in the first cycle in which the L2 accepts transfers,
+one cycle after its synchronized release, as ``lsu_core_ready`` does for the
+LSU (interface specification, section 2). Every port accepts transfers from
+that cycle on, and a request, snoop, entry request, entry free or APB access
+in that cycle is accepted normally. No port accepts a transfer or counts a
+credit return before it. In ``grf_cluster`` both markers rise in the same
+cycle.
+
+A reset in mid-traffic discards everything in flight in both blocks, and the
+testbench must reset the home model's view of the cluster at the same time.
 
 9 Errors
 ========

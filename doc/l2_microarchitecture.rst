@@ -7,10 +7,12 @@ Griffin-L2 Microarchitecture
 
 ``grf_l2_top`` holds seven units and the wrappers. The units talk only
 through ``grf_l2_top`` and every unit-to-unit signal is listed in section 6.
-The top holds no logic of its own. Its ``rst_n`` passes one reset
-synchronizer (``grf_reset_sync``), whose output resets every unit, and the
-clock gates sit in grf_l2_data (five) and grf_l2_chk (one). The units are
-listed below.
+Its ``rst_n`` passes one reset synchronizer (``grf_reset_sync``), whose
+output resets every unit. The only logic of the top is the port-ready flop,
+which rises with ``apb_pready`` in the cycle after that release and masks
+every input valid, APB select and credit return until then (specification,
+section 8). The clock gates sit in grf_l2_data (five) and grf_l2_chk (one).
+The units are listed below.
 
 =============  ==========================================================  ==========================
 Unit           Job                                                         Main storage

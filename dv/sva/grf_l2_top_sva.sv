@@ -83,9 +83,11 @@ module grf_l2_top_sva #(
   localparam int HOME_IDS = 64;
   localparam int UP_IDS = 64;
 
-  // rst_n is the block's synchronized reset. Checked from one cycle after
-  // its first fall, because a random start state can hold the reset low from
-  // time 0 with no falling edge.
+  // rst_n is the port-ready flop of the block, which rises with apb_pready a
+  // cycle after the synchronized reset, so the counts below start in the
+  // first cycle in which the ports accept transfers. Checked from one cycle
+  // after its first fall, because a random start state can hold the reset
+  // low from time 0 with no falling edge.
   logic reset_applied = 1'b0;
 
   always_ff @(posedge clk) begin
@@ -214,12 +216,16 @@ module grf_l2_top_sva #(
   else $error("grf_l2_top: credit returned on the LSU side for no flit");
 
   a_up_req_credit_next :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 up_req_credit == $past(lsu_req_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> up_req_credit == $past(lsu_req_valid))
   else $error("grf_l2_top: REQ credit not returned the cycle after its flit");
 
   // --------------------------------------------------------------------------
   // Reset
   // --------------------------------------------------------------------------
+
+  a_ready_marks_ports :
+  assert property (@(posedge clk) reset_applied |-> apb_pready == rst_n)
+  else $error("grf_l2_top: apb_pready differs from the port-ready flop");
 
   a_quiet_in_reset :
   assert property (@(posedge clk)
@@ -435,6 +441,6 @@ bind grf_l2_top grf_l2_top_sva #(
     .READS           (GRF_L2_UP_RD),
     .ENTRIES         (GRF_L2_MIRROR)
 ) u_grf_l2_top_sva (
-    .rst_n(rst_n_sync),
+    .rst_n(port_ready),
     .*
 );

@@ -228,6 +228,56 @@ module grf_l2_top (
   );
 
   // --------------------------------------------------------------------------
+  // Port readiness
+  // --------------------------------------------------------------------------
+
+  // The units leave reset a cycle before apb_pready rises, as the LSU's do
+  // before lsu_core_ready. Every transfer and credit return at the ports is
+  // dropped in that cycle, so that the L2 counts from the same cycle as its
+  // neighbours.
+  reg port_ready;
+
+  always @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      port_ready <= 1'b0;
+    end else begin
+      port_ready <= 1'b1;
+    end
+  end
+
+  wire in_apb_psel;
+  wire in_home_req_credit;
+  wire in_home_rsp_credit;
+  wire in_home_dat_credit;
+  wire in_home_snp_valid;
+  wire in_home_rspin_valid;
+  wire in_home_dat_valid;
+  wire in_lsu_req_valid;
+  wire in_lsu_rsp_valid;
+  wire in_lsu_dat_valid;
+  wire in_lsu_snp_credit;
+  wire in_lsu_rspin_credit;
+  wire in_lsu_datin_credit;
+  wire in_lsu_ent_req_valid;
+  wire in_lsu_ent_free_valid;
+
+  assign in_apb_psel = apb_psel & port_ready;
+  assign in_home_req_credit = home_req_credit & port_ready;
+  assign in_home_rsp_credit = home_rsp_credit & port_ready;
+  assign in_home_dat_credit = home_dat_credit & port_ready;
+  assign in_home_snp_valid = home_snp_valid & port_ready;
+  assign in_home_rspin_valid = home_rspin_valid & port_ready;
+  assign in_home_dat_valid = home_dat_valid & port_ready;
+  assign in_lsu_req_valid = lsu_req_valid & port_ready;
+  assign in_lsu_rsp_valid = lsu_rsp_valid & port_ready;
+  assign in_lsu_dat_valid = lsu_dat_valid & port_ready;
+  assign in_lsu_snp_credit = lsu_snp_credit & port_ready;
+  assign in_lsu_rspin_credit = lsu_rspin_credit & port_ready;
+  assign in_lsu_datin_credit = lsu_datin_credit & port_ready;
+  assign in_lsu_ent_req_valid = lsu_ent_req_valid & port_ready;
+  assign in_lsu_ent_free_valid = lsu_ent_free_valid & port_ready;
+
+  // --------------------------------------------------------------------------
   // Pipe outputs
   // --------------------------------------------------------------------------
 
@@ -633,17 +683,17 @@ module grf_l2_top (
   grf_l2_up u_up (
       .clk                (clk),
       .rst_n              (rst_n_sync),
-      .lsu_req_valid      (lsu_req_valid),
+      .lsu_req_valid      (in_lsu_req_valid),
       .lsu_req_opcode     (lsu_req_opcode),
       .lsu_req_txn        (lsu_req_txn),
       .lsu_req_addr       (lsu_req_addr),
       .up_req_credit      (up_req_credit),
-      .lsu_rsp_valid      (lsu_rsp_valid),
+      .lsu_rsp_valid      (in_lsu_rsp_valid),
       .lsu_rsp_opcode     (lsu_rsp_opcode),
       .lsu_rsp_resp       (lsu_rsp_resp),
       .lsu_rsp_id         (lsu_rsp_id),
       .up_rsp_credit      (up_rsp_credit),
-      .lsu_dat_valid      (lsu_dat_valid),
+      .lsu_dat_valid      (in_lsu_dat_valid),
       .lsu_dat_kind       (lsu_dat_kind),
       .lsu_dat_id         (lsu_dat_id),
       .lsu_dat_beat       (lsu_dat_beat),
@@ -655,18 +705,18 @@ module grf_l2_top (
       .up_snp_addr        (up_snp_addr),
       .up_snp_mark        (up_snp_mark),
       .up_snp_entry       (up_snp_entry),
-      .lsu_snp_credit     (lsu_snp_credit),
+      .lsu_snp_credit     (in_lsu_snp_credit),
       .up_rspin_valid     (up_rspin_valid),
       .up_rspin_opcode    (up_rspin_opcode),
       .up_rspin_txn       (up_rspin_txn),
-      .lsu_rspin_credit   (lsu_rspin_credit),
+      .lsu_rspin_credit   (in_lsu_rspin_credit),
       .up_dat_valid       (up_dat_valid),
       .up_dat_txn         (up_dat_txn),
       .up_dat_beat        (up_dat_beat),
       .up_dat_grant       (up_dat_grant),
       .up_dat_error       (up_dat_error),
       .up_dat_data        (up_dat_data),
-      .lsu_datin_credit   (lsu_datin_credit),
+      .lsu_datin_credit   (in_lsu_datin_credit),
       .l2u_rd_valid       (l2u_rd_valid),
       .l2u_rd_txn         (l2u_rd_txn),
       .l2u_rd_line        (l2u_rd_line),
@@ -736,28 +786,28 @@ module grf_l2_top (
       .l2_req_opcode      (l2_req_opcode),
       .l2_req_txn         (l2_req_txn),
       .l2_req_addr        (l2_req_addr),
-      .home_req_credit    (home_req_credit),
+      .home_req_credit    (in_home_req_credit),
       .l2_rsp_valid       (l2_rsp_valid),
       .l2_rsp_opcode      (l2_rsp_opcode),
       .l2_rsp_resp        (l2_rsp_resp),
       .l2_rsp_id          (l2_rsp_id),
-      .home_rsp_credit    (home_rsp_credit),
+      .home_rsp_credit    (in_home_rsp_credit),
       .l2_dat_valid       (l2_dat_valid),
       .l2_dat_kind        (l2_dat_kind),
       .l2_dat_id          (l2_dat_id),
       .l2_dat_beat        (l2_dat_beat),
       .l2_dat_data        (l2_dat_data),
-      .home_dat_credit    (home_dat_credit),
-      .home_snp_valid     (home_snp_valid),
+      .home_dat_credit    (in_home_dat_credit),
+      .home_snp_valid     (in_home_snp_valid),
       .home_snp_opcode    (home_snp_opcode),
       .home_snp_id        (home_snp_id),
       .home_snp_addr      (home_snp_addr),
       .l2_snp_credit      (l2_snp_credit),
-      .home_rspin_valid   (home_rspin_valid),
+      .home_rspin_valid   (in_home_rspin_valid),
       .home_rspin_opcode  (home_rspin_opcode),
       .home_rspin_txn     (home_rspin_txn),
       .l2_rspin_credit    (l2_rspin_credit),
-      .home_dat_valid     (home_dat_valid),
+      .home_dat_valid     (in_home_dat_valid),
       .home_dat_txn       (home_dat_txn),
       .home_dat_beat      (home_dat_beat),
       .home_dat_grant     (home_dat_grant),
@@ -933,14 +983,14 @@ module grf_l2_top (
   grf_l2_chk u_chk (
       .clk                  (clk),
       .rst_n                (rst_n_sync),
-      .lsu_ent_req_valid    (lsu_ent_req_valid),
+      .lsu_ent_req_valid    (in_lsu_ent_req_valid),
       .lsu_ent_req_idx      (lsu_ent_req_idx),
       .lsu_ent_req_line     (lsu_ent_req_line),
       .lsu_ent_req_store    (lsu_ent_req_store),
       .l2_ent_rsp_valid     (l2_ent_rsp_valid),
       .l2_ent_rsp_idx       (l2_ent_rsp_idx),
       .l2_ent_rsp_grant     (l2_ent_rsp_grant),
-      .lsu_ent_free_valid   (lsu_ent_free_valid),
+      .lsu_ent_free_valid   (in_lsu_ent_free_valid),
       .lsu_ent_free_idx     (lsu_ent_free_idx),
       .l2k_ent_valid        (l2k_ent_valid),
       .l2k_ent_idx          (l2k_ent_idx),
@@ -978,7 +1028,7 @@ module grf_l2_top (
   grf_l2_regs u_regs (
       .clk              (clk),
       .rst_n            (rst_n_sync),
-      .apb_psel         (apb_psel),
+      .apb_psel         (in_apb_psel),
       .apb_penable      (apb_penable),
       .apb_pwrite       (apb_pwrite),
       .apb_paddr        (apb_paddr),
