@@ -1956,9 +1956,7 @@ the coverage set. ``L2TB_RTL`` names the file list of the block
 l2tb-lint`` compiles the testbench with slang.
 
 The results against ``grf_l2_top`` of the tree are listed below. The last
-column counts the released answers whose forward was checked. l2-reset and
-l2-backpressure fail in both builds and are in KNOWN_FAILING, with the
-reasons given in the known issues list, section 1.1.
+column counts the released answers whose forward was checked.
 
 =====================  =========  =========  ========  ========
 Target                 Simulator  Verilator  Cycles    Forwards
@@ -1974,12 +1972,12 @@ l2-dr33                pass       pass       2,595     4
 l2-dr34-credits        pass       pass       1,513     5
 l2-dr35                pass       pass       684       0
 l2-fig-hit             pass       pass       804       0
-l2-reset               fail       fail       1,538     8
+l2-reset               pass       pass       9,936     39
 l2-fill-err            pass       pass       996       0
 l2-regs                pass       pass       623       0
 l2-random              pass       pass       31,085    123
 l2-random-set          pass       pass       30,334    98
-l2-backpressure        fail       fail       80,013    22
+l2-backpressure        pass       pass       32,190    83
 =====================  =========  =========  ========  ========
 
 The figures measured are listed below. Both builds gave the same figures.
@@ -1992,9 +1990,9 @@ idle L2                        cycles after the request
 Eight hits requested in        one line per 2 cycles           2.0 cycles a line, first      ``make test-l2-fig-hit``
 consecutive cycles                                             beat 6 cycles after the
                                                                first request
-Released answer at             the cycle after it is at        the next cycle for all 278    ``make test-l2-random``
-``l2_rsp_*``                   ``lsu_rsp_*``                   answers of the passing tests  and the other passing
-                                                                                             tests with forwards
+Released answer at             the cycle after it is at        the next cycle for all 400    ``make test-l2-random``
+``l2_rsp_*``                   ``lsu_rsp_*``                   answers of the tests          and the other tests with
+                                                                                             forwards
 Entry answer at an idle L2     4 cycles after the request      4 cycles                      ``make test-l2-ent-order``
 =============================  ==============================  ============================  ======================
 
