@@ -101,12 +101,12 @@ now, are listed below. A figure names the make target that measured it.
      - make synth-top
    * - Clock at the slow corner, 400 MHz, ``grf_l2_top``, before buffering
      - no negative slack register to register, from inputs or to outputs
-     - missed: -365.6 ps register to register on the current RTL, from the
-       registered pin mask of grf_l2_chk through the victim choice and the
-       t2 decision of grf_l2_pipe to the record row of the next op, and
-       -41.7 ps from ``lsu_rsp_id`` to the answer-line tracking of
-       grf_l2_up. No path to an output is among the worst, and the forward
-       of a released answer has +190.1 ps. The layout estimate is +7.4 ps.
+     - missed: -221.5 ps register to register on the current RTL, from the
+       t2 record row of grf_l2_pipe through the t2 decision to the record
+       row of the next op. The worst path from an input has +42.6 ps
+       (``lsu_req_txn`` to the WriteBack tracker state of grf_l2_up), no
+       path to an output is among the worst, and the forward of a released
+       answer has +66.2 ps. The layout estimate is +11.6 ps.
        The first synthesis of the whole L2 read -865.4 ps, from the record
        bypass through the decision to the 512-bit write source of
        grf_l2_data. With the write source and the mirror match moved to t1
@@ -114,8 +114,9 @@ now, are listed below. A figure names the make target that measured it.
        pins and match applied before their registers, miss fields loaded
        while the miss is free, forward counts and stray RSP reports taken
        off the port paths) left it between -284.6 ps and -551.4 ps, with
-       the layout estimate between +7.4 ps and +53.6 ps. No layout of the
-       L2 has been run.
+       the layout estimate between +7.4 ps and +53.6 ps, before the CompAck
+       hold of the reads and the port-ready flop gave the figures above. No
+       layout of the L2 has been run.
      - make synth-l2
 
 1.3 Weaknesses found by tests, proofs and reasoning

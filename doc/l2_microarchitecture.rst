@@ -788,18 +788,17 @@ below.
 ===========================================  ==========================================================
 Figure                                       Value (make synth-l2)
 ===========================================  ==========================================================
-Cells                                        140,258, of them 34,829 registers, 76 macros and 6 clock
+Cells                                        139,381, of them 34,829 registers, 76 macros and 6 clock
                                              gates
-Area                                         210,587.1 um2, of it 177,878.8 um2 in grf_l2_data
-Worst slack before buffering, register to    -365.6 ps, from the registered pin mask through the
-register                                     victim choice and the t2 decision to the record row of
-                                             the next op
-Worst slack before buffering, from an input  -41.7 ps, ``lsu_rsp_id`` to the answer-line tracking of
-                                             grf_l2_up
-Released-answer forward before buffering     +190.1 ps, ``lsu_rsp_*`` to the ``l2_rsp_*`` registers
-Worst slack to an output                     +957.2 ps (every output leaves a register)
-Layout estimate                              +7.4 ps, pin mask to the enable of the source-line clock
-                                             gate of grf_l2_data
+Area                                         210,566.0 um2, of it 177,862.6 um2 in grf_l2_data
+Worst slack before buffering, register to    -221.5 ps, from the t2 record row through the t2
+register                                     decision to the record row of the next op
+Worst slack before buffering, from an input  +42.6 ps, ``lsu_req_txn`` to the WriteBack tracker state
+                                             of grf_l2_up
+Released-answer forward before buffering     +66.2 ps, ``lsu_rsp_*`` to the ``l2_rsp_*`` registers
+Worst slack to an output                     +871.1 ps (every output leaves a register)
+Layout estimate                              +11.6 ps, ``lsu_rsp_id`` to the home responses of the
+                                             park entries of grf_l2_coh
 ===========================================  ==========================================================
 
 The t2 decision is the longest logic of the block. Its inputs all come from
