@@ -42,36 +42,6 @@ The failing tests are listed below.
        SQ's commit hint names a held line and way, which is not proved, and
        the maintenance pipe's share is checked in simulation by
        ``a_drain_line_kept``.
-   * - l2-backpressure, l2-backpressure-vlt
-     - ``grf_l2_top`` sends a read to the home with txn {0, n} while the
-       CompAck of the previous read of txn n has not yet left ``l2_rsp_*``,
-       so the home sees the txn reused before its CompAck. With seed 133 the
-       LSU reads line 0xe2c51 as txn 0 (ReadUnique, cycle 312), the L2 sends
-       it to the home (318), and the home fills it with M (beats in cycles
-       396 and 397) while holding RSP-out credits back. The LSU sends its
-       CompAck (416) and reuses txn 0 for line 0xe1807 (419). The L2 sends
-       that read as txn 0 in cycle 425, and the CompAck of the first read
-       leaves only in cycle 551. Eight such reuses are reported, seven of
-       them in the first 552 cycles. The home model drops the second read,
-       so the run then stops for lack of progress. The L2 microarchitecture,
-       section 6.5, holds the read only until grf_l2_coh has taken the
-       CompAck, not until the CompAck has left. The interface specification,
-       section 5, names a read by its txn up to its CompAck but does not
-       state the reuse rule in a sentence of its own, so the rule of the
-       test plan, section 9.7, needs the lead's confirmation.
-   * - l2-reset, l2-reset-vlt
-     - Open question of the Griffin-L2 specification, section 8, which does
-       not say which output marks the first cycle after reset. The
-       testbench takes the first cycle with ``apb_pready`` high, as the
-       release 1.0 unit does with ``lsu_core_ready`` (interface
-       specification, section 2). ``grf_l2_top`` accepts transfers one cycle
-       earlier. With seed 121, ``rst_n`` is released at the falling edge of
-       cycle 1519, the synchronized reset rises after the edge that ends
-       cycle 1520, and ``apb_pready`` rises a cycle later. The entry free,
-       entry request and credit returns that the testbench toggles at random
-       until ``apb_pready`` rises are taken in cycle 1521, and every credit
-       counter is then off by one. With the inputs held idle from the release
-       of ``rst_n``, the same test passes.
 
 1.2 Targets
 -----------
@@ -131,12 +101,12 @@ now, are listed below. A figure names the make target that measured it.
      - make synth-top
    * - Clock at the slow corner, 400 MHz, ``grf_l2_top``, before buffering
      - no negative slack register to register, from inputs or to outputs
-     - missed: -365.6 ps register to register on the current RTL, from the
-       registered pin mask of grf_l2_chk through the victim choice and the
-       t2 decision of grf_l2_pipe to the record row of the next op, and
-       -41.7 ps from ``lsu_rsp_id`` to the answer-line tracking of
-       grf_l2_up. No path to an output is among the worst, and the forward
-       of a released answer has +190.1 ps. The layout estimate is +7.4 ps.
+     - missed: -221.5 ps register to register on the current RTL, from the
+       t2 record row of grf_l2_pipe through the t2 decision to the record
+       row of the next op. The worst path from an input has +42.6 ps
+       (``lsu_req_txn`` to the WriteBack tracker state of grf_l2_up), no
+       path to an output is among the worst, and the forward of a released
+       answer has +66.2 ps. The layout estimate is +11.6 ps.
        The first synthesis of the whole L2 read -865.4 ps, from the record
        bypass through the decision to the 512-bit write source of
        grf_l2_data. With the write source and the mirror match moved to t1
@@ -144,8 +114,9 @@ now, are listed below. A figure names the make target that measured it.
        pins and match applied before their registers, miss fields loaded
        while the miss is free, forward counts and stray RSP reports taken
        off the port paths) left it between -284.6 ps and -551.4 ps, with
-       the layout estimate between +7.4 ps and +53.6 ps. No layout of the
-       L2 has been run.
+       the layout estimate between +7.4 ps and +53.6 ps, before the CompAck
+       hold of the reads and the port-ready flop gave the figures above. No
+       layout of the L2 has been run.
      - make synth-l2
 
 1.3 Weaknesses found by tests, proofs and reasoning

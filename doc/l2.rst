@@ -372,6 +372,12 @@ in its snoop queue entry or miss. The L2 sends its own CompAck to the home
 after the install pass of the fill, whether or not the LSU has acknowledged
 its fill yet.
 
+Toward the home the L2 keeps the txn reuse rule of the interface
+specification, section 5.3. The LSU may reuse its txn n as soon as it has
+sent its own CompAck, so a new read of txn n can arrive while the L2's
+CompAck of txn n still waits for an RSP-out credit. That read waits in miss
+n and is sent as {0, n} only after the L2's CompAck has left ``l2_rsp_*``.
+
 5 Configuration-1 sideband protocol
 ===================================
 
@@ -635,10 +641,18 @@ bit is clear, so the cache is empty, every tracker, queue, mirror entry and
 buffer is empty, every credit counter holds its reset value, and every
 register holds the reset value of section 10. The tag, record and data
 macros are not cleared, because a set whose valid bit is clear reads as
-empty. A request, snoop, entry request or APB access in the first cycle after
-reset is accepted normally. A reset in mid-traffic discards everything in
-flight in both blocks, and the testbench must reset the home model's view of
-the cluster at the same time.
+empty.
+
+``apb_pready`` rises in the first cycle in which the L2 accepts transfers,
+one cycle after its synchronized release, as ``lsu_core_ready`` does for the
+LSU (interface specification, section 2). Every port accepts transfers from
+that cycle on, and a request, snoop, entry request, entry free or APB access
+in that cycle is accepted normally. No port accepts a transfer or counts a
+credit return before it. In ``grf_cluster`` both markers rise in the same
+cycle.
+
+A reset in mid-traffic discards everything in flight in both blocks, and the
+testbench must reset the home model's view of the cluster at the same time.
 
 9 Errors
 ========

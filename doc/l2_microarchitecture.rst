@@ -7,10 +7,12 @@ Griffin-L2 Microarchitecture
 
 ``grf_l2_top`` holds seven units and the wrappers. The units talk only
 through ``grf_l2_top`` and every unit-to-unit signal is listed in section 6.
-The top holds no logic of its own. Its ``rst_n`` passes one reset
-synchronizer (``grf_reset_sync``), whose output resets every unit, and the
-clock gates sit in grf_l2_data (five) and grf_l2_chk (one). The units are
-listed below.
+Its ``rst_n`` passes one reset synchronizer (``grf_reset_sync``), whose
+output resets every unit. The only logic of the top is the port-ready flop,
+which rises with ``apb_pready`` in the cycle after that release and masks
+every input valid, APB select and credit return until then (specification,
+section 8). The clock gates sit in grf_l2_data (five) and grf_l2_chk (one).
+The units are listed below.
 
 =============  ==========================================================  ==========================
 Unit           Job                                                         Main storage
@@ -552,6 +554,7 @@ l2c_ans_release_idx       L2_UP_ANS_LINE_W  up           reg    the line
 l2c_req_ready             1                 mshr         reg    REQ flit taken
 l2c_wbdat_ready           1                 mshr         reg    WriteBack beat taken
 l2c_compack_ready         1                 mshr         reg    CompAck taken
+l2c_compack_owed          L2_MSHR_ENTRIES   mshr         reg    CompAck of read txn n taken and not yet sent
 l2c_fill_valid            1                 mshr         reg    DAT-in beat
 l2c_fill_txn              TXN_W             mshr         reg    read txn
 l2c_fill_beat             1                 mshr         reg    beat
@@ -669,7 +672,8 @@ Its inputs are ``l2p_fill_ready``, ``l2p_vic_ready``, ``l2p_t1_*``,
 ``l2p_t2_miss_*``, ``l2p_t2_vic_*``, ``l2p_t2_wbb_*``,
 ``l2p_t2_wbq_cancel``, ``l2p_t2_fill_*``, ``l2d_d2_*`` with destination WBB,
 ``l2u_ans*``, ``l2c_req_ready``, ``l2c_wbdat_ready``,
-``l2c_compack_ready``, ``l2c_fill_*`` and ``l2c_wback_*``.
+``l2c_compack_ready``, ``l2c_compack_owed``, ``l2c_fill_*`` and
+``l2c_wback_*``.
 
 The rules below complete the signal table.
 
@@ -688,9 +692,11 @@ Recall answer             The answer flit and its data line may arrive in either
 Clean claim               A claim with ``l2p_t2_wbb_dirty`` clear takes no entry, and the line
                           delivered for it is dropped. Victim lines are matched to their claims by
                           order, so ``l2d_d2_tag`` is not used.
-Order of reads            The read of miss n waits until the CompAck of the previous fill of txn n
-                          has been taken by grf_l2_coh, and while a WriteBack of its line waits for
-                          its WbAck (section 12, rule 8, of the specification). A claim of a
+Order of reads            The read of miss n waits while the CompAck of the previous fill of txn n is
+                          in the CompAck flop or owed by grf_l2_coh (``l2c_compack_owed``), so it
+                          reaches ``l2_req_*`` at least two cycles after that CompAck is at
+                          ``l2_rsp_*``. It also waits while a WriteBack of its line waits for its
+                          WbAck (section 12, rule 8, of the specification). A claim of a
                           write-back buffer entry is compared with the lines of the misses in the
                           cycle after its pass, and holds their reads in that cycle.
 Error fill                ``l2m_err_valid`` is a pulse of one cycle, sent once both beats are in and
@@ -782,18 +788,17 @@ below.
 ===========================================  ==========================================================
 Figure                                       Value (make synth-l2)
 ===========================================  ==========================================================
-Cells                                        140,258, of them 34,829 registers, 76 macros and 6 clock
+Cells                                        139,381, of them 34,829 registers, 76 macros and 6 clock
                                              gates
-Area                                         210,587.1 um2, of it 177,878.8 um2 in grf_l2_data
-Worst slack before buffering, register to    -365.6 ps, from the registered pin mask through the
-register                                     victim choice and the t2 decision to the record row of
-                                             the next op
-Worst slack before buffering, from an input  -41.7 ps, ``lsu_rsp_id`` to the answer-line tracking of
-                                             grf_l2_up
-Released-answer forward before buffering     +190.1 ps, ``lsu_rsp_*`` to the ``l2_rsp_*`` registers
-Worst slack to an output                     +957.2 ps (every output leaves a register)
-Layout estimate                              +7.4 ps, pin mask to the enable of the source-line clock
-                                             gate of grf_l2_data
+Area                                         210,566.0 um2, of it 177,862.6 um2 in grf_l2_data
+Worst slack before buffering, register to    -221.5 ps, from the t2 record row through the t2
+register                                     decision to the record row of the next op
+Worst slack before buffering, from an input  +42.6 ps, ``lsu_req_txn`` to the WriteBack tracker state
+                                             of grf_l2_up
+Released-answer forward before buffering     +66.2 ps, ``lsu_rsp_*`` to the ``l2_rsp_*`` registers
+Worst slack to an output                     +871.1 ps (every output leaves a register)
+Layout estimate                              +11.6 ps, ``lsu_rsp_id`` to the home responses of the
+                                             park entries of grf_l2_coh
 ===========================================  ==========================================================
 
 The t2 decision is the longest logic of the block. Its inputs all come from

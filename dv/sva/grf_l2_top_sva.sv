@@ -23,6 +23,8 @@ module grf_l2_top_sva #(
     input logic         apb_pready,
     input logic         l2_irq,
     input logic         l2_req_valid,
+    input logic [  1:0] l2_req_opcode,
+    input logic [  3:0] l2_req_txn,
     input logic         home_req_credit,
     input logic         l2_rsp_valid,
     input logic         l2_rsp_opcode,
@@ -68,6 +70,7 @@ module grf_l2_top_sva #(
     input logic         l2_resv_ok
 );
 
+  localparam logic [1:0] REQ_WRITEBACK = 2'd2;
   localparam logic RSP_SNPRESP = 1'b0;
   localparam logic RSP_COMPACK = 1'b1;
   localparam logic [2:0] R_I = 3'd0;
@@ -80,9 +83,11 @@ module grf_l2_top_sva #(
   localparam int HOME_IDS = 64;
   localparam int UP_IDS = 64;
 
-  // rst_n is the block's synchronized reset. Checked from one cycle after
-  // its first fall, because a random start state can hold the reset low from
-  // time 0 with no falling edge.
+  // rst_n is the port-ready flop of the block, which rises with apb_pready a
+  // cycle after the synchronized reset, so the counts below start in the
+  // first cycle in which the ports accept transfers. Checked from one cycle
+  // after its first fall, because a random start state can hold the reset
+  // low from time 0 with no falling edge.
   logic reset_applied = 1'b0;
 
   always_ff @(posedge clk) begin
@@ -211,12 +216,16 @@ module grf_l2_top_sva #(
   else $error("grf_l2_top: credit returned on the LSU side for no flit");
 
   a_up_req_credit_next :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 up_req_credit == $past(lsu_req_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> up_req_credit == $past(lsu_req_valid))
   else $error("grf_l2_top: REQ credit not returned the cycle after its flit");
 
   // --------------------------------------------------------------------------
   // Reset
   // --------------------------------------------------------------------------
+
+  a_ready_marks_ports :
+  assert property (@(posedge clk) reset_applied |-> apb_pready == rst_n)
+  else $error("grf_l2_top: apb_pready differs from the port-ready flop");
 
   a_quiet_in_reset :
   assert property (@(posedge clk)
@@ -225,6 +234,27 @@ module grf_l2_top_sva #(
                  !up_dat_credit && !up_snp_valid && !up_rspin_valid && !up_dat_valid &&
                  !l2_ent_rsp_valid && !apb_pready && !l2_resv_ok)
   else $error("grf_l2_top: valid, credit or ready output during reset");
+
+  // --------------------------------------------------------------------------
+  // Read txns toward the home
+  // --------------------------------------------------------------------------
+
+  // A read txn is open at the home from its REQ flit until its CompAck
+  logic [READS-1:0] home_read_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      home_read_open <= '0;
+    end else begin
+      if (l2_rsp_valid && l2_rsp_opcode == RSP_COMPACK) home_read_open[l2_rsp_id[2:0]] <= 1'b0;
+      if (l2_req_valid && l2_req_opcode != REQ_WRITEBACK) home_read_open[l2_req_txn[2:0]] <= 1'b1;
+    end
+  end
+
+  a_home_read_txn_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l2_req_valid && l2_req_opcode != REQ_WRITEBACK |-> !home_read_open[l2_req_txn[2:0]])
+  else $error("grf_l2_top: read txn %0d sent before the CompAck of its last read left", l2_req_txn);
 
   // --------------------------------------------------------------------------
   // Guarantees of the home toward the LSU
@@ -411,6 +441,6 @@ bind grf_l2_top grf_l2_top_sva #(
     .READS           (GRF_L2_UP_RD),
     .ENTRIES         (GRF_L2_MIRROR)
 ) u_grf_l2_top_sva (
-    .rst_n(rst_n_sync),
+    .rst_n(port_ready),
     .*
 );
