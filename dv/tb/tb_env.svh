@@ -411,7 +411,7 @@ class tb_env;
 
   // Every unit in every test: the parked-answer bound of the memory model
   // against PARK_WORST, taken over the whole run
-  task check_park_bound();
+  virtual task check_park_bound();
     foreach (cores[c]) begin
       note_park_worst(c);
       $display("tb: unit %0d PARK_WORST %0d over the run", c, park_worst_seen[c]);
@@ -455,7 +455,7 @@ class tb_env;
     end
   endtask
 
-  function void report();
+  virtual function void report();
     foreach (cores[c]) begin
       $display("tb: core %0d retired %0d (%0d memory), flushes %0d, squashes %0d", c,
                cores[c].retired, cores[c].retired_memory, cores[c].flushes, cores[c].squashes);

@@ -249,6 +249,11 @@ class tb_home;
   tb_home_txn   hidden           [$          ];
   longint       last_compack     [tb_line_t  ];
 
+  // Bounds in cycles with credits. A snoop bound of 0 leaves the snoop
+  // answer and the SNP credit return to the watchdog alone.
+  int           compack_bound    = GRF_COMPACK_BOUND;
+  int           snoop_bound      = GRF_COMPACK_BOUND;
+
   function new(int ncores, longint unsigned seed, tb_trace trace);
     this.ncores = ncores;
     this.trace  = trace;
@@ -814,13 +819,13 @@ class tb_home;
       if (flit.credits > compack_worst) compack_worst = flit.credits;
       port.compack_waits.push_back(flit.credits);
       port.compack_lines.push_back(txn.line);
-      if (flit.credits > GRF_COMPACK_BOUND && !txn.late) begin
+      if (flit.credits > compack_bound && !txn.late) begin
         fail($sformatf(
              "CompAck for read txn %0d of line %h after %0d cycles with credits, bound %0d",
              flit.id,
              txn.line,
              flit.credits,
-             GRF_COMPACK_BOUND
+             compack_bound
              ));
       end
       port.reads.delete(flit.id);
@@ -981,6 +986,16 @@ class tb_home;
       fail($sformatf("unit %0d returned a DAT-in credit it never had", port.core));
   endfunction
 
+  // RSP-out credits the unit keeps for released answers
+  virtual function int reserved_rsp(int core);
+    return tb_rrb_probe_pkg::view[core].rsp_reserved;
+  endfunction
+
+  // Times snoop ID of the unit has parked
+  virtual function longint parks_of(int core, int id);
+    return tb_rrb_probe_pkg::id_parks[core][id];
+  endfunction
+
   // CompAck bound (interface 5.3): a cycle counts once the second fill beat
   // has reached the unit and only while the unit holds a DAT-out credit and
   // more RSP-out credits than it reserves for released answers (memory
@@ -993,21 +1008,21 @@ class tb_home;
   // rule 7), so neither waits for a release.
   function void count_credit_cycles(tb_home_port port);
     bit held;
-    held = port.unit_credits[TB_CH_RSP] > tb_rrb_probe_pkg::view[port.core].rsp_reserved &&
+    held = port.unit_credits[TB_CH_RSP] > reserved_rsp(port.core) &&
            port.unit_credits[TB_CH_DAT] > 0;
     foreach (port.reads[id]) begin
       tb_home_txn txn;
       txn = port.reads[id];
       if (txn.state != TXN_ACK || txn.ack_seen || cycle <= txn.last_beat_cycle || !held) continue;
       txn.credit_cycles++;
-      if (txn.credit_cycles > GRF_COMPACK_BOUND && !txn.late) begin
+      if (txn.credit_cycles > compack_bound && !txn.late) begin
         txn.late = 1'b1;
         fail($sformatf(
              "no CompAck for read txn %0d of line %h after %0d cycles with credits, bound %0d",
              id,
              txn.line,
              txn.credit_cycles,
-             GRF_COMPACK_BOUND
+             compack_bound
              ));
       end
     end
@@ -1016,10 +1031,10 @@ class tb_home;
       tb_home_snoop snoop;
       snoop = port.snoops[id];
       if (!snoop.sent || snoop.responded || cycle <= snoop.sent_cycle || !held) continue;
-      if (tb_rrb_probe_pkg::id_parks[port.core][id] != snoop.parks_at_send) continue;
+      if (parks_of(port.core, id) != snoop.parks_at_send) continue;
       snoop.credit_cycles++;
       if (snoop.credit_cycles > port.snoop_wait_worst) port.snoop_wait_worst = snoop.credit_cycles;
-      if (snoop.credit_cycles > GRF_COMPACK_BOUND && !snoop.late) begin
+      if (snoop_bound > 0 && snoop.credit_cycles > snoop_bound && !snoop.late) begin
         snoop.late = 1'b1;
         fail($sformatf(
              "snoop id %0d of line %h to unit %0d, not parked, unanswered after %0d cycles with credits, bound %0d",
@@ -1027,7 +1042,7 @@ class tb_home;
              snoop.line,
              port.core,
              snoop.credit_cycles,
-             GRF_COMPACK_BOUND
+             snoop_bound
              ));
       end
     end
@@ -1037,7 +1052,7 @@ class tb_home;
     end else if (held) begin
       port.snp_stall++;
       if (port.snp_stall > port.snp_stall_worst) port.snp_stall_worst = port.snp_stall;
-      if (port.snp_stall == GRF_COMPACK_BOUND + 1) begin
+      if (snoop_bound > 0 && port.snp_stall == snoop_bound + 1) begin
         fail($sformatf(
              "unit %0d returned no SNP credit in %0d cycles with credits while snoops wait",
              port.core,
@@ -1116,7 +1131,7 @@ class tb_home;
       vif.home_snp_addr     = flit.addr;
       flit.snoop.sent       = 1'b1;
       flit.snoop.sent_cycle = cycle;
-      flit.snoop.parks_at_send = tb_rrb_probe_pkg::id_parks[port.core][flit.id];
+      flit.snoop.parks_at_send = parks_of(port.core, flit.id);
       note(port.core, $sformatf("SNP opcode %0d id %0d line %h", flit.opcode, flit.id, flit.addr));
       snoops_sent++;
     end

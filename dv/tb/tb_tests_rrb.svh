@@ -237,7 +237,7 @@ class tb_tests_rrb_base extends tb_env;
   // Dispatch
   // --------------------------------------------------------------------------
 
-  task run_rrb_test(string name, output bit known);
+  virtual task run_rrb_test(string name, output bit known);
     known = 1'b1;
     case (name)
       "dr19":          test_dr19();
