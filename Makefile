@@ -137,7 +137,7 @@ FORMAL :=
 # Units whose planted test bugs run in CI
 MUTANT_UNITS := lq sq sb rrb dpipe mshr coh atom pf regs
 
--include dv/unit/*/unit.mk dv/tb/tb.mk dv/l2tb/l2tb.mk dv/ref/ref.mk dv/mutants/mutants.mk
+-include dv/unit/*/unit.mk dv/tb/tb.mk dv/l2tb/l2tb.mk dv/cltb/cltb.mk dv/ref/ref.mk dv/mutants/mutants.mk
 -include dv/formal/*/formal.mk
 include syn/synth.mk syn/pnr.mk dv/gate/gate.mk
 
