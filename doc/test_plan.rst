@@ -1455,76 +1455,271 @@ assignments are not counted, and toggle coverage is not measured.
 9 Private L2
 ============
 
-The tests of this section are planned for configuration 1 (Griffin-L2
-specification). None of them exists yet, and they are listed in the known
-issues until they land.
+The tests of this section are for configuration 1 (Griffin-L2
+specification). The unit tests of sections 9.3 to 9.6 and the testbench of
+``grf_l2_top`` (section 9.7) check the L2 at its own ports. The cluster
+testbench and its tests (sections 9.1 and 9.2) check the LSU and the L2
+together. They are written, but ``grf_cluster`` is not in the tree, so none
+of them has run, and they are listed in the known issues until they do.
 
 9.1 Cluster testbench
 ---------------------
 
-The cluster tests instantiate ``grf_cluster`` in place of ``grf_top``, two
-or four of them on the home model of section 1, whose ports keep their
-names with the prefix ``l2_`` for the L2's outputs. Each cluster has its
-core model, DTLB model, device model and two APB drivers (LSU and L2). The
-reference model checks every trace as in section 3. A port checker on the
-LSU-L2 channels applies the home's guarantees of the interface
-specification, section 5.4, to the L2, and the sideband rules of the
-Griffin-L2 specification, section 5, to both blocks. A second checker
-measures the parked-answer bound from the LSU's write to ``l2_rsp_*``
-(8 cycles), the LSU's share (7 cycles), the L2 CompAck bound and the LSU
-answer bound.
+The cluster testbench ``tb_grf_cluster`` (``dv/cltb``) places two or four
+instances of ``grf_cluster`` on one clock where the testbench of section 1
+places ``grf_top``. It includes the classes, probes and port checker of
+``dv/tb`` and uses them unchanged: the core, DTLB, AXI device and APB
+models, the home model, the trace writer and ``tb_grf_port_check``. The home
+side of each cluster (``l2_*`` and ``home_*``) is connected to the coherence
+signals of the instance's port bundle, so the home model plays the home of
+the L2 exactly as it plays the home of a unit. A second bundle carries the
+L2's APB port and ``l2_irq``, with an APB master of its own. ``+units=N``
+and ``+define+TB_NCORES=4`` work as in section 1, and every test sequence of
+section 3 runs on the clusters by its name.
+
+The environment ``tb_cl_tests`` extends the test classes of section 3. Its
+home model differs from that of section 1 in the points listed below.
+
+=====================================  ===========================================================
+Point                                  Cluster home
+=====================================  ===========================================================
+CompAck bound                          GRF_L2_COMPACK_BOUND (256) cycles with credits after the
+                                       second fill beat
+Reservation in the CompAck count       min(P, GRF_RRB_GROUP) RSP-out credits, where P counts the
+                                       marked snoops seen at ``up_snp_*`` whose answer has not
+                                       reached ``l2_rsp_*``
+Snoop answer and SNP credit return     no bound, because the specification gives none for the
+                                       L2; the 20,000-cycle watchdog holds, and the worst wait is
+                                       reported
+Parked home snoop                      a home snoop that the L2 has sent to the LSU marked
+=====================================  ===========================================================
+
+Directed tests place lines by L2 set. The colour of a physical page is
+PA[15:12], so the L2 set of a line is its colour and its L1 set. The plusarg
+``+l2_colors=N`` maps the pages of a random program to N colours, which
+crowds the L2 sets behind each L1 set, so that the L2 evicts, recalls and
+meets pinned ways.
+
+The checkers are listed below. Each is bound into every instance of the
+block named.
+
+=========================================  =============  ====================================================
+Checker                                    Bound into     Checks
+=========================================  =============  ====================================================
+``tb_grf_port_check``                      testbench      section 2, on the core, AXI, APB and home-side
+                                                          ports of the cluster
+``tb_l2_port_check`` (``tb_cl_l2_ports``)  grf_l2_top     the port rules of section 9.7, on both sides
+``tb_cl_link_check``                       grf_l2_top     the rules of the next table, from the L2's ports
+``tb_cl_park_probe``                       grf_top        parked snoops and the write that releases each
+``tb_cl_data_mark``, ``tb_cl_ram_probe``   grf_l2_data,   reads of the L2 data macros
+                                           grf_ram_sp
+``tb_rrb_probe``, ``tb_fig_probe`` and     grf_top and    as in section 1
+the unit checkers of ``dv/sva``            the units
+=========================================  =============  ====================================================
+
+``grf_owner_sva`` is left out, because it reaches into the hierarchy of
+``tb_grf_top``. The home model checks the single writable copy across the
+clusters. The rules of ``tb_cl_link_check`` are listed below. Every failure
+is also counted into the test's result.
+
+=====================================  ===========================================================
+Rule                                   Check
+=====================================  ===========================================================
+Home's guarantees toward the LSU       no second snoop or recall of a line before the first is
+                                       answered, none while a fill of the line waits for the
+                                       LSU's CompAck, snoop ids reused only after their answer,
+                                       WbAck only after the WriteBack's REQ and both beats
+Credits                                no LSU flit on RSP or DAT, and no L2 flit on RSP out,
+                                       without a credit
+Entry requests                         one open at a time, answered for its own index; an index
+                                       asked for again only after its free, or as the upgrade of
+                                       its load entry; a free only of a granted index, and not
+                                       before the answer of the snoop parked in the entry
+C-1                                    no grant for a line while a fill of it to the LSU waits
+                                       for the LSU's CompAck
+C-3                                    no WriteBack from the LSU of a line whose entry is asked
+                                       for or not yet freed, and no read of it other than a
+                                       ReadUnique on a load entry
+Marks and C-4                          a marked snoop names an entry granted for its line before
+                                       the cycle in which it reaches ``up_snp_*``, as a store
+                                       entry for a SnpShared, and a home snoop of the line is open
+Recalls                                no recall of a line that an entry pins
+Forward and C-5                        the LSU's answer to a marked snoop is at ``l2_rsp_*`` in
+                                       the next cycle with the home's id and the response of the
+                                       specification, section 5.3; one answered "data in
+                                       WriteBack" reaches the home later, with data
+Reservation                            an RSP-out flit that answers no marked snoop leaves at
+                                       least min(P, GRF_RRB_GROUP) credits
+LSU bounds                             an unmarked snoop or recall answered within
+                                       GRF_L2_LSU_ANSWER_BOUND (128), and a fill acknowledged
+                                       within GRF_COMPACK_BOUND (128), cycles in which the LSU
+                                       holds a DAT credit and an RSP credit above its reservation
+                                       (read from ``tb_rrb_probe``)
+Parked-answer bound                    section 9.1.1
+End of test                            once the home is idle: no entry request, snoop, WriteBack,
+                                       answer to forward, read or park left open
+=====================================  ===========================================================
+
+9.1.1 Parked-answer bound
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The bound is checked in every cluster test, for every snoop that the LSU
+parks. It is counted from the cycle W in which the last older store of the
+snoop's entry is written, to the cycle in which the answer flit is at
+``l2_rsp_*`` (at most GRF_PARK_ANSWER_BOUND, 8) and to the cycle in which it
+is at ``lsu_rsp_*`` (the LSU's share, at most GRF_L2_LSU_PARK_SHARE, 7). No
+counter of either block is read. A cycle is the one that ends at the rising
+edge where the event is sampled, and the events are taken as listed below.
+
+=====================================  ===========================================================
+Event                                  Taken as
+=====================================  ===========================================================
+Entry and its pointer                  ``sb_rrb_valid_d0`` with ``rrb_sb_grant_d0``, or
+                                       ``lq_rrb_valid`` with ``rrb_lq_grant``, with the line and
+                                       pointer (microarchitecture, sections 4.6 and 4.7); a grant
+                                       to a live entry moves its pointer to the younger, and
+                                       ``sq_flush_valid`` moves a pointer after ``sq_flush_ssn``
+                                       back to it
+Park                                   ``dp_park_valid_m1``, with ``dp_park_snp_id_m1`` and
+                                       ``dp_snp_line_m1``
+Cycle W                                the cycle before the first cycle in which the entry's
+                                       pointer is satisfied by ``sb_ssn_oldest`` and
+                                       ``sb_ssn_any`` (microarchitecture, section 4.8), because a
+                                       store written in d1 is reported complete in d2
+Answer at the LSU's port               ``lsu_rsp_valid`` with GRF_RSP_SNPRESP and the park's id
+Answer at the home port                ``l2_rsp_valid`` with GRF_RSP_SNPRESP and the id of the
+                                       home snoop of the line that the L2 sent to the LSU marked
+=====================================  ===========================================================
+
+The signals of the first three rows are those of release 1.0. A park for
+which no granted entry is known, or an answer before the pointer of its
+entry is satisfied, fails the test, so a change of their meaning in
+configuration 1 shows at the first park. The worst figures of both counts
+are printed as ``FIGURE park_answer_at_l2_rsp`` and
+``FIGURE park_answer_lsu_share`` at the end of every test, and PARK_WORST of
+every LSU must stay at most 7 as well.
 
 9.2 Cluster tests
 -----------------
 
-Each test is a make target (``make test-cl-NAME``) with a fixed seed. The
-planned tests are listed below.
+Each test is a make target (``make test-cl-NAME``) in the simulator, with a
+fixed seed, followed by the reference model on its trace, as in section 3.
+Each also runs in a Verilator build of four clusters as
+``test-cl-NAME-vlt``, with the plumbing of section 3. The tests are in
+``CL_TESTS`` of ``dv/cltb/cltb.mk`` and not in TESTS, because
+``grf_cluster`` is not in the tree. ``CL_RTL`` names the file list of the
+cluster (``rtl/cluster.f``), and a test fails when the list is missing.
+``make cltb-lint`` compiles the testbench with slang for two and four
+clusters, and ``make cltb-build`` elaborates it in the simulator. The tests
+are listed below.
 
-=====================  ========  ================================================================
-Target                 Clusters  Test
-=====================  ========  ================================================================
-cl-smoke               1         Loads, stores, hits, misses, write-backs and victims with
-                                 recalls, TSO with in-order drain
-cl-litmus-tso          4         Every litmus test, TSO with in-order drain
-cl-litmus-rrb          4         The same in TSO with the RRB
-cl-litmus-rvwmo        4         The same in RVWMO
-cl-litmus2-rrb         2         Every litmus test of two threads, TSO with the RRB
-cl-random2             2         Random run with snoops, recalls, device accesses and flushes
-cl-random4             4         Random run with MODE writes between the TSO modes
-cl-random-set          2         Random run in TSO with the RRB, every line in one L2 set
-cl-reset               2         Reset in mid-traffic; request, snoop, entry request and both APB
-                                 accesses in the first cycle after reset
-cl-fill-err            2         Fill errors for hits of the other cluster, misses, upgrades and
-                                 victims with recalls, in every mode
-cl-backpressure        2         Each home channel and each LSU-side channel starved in turn
-cl-regs                1         L2 register reset values, access types, PSLVERR, counters
-cl-ent-refuse          1         Each refusal cause of section 5.1 of the specification, and the
-                                 in-order drain and waiting load that follow
-cl-ent-free            2         Marked snoop after its entry was released; entry index reused
-                                 for another line while a marked snoop is in flight
-cl-pairs               2         Every pair of the specification, section 6, in both orders and in
-                                 adjacent cycles, swept one cycle at a time
-cl-recall              1         Recalls answered I, I_D and I_WB; recall of a line whose LSU fill
-                                 is not yet acknowledged
-cl-pin7                2         Seven L2 ways of a set pinned: the eighth entry request refused,
-                                 misses take the unpinned way
-cl-snoop-filter        2         Home snoops of lines the L1 does not hold, counted in SNP_FILTER
-cl-clock-gate          1         Mirror and data group gates: closing cycle, first access after,
-                                 same trace with gating on, off and forced on
-cl-fig-l2hit           1         First beat of a hit at an idle L2 within 8 cycles; a burst of 8
-                                 hits streaming at one line per two cycles (DR-36)
-cl-fig-store           2         Store stream with 100-cycle home latency behind L2 misses
-cl-fig-lock            4         Lock hand-off in TSO and TSO with the RRB
-cl-fig-wayreads        1         Data-way reads per load in the L1, one L2 way per hit
-cl-dr32                2         Downgrade parked in the cycle its last older store is written;
-                                 store data checked in the home's memory
-cl-dr33                2         Parked invalidation and a younger store to another line of its
-                                 L1 set
-cl-dr34-lr             2         Release of a parked snoop with an LR held on the line
-cl-dr34-credits        2         Release while the home withholds RSP credits from the L2
-cl-dr35                2         DR-35 on two clusters, PLRU pointing at the pinned way, with a
-                                 cycle watchdog
-=====================  ========  ================================================================
+===================================  ========  ================================================================
+Target                               Clusters  Test
+===================================  ========  ================================================================
+cl-litmus-tso                        4         Every litmus test, 20 iterations, TSO with in-order drain
+cl-litmus-rrb                        4         The same in TSO with the RRB
+cl-litmus-rvwmo                      4         The same in RVWMO
+cl-litmus2-tso, -rrb, -rvwmo         2         Every litmus test of two threads in each mode
+cl-smoke                             1         Random run on one L1 set and two L2 sets: hits, misses,
+                                               write-backs, victims and recalls, TSO
+cl-random2                           2         Random run with device accesses, flushes and home snoops
+cl-random4                           4         Random run with MODE writes between the TSO modes
+cl-random4-wmo                       4         Random run in RVWMO with MODE writes among all three modes
+cl-random-set                        2         Random run in TSO with the RRB, every line in one L2 set
+cl-reset                             2         The sequence of top-reset, with an L2 register read in the
+                                               first cycle after every reset and the L2's reset values
+cl-fill-err, -rrb, -wmo              2         Fill errors in each mode; FILL_ERR, ERR_ADDR and ``l2_irq``
+                                               of the L2, and the error on both beats of every LSU fill
+cl-backpressure                      2         Each home channel starved in turn, then all, which withholds
+                                               the credits of each
+cl-regs                              1         L2 reset values, access types, PSLVERR, and every event
+                                               counter against the events at the L2's ports
+cl-ent-refuse                        1         ENABLE.GRANT clear: every request refused, the store drains
+                                               in order, the fenced load waits, RRB_FULL counts; then set
+cl-rrb-snp-load                      2         top-rrb-snp-load: a downgrade against a load-only entry,
+                                               then an invalidation
+cl-rrb-pin7                          2         top-rrb-pin7: seven pinned ways in an L1 set
+cl-pin7                              2         Seven pinned ways in an L2 set: no request for the eighth, and
+                                               a miss into the set served while the pins hold
+cl-rrb-full                          2         top-rrb-full: a full RRB falls back to in-order drain
+cl-rrb-atomic-parked                 2         top-rrb-atomic-parked: AMO, then LR and SC, on a line with a
+                                               parked snoop
+cl-rrb-flush-parked                  2         top-rrb-flush-parked: a flush while a snoop is parked
+cl-dr32                              2         DR-32: SnpShared of A and the release of B's read swept over
+                                               32 cycles; the home must hold St A after the downgrade, and
+                                               one round must park in the cycle B is written
+cl-dr33                              2         DR-33: a parked invalidation of A while ten loads and a store
+                                               to X fill and evict around A's way in its L1 set
+cl-dr34-lr                           2         DR-34: release 0 to 40 cycles after the park, with an LR held
+                                               on the line; the SC must fail
+cl-dr34-credits                      2         DR-34: a group of two dirty parked snoops released while the
+                                               home holds back the L2's RSP-out credits, four hold lengths
+cl-dr35                              2         DR-35 on both clusters at once: an L2 set whose PLRU points at
+                                               a pinned way, a load miss into it after the pin and a store
+                                               miss before it, with the watchdog
+cl-entry-request-after-refill        2         C-1: Y recalled by an L2 miss and brought back by its store,
+                                               whose drain asks for an entry; six home latencies
+cl-snoop-after-free-and-writeback    2         C-2: Y's entry freed, Y written back to a dirty L2 copy and
+                                               read by the other cluster, swept over 24 rounds
+cl-evict-during-entry-request        2         C-3: twelve loads of Y's L1 set placed around the store that
+                                               asks for Y's entry
+cl-marked-snoop-before-grant         2         C-4: the other cluster's store to Y started 0 to 23 cycles
+                                               after a fenced load of Y asks for a load entry
+cl-marked-answer-in-writeback        2         C-5: as C-2 with the L2's copy of Y clean
+cl-fig-store                         2         top-fig-store behind the L2, home latency 100 cycles
+cl-fig-lock                          4         top-fig-lock on four clusters
+cl-fig-l2hit                         1         First beat of a hit at an idle L2, then eight hits asked for
+                                               back to back (DR-36)
+cl-fig-wayreads                      1         top-fig-wayreads, then L2 data-way reads over 64 L2 hits
+===================================  ========  ================================================================
+
+A test that names a top-level test runs its sequence unchanged, with every
+check of this section added. The lines that cl-fig-l2hit and
+cl-fig-wayreads read from the L2 are loaded first and then pushed out of
+the L1 by loads of twelve lines of the same L1 set in other L2 sets. A
+directed test that must reach its case fails when no round reaches it:
+cl-dr32 when no downgrade parks in the cycle B is written, cl-dr34-credits
+when no release falls inside the hold, and cl-marked-snoop-before-grant
+when no marked snoop reaches the LSU within 4 cycles of its grant.
+
+The figures of configuration 1 are listed below. None has been measured.
+
+=====================================  ===========  ==========================================
+Figure                                 Target       Make target
+=====================================  ===========  ==========================================
+Parked answer at ``l2_rsp_*`` after    <= 8         every cluster test
+the last older store (LSU share)       (<= 7)
+Store stream: stores drained per       >= 0.45      make test-cl-fig-store
+cycle, misses in flight                >= 6
+Snoop squashes, RRB over plain TSO     <= 0.5       make test-cl-fig-lock
+First beat of a hit at an idle L2      <= 8 cycles  make test-cl-fig-l2hit
+Eight hits streaming                   <= 2 cycles  make test-cl-fig-l2hit
+                                       a line
+L2 data-way reads per hit              <= 1         make test-cl-fig-wayreads
+=====================================  ===========  ==========================================
+
+The L2 data-way reads count the reads of the data macros below
+``grf_l2_data`` (two macros to a way), taken over a window in which every
+LSU read hits and no read goes to the home. The streaming rate counts from
+the first beat of the first hit at ``up_dat_*`` to the second beat of the
+last.
+
+The channels between the LSU and the L2 are inside ``grf_cluster``, so the
+testbench cannot hold their credits back. They are starved only through the
+home side, by cl-backpressure and cl-dr34-credits, and held back directly
+in the L2 testbench (section 9.7). An entry request in the first cycle
+after reset cannot be made at the cluster, because the mode resets to TSO
+with in-order drain, and it is tested at the L2's ports by l2-reset. The
+planned tests cl-ent-free, cl-pairs, cl-recall, cl-snoop-filter and
+cl-clock-gate are not written. Their cases are tested at the L2's ports by
+l2-park, l2-ent-order, l2-recall and l2-snoop (section 9.7) and by the unit
+test of grf_l2_data (section 9.6).
+
+The testbench was compiled with slang and elaborated in the simulator, with
+two and four clusters, against port-only stand-ins of ``grf_cluster``,
+``grf_top`` with the ports of configuration 1 and ``grf_l2_top``, kept
+outside the tree. ``grf_top_sva`` was left out of that compile, because it
+reaches into the hierarchy of ``grf_top``.
 
 Configuration 0 is checked by the tests of section 3, which must keep
 passing, and by the equivalence checker on ``grf_top`` with GRF_L2 = 0
