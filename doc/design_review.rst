@@ -325,8 +325,9 @@ The plan of the private L2 was reviewed in a first form, in which the RRB
 moved whole into the L2, the L2 pulled the L1's dirty data when a snoop
 parked, and a released invalidation named a recorded L1 way. The findings
 below led to the present form, in which the check is made at the L2's snoop
-port and the release stays in the LSU (Griffin-L2 specification). None of
-the tests named here exists yet, and all of them are listed in the
+port and the release stays in the LSU (Griffin-L2 specification). The
+tests named here are written (test plan, section 9.2). They have not run,
+because grf_cluster is not in the tree, and they are listed in the
 known-issues list.
 
 .. list-table::

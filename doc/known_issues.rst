@@ -217,6 +217,12 @@ The runs below were not made.
        list of the Griffin-L2 specification, section 3, and have not run
        against the block. They are kept out of TESTS until they compile
        against it.
+   * - Cluster tests (test plan, section 9.2)
+     - grf_cluster, grf_l2_top and the GRF_L2 parameter of grf_top are not in
+       the tree. The tests compile against the port lists of the Griffin-L2
+       specification, section 3, and the interface specification, section
+       9, and have not run, so none of their figures is measured. They are
+       in CL_TESTS and are kept out of TESTS until they run.
 
 1.5 Not built
 -------------
@@ -234,7 +240,8 @@ The features below are specified and not yet built.
        document. Of the L2 units, grf_l2_data, grf_l2_mshr and grf_l2_regs
        are written and pass their unit tests (test plan, section 9.5). The
        other units, ``grf_l2_top``, the GRF_L2 parameter of ``grf_top`` and
-       ``grf_cluster`` are not written, so the cluster tests, the unit test
-       of section 9.3 and the cover points of section 9.4 of the test plan,
-       and the tests named for DR-32 to DR-36 in the design review do not
-       exist yet.
+       ``grf_cluster`` are not written, so the unit test of section 9.3 and
+       the cover points of section 9.4 of the test plan do not exist yet.
+       The cluster tests of section 9.2, among them the tests named for
+       DR-32 to DR-36 in the design review, are written and have not run
+       (section 1.4).

@@ -840,8 +840,8 @@ search to its present size.
 ---------------
 
 Each failure found with the check as first described is listed below with
-the rule that fixes it. The cluster tests named are planned and are not yet
-written.
+the rule that fixes it. The cluster tests named are written (test plan,
+section 9.2) and have not run, because grf_cluster is not in the tree.
 
 .. list-table::
    :header-rows: 1
