@@ -1646,8 +1646,8 @@ cl-rrb-atomic-parked                 2         top-rrb-atomic-parked: AMO, then 
                                                parked snoop
 cl-rrb-flush-parked                  2         top-rrb-flush-parked: a flush while a snoop is parked
 cl-dr32                              2         DR-32: SnpShared of A and the release of B's read swept over
-                                               32 cycles; the home must hold St A after the downgrade, and
-                                               one round must park in the cycle B is written
+                                               32 cycles across the write of B; the home must hold St A
+                                               after every downgrade
 cl-dr33                              2         DR-33: a parked invalidation of A while ten loads and a store
                                                to X fill and evict around A's way in its L1 set
 cl-dr34-lr                           2         DR-34: release 0 to 40 cycles after the park, with an LR held
@@ -1678,9 +1678,10 @@ check of this section added. The lines that cl-fig-l2hit and
 cl-fig-wayreads read from the L2 are loaded first and then pushed out of
 the L1 by loads of twelve lines of the same L1 set in other L2 sets. A
 directed test that must reach its case fails when no round reaches it:
-cl-dr32 when no downgrade parks in the cycle B is written, cl-dr34-credits
-when no release falls inside the hold, and cl-marked-snoop-before-grant
-when no marked snoop reaches the LSU within 4 cycles of its grant.
+cl-dr32 when no downgrade parks within 2 cycles before B is written or no
+round comes too late to park, cl-dr34-credits when no release falls inside
+the hold, and cl-marked-snoop-before-grant when no marked snoop reaches the
+LSU within 4 cycles of its grant.
 
 The figures of configuration 1 are listed below. None has been measured.
 

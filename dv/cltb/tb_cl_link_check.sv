@@ -135,6 +135,7 @@ module tb_cl_link_check (
   longint        grant_cycle  [longint];  // by {entry, line}
   bit            grant_store  [longint];
 
+  int            parks_seen;
   int            l2_rsp_avail;
   int            lsu_rsp_avail;
   int            lsu_dat_avail;
@@ -180,6 +181,7 @@ module tb_cl_link_check (
     grant_cycle.delete();
     grant_store.delete();
     req_open      = 1'b0;
+    parks_seen    = 0;
     entry_live    = '{default: 1'b0};
     l2_rsp_avail  = GRF_L2_RSP_CREDITS;
     lsu_rsp_avail = GRF_RSP_CREDITS;
@@ -258,6 +260,18 @@ module tb_cl_link_check (
           fail(unit, $sformatf("no CompAck from the LSU for read txn %0d after %0d cycles with credits",
                                txn, reads[txn].credit_cycles));
         end
+      end
+
+      // Only a marked snoop may park in the LSU. Parks of earlier cycles
+      // are taken, so that the order of the two checkers within a cycle
+      // does not matter.
+      while (parks_seen < parks[unit].size() && parks[unit][parks_seen].park_cycle < now) begin
+        int id;
+        id = parks[unit][parks_seen].id;
+        if (!up_out.exists(id) || !up_out[id].mark)
+          fail(unit, $sformatf("the LSU parked snoop id %0d of line %h, which the L2 did not mark", id,
+                               parks[unit][parks_seen].line));
+        parks_seen++;
       end
 
       // ----------------------------------------------------------------------

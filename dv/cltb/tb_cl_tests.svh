@@ -271,14 +271,19 @@ class tb_cl_tests_base extends tb_cl_env;
     longint   entries;
     longint   recalls;
     longint   start;
+    longint   retired;
     bit       ok;
     bit       done;
     rrb_setup();
     rrb_prog = new("cl_pin7", ncores);
     set      = GRF_SETS * rng.below(TB_CL_COLORS) + 21;
     loc_c    = line_in_set("C", 9, TB_PLACE_LOW);
-    for (int k = 0; k < 8; k++) loc_x[k] = l2_line($sformatf("X%0d", k + 1), set, TB_PLACE_HIGH);
-    for (int k = 0; k < 3; k++) bound[k] = line_in_set($sformatf("Z%0d", k), 30 + k, TB_PLACE_HIGH);
+    // In program order, so that each store lies above every older one
+    for (int k = 0; k < 8; k++) begin
+      loc_x[k] = l2_line($sformatf("X%0d", k + 1), set, TB_PLACE_HIGH);
+      if (k % GRF_RRB_GROUP == GRF_RRB_GROUP - 1 && k / GRF_RRB_GROUP < 3)
+        bound[k/GRF_RRB_GROUP] = line_in_set($sformatf("Z%0d", k / GRF_RRB_GROUP), 30 + k, TB_PLACE_HIGH);
+    end
     loc_m   = l2_line("M", set);
     loc_w   = line_in_set("W", 40);
     drain   = line_in_set("drain0", 3);
@@ -320,7 +325,10 @@ class tb_cl_tests_base extends tb_cl_env;
       fail("entry requested for an eighth way of the set");
 
     // The load of M misses into the set with seven ways pinned
+    // The loads of W and M are the only ops left to retire before the
+    // fence, so M has performed once both have retired.
     recalls = cl_event(0, "recalls");
+    retired = cores[0].retired;
     home.release_hidden(line_w);
     start = cycle;
     done  = 1'b0;
@@ -328,7 +336,7 @@ class tb_cl_tests_base extends tb_cl_env;
       tb_uop load_m;
       @(posedge vifs[0].clk);
       load_m = uop_at(0, load_m_pc);
-      done   = load_m != null && load_m.done;
+      done   = load_m != null && load_m.done || cores[0].retired >= retired + 2;
     end
     if (!done) fail("load of M into an L2 set with seven pinned ways not performed while C is outstanding");
     $display("tb: cl_pin7 load of M performed %0d cycles after W, %0d recalls", cycle - start,

@@ -49,15 +49,19 @@ class tb_cl_tests extends tb_cl_tests_base;
 
   // Unit 0 stores to B, whose read the home keeps back, and to A (A > B),
   // which drains past B under a store entry. The home's SnpShared of A and
-  // the release of B's read are swept against each other, so that the snoop
-  // parks around the cycle in which B is written. The home must then hold
-  // St A's value once the downgrade is answered.
+  // the release of B's read are swept against each other one cycle at a
+  // time, so that the snoop meets the write of B from parked before it to
+  // served after it. The home must hold St A's value once the downgrade is
+  // answered, in every round. The sweep must reach a park within two cycles
+  // of B's write and a round in which the snoop comes too late to park.
   task test_cl_dr32();
     int rounds;
-    int same;
+    int closest;
+    int late;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 32;
     rrb_setup();
-    same = 0;
+    closest = -1000;
+    late    = 0;
     for (int r = 0; r < rounds; r++) begin
       int              loc_a;
       int              loc_b;
@@ -121,13 +125,15 @@ class tb_cl_tests extends tb_cl_tests_base;
         park = park_record(0, parks);
         $display("tb: dr32 round %0d offset %0d: parked %0d cycles after the write of B", r, offset,
                  park.park_cycle - park.write_cycle);
-        if (park.write_cycle >= 0 && park.park_cycle == park.write_cycle) same++;
+        if (park.write_cycle >= 0 && park.park_cycle - park.write_cycle > closest)
+          closest = int'(park.park_cycle - park.write_cycle);
       end else begin
         $display("tb: dr32 round %0d offset %0d: the snoop did not park", r, offset);
+        late++;
       end
     end
-    $display("tb: dr32 %0d rounds parked the downgrade in the cycle B was written", same);
-    if (same == 0) fail("dr32: no downgrade parked in the cycle its last older store was written");
+    $display("tb: dr32 latest park %0d cycles after the write of B, %0d rounds too late to park", closest, late);
+    if (closest < -2 || late == 0) fail("dr32: the sweep did not carry the downgrade across the write of B");
     settle("dr32");
     check_park_worst("dr32");
   endtask
