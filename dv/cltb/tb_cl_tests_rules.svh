@@ -670,10 +670,10 @@ class tb_cl_tests extends tb_cl_tests_base;
   // snoop at the LSU's port before the cycle after its grant. A snoop that
   // parks must wait for C.
   task test_marked_snoop_before_grant();
-    int near;
+    int close_rounds;
     if (!need_two("marked_snoop_before_grant")) return;
     rrb_setup();
-    near = 0;
+    close_rounds = 0;
     for (int d = 0; d < 24; d++) begin
       int       loc_c;
       int       loc_y;
@@ -714,12 +714,12 @@ class tb_cl_tests extends tb_cl_tests_base;
       if (cl_event(0, "marked") > marked) begin
         $display("tb: before_grant delay %0d: marked snoop at the LSU %0d cycles after the grant", d,
                  tb_cl_probe_pkg::view[0].mark_gap_last);
-        if (tb_cl_probe_pkg::view[0].mark_gap_last <= 4) near++;
+        if (tb_cl_probe_pkg::view[0].mark_gap_last <= 4) close_rounds++;
       end else begin
         $display("tb: before_grant delay %0d: the snoop was not marked", d);
       end
     end
-    if (near == 0) fail("before_grant: no marked snoop reached the LSU within 4 cycles of its grant");
+    if (close_rounds == 0) fail("before_grant: no marked snoop reached the LSU within 4 cycles of its grant");
     settle("before_grant");
     check_park_worst("before_grant");
   endtask
