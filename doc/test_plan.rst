@@ -1538,8 +1538,9 @@ Entry requests                         one open at a time, answered for its own 
 C-1                                    no grant for a line while a fill of it to the LSU waits
                                        for the LSU's CompAck
 C-3                                    no WriteBack from the LSU of a line whose entry is asked
-                                       for or not yet freed, and no read of it other than a
-                                       ReadUnique on a load entry
+                                       for, or granted and not yet released as
+                                       ``tb_cl_park_probe`` follows it, and no read of it other
+                                       than a ReadUnique on a load entry
 Marks and C-4                          a marked snoop names an entry granted for its line before
                                        the cycle in which it reaches ``up_snp_*``, as a store
                                        entry for a SnpShared, and a home snoop of the line is open

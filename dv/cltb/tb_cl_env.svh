@@ -1,6 +1,6 @@
 // ============================================================================
 // tb_cl_env.svh
-// Cluster environment: L2 registers, placement by L2 set, end-of-test checks
+// Cluster environment: L2 registers, placement and end-of-test checks
 // ============================================================================
 
 localparam int TB_CL_COLORS = 16;  // physical page colours PA[15:12]

@@ -553,12 +553,15 @@ module tb_cl_link_check (
         req_store = lsu_ent_req_store;
       end
 
+      // A line is pinned in the L1 from its entry request until the entry
+      // is released, which the LSU shows on no port, so the park probe's
+      // view of the entries is taken for the part after the grant.
       if (lsu_req_valid) begin
         cl_line_t line;
         bit       store;
         bit       pinned;
         line   = cl_line_t'(lsu_req_addr);
-        pinned = entry_of_line(line, store);
+        pinned = entry_of_line(line, store) && lsu_pinned[unit].exists(line);
         if (req_open && req_line == line) begin
           pinned = 1'b1;
           store  = store || req_store;

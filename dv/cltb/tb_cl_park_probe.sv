@@ -164,6 +164,11 @@ module tb_cl_park_probe #(
       // Entries made or joined in this cycle
       if (sb_rrb_valid_d0 && rrb_sb_grant_d0) grant(cl_line_t'(sb_rrb_line_d0), sb_rrb_ptr_d0);
       if (lq_rrb_valid && rrb_lq_grant) grant(cl_line_t'(lq_rrb_line), lq_rrb_ptr);
+
+      lsu_pinned[unit].delete();
+      foreach (entry_ptr[line]) begin
+        if (entry_satisfied[line] < 0 || entry_parked[line] > 0) lsu_pinned[unit][line] = 1'b1;
+      end
     end
   end
 

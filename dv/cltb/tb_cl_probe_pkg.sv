@@ -87,6 +87,7 @@ package tb_cl_probe_pkg;
   hit_t   hits      [UNITS] [$];
   longint home_marks[UNITS] [HOME_IDS];
   int     requested_lines[UNITS] [cl_line_t];  // entry requests by line
+  bit     lsu_pinned[UNITS] [cl_line_t];       // lines with an entry made and not released
 
   // Reads of the single-port RAM wrappers, by instance, and the paths of the
   // L2 data units, for the data-way reads per hit
@@ -138,6 +139,7 @@ package tb_cl_probe_pkg;
 
   function automatic void clear_lsu(int unit);
     parks[unit].delete();
+    lsu_pinned[unit].delete();
   endfunction
 
   function automatic void clear_l2(int unit);

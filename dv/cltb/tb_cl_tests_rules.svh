@@ -1,6 +1,6 @@
 // ============================================================================
 // tb_cl_tests_rules.svh
-// Design review cases DR-32 to DR-35 and rules C-1 to C-5 on the clusters
+// DR-32 to DR-35 and rules C-1 to C-5 on the clusters
 // ============================================================================
 
 class tb_cl_tests extends tb_cl_tests_base;

@@ -1,6 +1,6 @@
 // ============================================================================
 // tb_grf_cluster.sv
-// Cluster testbench: grf_cluster instances on the home, devices and cores
+// Cluster testbench: grf_cluster instances, home, devices and cores
 // ============================================================================
 
 module tb_grf_cluster;
