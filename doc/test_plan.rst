@@ -1718,10 +1718,10 @@ l2-park, l2-ent-order, l2-recall and l2-snoop (section 9.7) and by the unit
 test of grf_l2_data (section 9.6).
 
 The testbench was compiled with slang and elaborated in the simulator, with
-two and four clusters, against port-only stand-ins of ``grf_cluster``,
-``grf_top`` with the ports of configuration 1 and ``grf_l2_top``, kept
-outside the tree. ``grf_top_sva`` was left out of that compile, because it
-reaches into the hierarchy of ``grf_top``.
+two and four clusters, and linted by Verilator, against port-only stand-ins
+of ``grf_cluster``, ``grf_top`` with the ports of configuration 1 and
+``grf_l2_top``, kept outside the tree. ``grf_top_sva`` was left out of that
+compile, because it reaches into the hierarchy of ``grf_top``.
 
 Configuration 0 is checked by the tests of section 3, which must keep
 passing, and by the equivalence checker on ``grf_top`` with GRF_L2 = 0
