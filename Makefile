@@ -138,7 +138,7 @@ FORMAL :=
 MUTANT_UNITS := lq sq sb rrb dpipe mshr coh atom pf regs \
                 l2_pipe l2_chk l2_up l2_coh l2_data l2_mshr l2_regs
 
--include dv/unit/*/unit.mk dv/tb/tb.mk dv/l2tb/l2tb.mk dv/ref/ref.mk dv/mutants/mutants.mk
+-include dv/unit/*/unit.mk dv/tb/tb.mk dv/l2tb/l2tb.mk dv/cltb/cltb.mk dv/ref/ref.mk dv/mutants/mutants.mk
 -include dv/formal/*/formal.mk
 include syn/synth.mk syn/pnr.mk dv/gate/gate.mk
 
