@@ -80,25 +80,6 @@ now, are listed below. A figure names the make target that measured it.
        of an older load were considered and not adopted (design review, DR-26
        to DR-29).
      - make test-top-fig-lock
-   * - Clock at the slow corner, 400 MHz, whole top, before buffering
-     - no negative slack register to register, from inputs or to outputs
-     - missed: -224.0 ps register to register on the RTL that ships, from
-       the load pipes' s3 index to the LQ's oldest unperformed load
-       (``oldest_unperf_q``), then -134.6 ps inside the RRB's order pointer
-       (``max_ptr_q``) and -98.4 ps from the SB's forwarding stage to the
-       MSHR entry phase. No path from or to a port is among the worst. The
-       layout estimate is +4.4 ps, and the layout of the same RTL meets
-       setup at WC by +188.7 ps (section 1.4). Two attempts were made. The
-       first registered the AMO old value and took three LQ paths off the
-       ports (-80.0 ps and -41.2 ps before) and read -164.5 ps. The second
-       registered the prefetcher's queue head, the MSHR free list and the
-       RRB order pointer, moved the snoop age step to m1 and read -259.0 ps
-       before the answer reservation was merged. Synthesis gives the same
-       netlist for the same RTL, but a change of logic in one unit draws the
-       cells of the whole top anew, so paths in unchanged units move by up
-       to 300 ps between RTL versions. Best figure: -164.5 ps (first
-       attempt).
-     - make synth-top
    * - Clock at the slow corner, 400 MHz, ``grf_l2_top``, before buffering
      - no negative slack register to register, from inputs or to outputs
      - missed: -221.5 ps register to register on the current RTL, from the
