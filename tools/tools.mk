@@ -27,22 +27,26 @@ TOOL_VERSIONS = $(foreach tool,$(TOOLS_CI),$(tool) --version;)
 #
 # The compiled model is kept in SIM_CACHE, keyed by the sources and every
 # option but the seed and plusargs, so that later runs of the same model skip
-# the compile. SIM_THREADS caps the threads of a run; the tool's default
-# takes every core, which costs more CPU time than it saves when many runs
-# share the machine.
-SIM_FLAGS   ?= --timescale 1ns/1ps
-SIM_CACHE   ?= $(BUILD)/sim-cache
-SIM_THREADS ?=
-sim_options  = $(SIM_FLAGS) $(if $(SIM_CACHE),--cache $(SIM_CACHE)) $(if $(SIM_THREADS),--threads $(SIM_THREADS))
-sim_run      = $(SIM_EXE) sim $(sim_options) $(addprefix -I,$(INCLUDE_DIRS)) --top $(1) --seed $(3) \
-               $(2) +seed=$(3)
+# the compile. SIM_THREADS caps the threads of a run and SIM_BUILD_THREADS
+# those of its compile. The tool's default for both is every core, which
+# costs more CPU time than it saves when many runs share the machine, and
+# puts more threads on it than make has job slots.
+SIM_FLAGS         ?= --timescale 1ns/1ps
+SIM_CACHE         ?= $(BUILD)/sim-cache
+SIM_THREADS       ?= 1
+SIM_BUILD_THREADS ?= 1
+sim_threads        = $(if $(SIM_THREADS),--threads $(SIM_THREADS)) \
+                     $(if $(SIM_BUILD_THREADS),--build-threads $(SIM_BUILD_THREADS))
+sim_options        = $(SIM_FLAGS) $(if $(SIM_CACHE),--cache $(SIM_CACHE)) $(sim_threads)
+sim_run            = $(SIM_EXE) sim $(sim_options) $(addprefix -I,$(INCLUDE_DIRS)) --top $(1) --seed $(3) \
+                     $(2) +seed=$(3)
 
 # The simulator keeps nothing in a cache folder that does not exist
 $(if $(SIM_CACHE),$(shell mkdir -p $(SIM_CACHE)))
 
 # $(call sim_build,TOP,SOURCES)
 # Compiles and elaborates without running; exits 1 on any error.
-sim_build  = $(SIM_EXE) sim --lint-only $(SIM_FLAGS) $(addprefix -I,$(INCLUDE_DIRS)) --top $(1) $(2)
+sim_build  = $(SIM_EXE) sim --lint-only $(SIM_FLAGS) $(sim_threads) $(addprefix -I,$(INCLUDE_DIRS)) --top $(1) $(2)
 
 # ----------------------------------------------------------------------------
 # Elaboration checks
