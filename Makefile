@@ -45,14 +45,14 @@ lint: $(patsubst rtl/%.f,lint-%,$(LINT_LISTS))
 	@echo "lint: passed $(LINT_LISTS)"
 
 lint-%: rtl/%.f $(LINT_WAIVERS)
-	@status=0; \
-	for top in $(call list_tops,$<); do \
-	  echo "lint: verilator $< $$top"; \
-	  $(VERILATOR_LINT) --top-module $$top -f $< || status=1; \
-	done; \
-	echo "lint: slang $<"; \
-	$(SLANG_LINT) -f $< || status=1; \
-	exit $$status
+	@$(call ci_timed,lint-$*,status=0; \
+	  for top in $(call list_tops,$<); do \
+	    echo "lint: verilator $< $$top"; \
+	    $(VERILATOR_LINT) --top-module $$top -f $< || status=1; \
+	  done; \
+	  echo "lint: slang $<"; \
+	  $(SLANG_LINT) -f $< || status=1; \
+	  exit $$status)
 
 # ----------------------------------------------------------------------------
 # Elaboration by synthesis
@@ -64,13 +64,13 @@ elab: $(patsubst rtl/%.f,elab-%,$(ELAB_LISTS))
 
 elab-%: rtl/%.f
 	@mkdir -p $(BUILD)/elab
-	@status=0; \
-	for top in $(call list_tops,$<); do \
-	  echo "elab: $< $$top"; \
-	  log=$(BUILD)/elab/$*-$$top.log; \
-	  if ! $(call syn_lint,$$top,$<) > $$log 2>&1; then cat $$log; status=1; fi; \
-	done; \
-	exit $$status
+	@$(call ci_timed,elab-$*,status=0; \
+	  for top in $(call list_tops,$<); do \
+	    echo "elab: $< $$top"; \
+	    log=$(BUILD)/elab/$*-$$top.log; \
+	    if ! $(call syn_lint,$$top,$<) > $$log 2>&1; then cat $$log; status=1; fi; \
+	  done; \
+	  exit $$status)
 
 # ----------------------------------------------------------------------------
 # Tests
@@ -79,10 +79,13 @@ elab-%: rtl/%.f
 # Each dv fragment appends to TESTS and defines the phony target test-NAME,
 # which exits non-zero on failure. Fragments keep their files under $(BUILD).
 # A make without -j runs TEST_JOBS tests at a time, and one with -j shares
-# its job slots among the tests, the builds and the proofs.
+# its job slots among the tests, the builds and the proofs. Test runs are
+# niced by TEST_NICE so that proofs and builds in the same make, and on the
+# same machine, take the cores first.
 TESTS      :=
 TEST_JOBS  ?= $(shell nproc)
 TEST_LIMIT ?= 3600
+TEST_NICE  ?= 10
 TEST_DIR   := $(BUILD)/test
 
 # $(call test_results,NAMES): the result file of each test
@@ -100,27 +103,28 @@ under_jobserver = $(findstring jobserver,$(MAKEFLAGS))
 # build counts line, branch and cover-property points, and every run writes
 # them to COV_DATA under the name NAME. The C++ is split so that it compiles
 # in parallel, at a low optimisation level because builds outlast runs.
-# The C++ compiles on JOBS cores when JOBS is given. Otherwise it compiles
-# in the job slots of make -j, or on VLT_JOBS cores without -j. Unit builds,
-# whose runs take a few seconds, compile at VLT_UNIT_OPT, which cut the CPU
-# time of a unit build by a quarter.
-VLT_JOBS      ?= 2
-VLT_OPT       ?= -O1
-VLT_UNIT_OPT  ?= -O0
-VLT_TB_FLAGS  := --main --exe --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
-                 -Wno-lint -Wno-style -Wno-ZERODLY -Wno-UNOPTFLAT -Werror-USERERROR -Werror-USERFATAL \
-                 --coverage-line --coverage-user --output-split 20000 --output-split-cfuncs 2000 \
-                 $(addprefix -I,$(INCLUDE_DIRS))
-vlt_make_vars  = OPT_FAST=$(1) OPT_SLOW=-O0 OPT_GLOBAL=$(1)
-COV_DIR       := $(BUILD)/coverage
-COV_DATA      := $(COV_DIR)/data
+# Under make -j the C++ compiles in the job slots of that make, and without
+# -j on VLT_JOBS cores. Verilation itself takes VLT_VERILATE_JOBS threads.
+# Unit builds, whose runs take a few seconds, compile at VLT_UNIT_OPT, which
+# cut the CPU time of a unit build by a quarter.
+VLT_JOBS          ?= 2
+VLT_VERILATE_JOBS ?= 1
+VLT_OPT           ?= -O1
+VLT_UNIT_OPT      ?= -O0
+VLT_TB_FLAGS      := --main --exe --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
+                     -Wno-lint -Wno-style -Wno-ZERODLY -Wno-UNOPTFLAT -Werror-USERERROR -Werror-USERFATAL \
+                     --coverage-line --coverage-user --output-split 20000 --output-split-cfuncs 2000 \
+                     $(addprefix -I,$(INCLUDE_DIRS))
+vlt_make_vars      = OPT_FAST=$(1) OPT_SLOW=-O0 OPT_GLOBAL=$(1)
+COV_DIR           := $(BUILD)/coverage
+COV_DATA          := $(COV_DIR)/data
 
-# $(call vlt_build,TOP,SOURCES,DIR[,JOBS[,OPT]])
+# $(call vlt_build,TOP,SOURCES,DIR[,OPT])
 vlt_build = mkdir -p $(3) && \
-            if ! { verilator $(VLT_TB_FLAGS) --verilate-jobs $(or $(4),$(VLT_JOBS)) --Mdir $(3) \
+            if ! { verilator $(VLT_TB_FLAGS) --verilate-jobs $(VLT_VERILATE_JOBS) --Mdir $(3) \
                      --top-module $(1) $(2) && \
-                   $(MAKE) --no-print-directory -C $(3) -f V$(1).mk $(call vlt_make_vars,$(or $(5),$(VLT_OPT))) \
-                     $(if $(4),-j $(4),$(if $(under_jobserver),,-j $(VLT_JOBS))); } > $(3)/build.log 2>&1; then \
+                   $(MAKE) --no-print-directory -C $(3) -f V$(1).mk $(call vlt_make_vars,$(or $(4),$(VLT_OPT))) \
+                     $(if $(under_jobserver),,-j $(VLT_JOBS)); } > $(3)/build.log 2>&1; then \
               tail -n 40 $(3)/build.log; exit 1; fi
 
 # $(call vlt_exec,TOP,DIR,SEED,NAME)
@@ -128,8 +132,21 @@ vlt_exec = mkdir -p $(COV_DATA) && rm -f $(COV_DATA)/$(4).dat && \
            $(2)/V$(1) +verilator+rand+reset+2 +verilator+seed+$(3) +seed=$(3) \
              +verilator+coverage+file+$(COV_DATA)/$(4).dat
 
-# $(call vlt_run,TOP,SOURCES,DIR,SEED,NAME)
-vlt_run = $(call vlt_build,$(1),$(2),$(3),,$(VLT_UNIT_OPT)) && $(call vlt_exec,$(1),$(3),$(4),$(5))
+# Sources that every unit build may read
+VLT_UNIT_DEPS = $(wildcard rtl/*.f rtl/*/*.v rtl/include/*.vh $(MACRO_MODELS) dv/sva/*.sv dv/unit/*/*)
+
+# $(eval $(call vlt_unit,NAME,TOP,SOURCES,DIR)): the rule of the build
+# DIR/VTOP of the unit test NAME, which names the build as its prerequisite.
+# Every such build is listed in VLT_UNIT_EXES.
+define vlt_unit
+VLT_UNIT_EXES += $(4)/V$(2)
+
+$(4)/V$(2): $$(VLT_UNIT_DEPS)
+	@$$(call ci_timed,build-$(1),$$(call vlt_build,$(2),$(3),$(4),$$(VLT_UNIT_OPT)))
+	@touch $$@
+endef
+
+VLT_UNIT_EXES :=
 
 FORMAL :=
 
@@ -147,8 +164,9 @@ include syn/synth.mk syn/pnr.mk dv/gate/gate.mk
 # Each task of a proof runs as a job of its own under a wall-clock limit, so
 # that under make -j the tasks of every proof run side by side in its job
 # slots. A proof lists its tasks in FORMAL_TASKS_NAME, and one that does not
-# runs whole. A failed, undecided or timed-out task makes sby exit non-zero,
-# and so does a missing solver.
+# runs whole. A task's limit is FORMAL_LIMIT_NAME.TASK where its formal.mk
+# sets one, and FORMAL_LIMIT otherwise. A failed, undecided or timed-out task
+# makes sby exit non-zero, and so does a missing solver.
 FORMAL_TOOLS ?= sby yosys yices-smt2 bitwuzla
 FORMAL_LIMIT ?= 1200
 FORMAL_DIR   := $(BUILD)/formal
@@ -156,6 +174,7 @@ FORMAL_DIR   := $(BUILD)/formal
 # $(call formal_jobs,PROOFS): PROOF.TASK for each task, or PROOF
 formal_jobs    = $(foreach proof,$(1),$(or $(addprefix $(proof).,$(FORMAL_TASKS_$(proof))),$(proof)))
 formal_results = $(patsubst %,$(FORMAL_DIR)/%.result,$(1))
+formal_limit   = $(or $(FORMAL_LIMIT_$(1)),$(FORMAL_LIMIT))
 
 .PHONY: formal FORCE
 formal: $(call formal_results,$(call formal_jobs,$(FORMAL)))
@@ -177,11 +196,12 @@ formal: $(call formal_results,$(call formal_jobs,$(FORMAL)))
 $(FORMAL_DIR)/%.result: FORCE
 	@mkdir -p $(FORMAL_DIR)
 	@start=$$SECONDS; \
-	if timeout $(FORMAL_LIMIT) $(MAKE) --no-print-directory formal-$(firstword $(subst ., ,$*)) \
+	if timeout $(call formal_limit,$*) $(MAKE) --no-print-directory formal-$(firstword $(subst ., ,$*)) \
 	     FORMAL_TASK=$(word 2,$(subst ., ,$*)) > $(FORMAL_DIR)/$*.log 2>&1; then \
-	  echo "formal: $* passed ($$((SECONDS - start)) s)" | tee $@; \
+	  echo "formal: $* passed ($$((SECONDS - start)) s of $(call formal_limit,$*) s)" | tee $@; \
 	else \
-	  echo "formal: $* FAILED or ran out of time ($$((SECONDS - start)) s), log $(FORMAL_DIR)/$*.log" | tee $@; \
+	  echo "formal: $* FAILED or ran out of $(call formal_limit,$*) s ($$((SECONDS - start)) s)," \
+	    "log $(FORMAL_DIR)/$*.log" | tee $@; \
 	fi
 
 # ----------------------------------------------------------------------------
@@ -189,57 +209,64 @@ $(FORMAL_DIR)/%.result: FORCE
 # ----------------------------------------------------------------------------
 
 # Every top-level test also runs in the shared Verilator build as
-# test-NAME-vlt. Those named in TB_VLT_IN_TEST are part of make test, and all
-# of them are part of make coverage.
-TB_VLT_TESTS   := $(addsuffix -vlt,$(TB_TESTS))
-TB_VLT_IN_TEST ?= top-random4-vlt top-reset-vlt $(addsuffix -vlt,$(TB_TESTS_CREDIT))
-TESTS          += $(filter $(TB_VLT_TESTS),$(TB_VLT_IN_TEST))
+# test-NAME-vlt. make test runs all of them but those that coverage leaves
+# out, and their data is the data of make coverage.
+COVERAGE_LEFT_OUT ?= top-fig-lock-vlt
+TB_VLT_TESTS      := $(addsuffix -vlt,$(TB_TESTS))
+TESTS             += $(filter-out $(COVERAGE_LEFT_OUT),$(TB_VLT_TESTS))
 
 # Tests that fail for a reason listed in doc/known_issues.rst. In the
 # Verilator build, top-fig-lock-vlt runs the program of top-fig-lock, which
 # misses its target.
 KNOWN_FAILING ?= top-fig-lock top-fig-lock-vlt top-rrb-p3 top-rrb-p3-vlt
 
-# make test and make coverage run their tests in a make of their own, under
-# -j TEST_JOBS unless they already run under -j. test-summary and
-# coverage-report run in the calling make, so that a test both need runs
-# once in a make that asks for both.
-.PHONY: test test-summary test-results-clean
-test:
-	@$(MAKE) --no-print-directory $(if $(under_jobserver),,-j $(TEST_JOBS)) test-summary
+# make test and make coverage run their tests in one make of their own,
+# under -j TEST_JOBS unless they already run under -j, so that a make that
+# asks for both runs each test once. test-summary and coverage-report do the
+# same in the calling make.
+TEST_GOALS = $(filter test-summary coverage-report,$(patsubst test,test-summary,$(patsubst coverage,coverage-report,$(MAKECMDGOALS))))
+
+.PHONY: test test-runs test-summary test-results-clean test-builds
+test: test-runs
+
+test-runs:
+	@$(MAKE) --no-print-directory -k $(if $(under_jobserver),,-j $(TEST_JOBS)) $(or $(TEST_GOALS),test-summary)
 
 test-summary: $(call test_results,$(TESTS))
 	@KNOWN_FAILING="$(KNOWN_FAILING)" bash dv/run_tests.sh summary $(TEST_DIR) $(TEST_DIR)/summary.txt $(TESTS)
 
 # Every result is made afresh, and none is left from an earlier make
-$(TEST_DIR)/%.result: FORCE | test-results-clean
-	@TEST_LIMIT=$(TEST_LIMIT) MAKE="$(MAKE)" bash dv/run_tests.sh run $(TEST_DIR) $*
+$(TEST_DIR)/%.result: FORCE | test-results-clean test-builds
+	@TEST_LIMIT=$(TEST_LIMIT) MAKE="$(MAKE)" nice -n $(TEST_NICE) bash dv/run_tests.sh run $(TEST_DIR) $*
 
 test-results-clean:
 	@rm -f $(TEST_DIR)/*.result
 
-# The top-level tests wait for the simulator models and the Verilator build
-# that they share
-$(call test_results,$(TB_TESTS)): | $(TB_SIM_MODELS)
-$(call test_results,$(TB_VLT_TESTS)): | $(TB_VLT_EXE)
+# The builds that tests share are made before any test starts, because a
+# compile that waits for job slots behind test runs gets few of them and
+# holds up every test that needs it. The Verilator build of the top comes
+# first, as the longest. A build that fails leaves its log and fails the
+# tests that need it, and the other tests still run.
+TEST_BUILDS = $(TB_VLT_EXE) $(TB_SIM_MODELS) $(VLT_UNIT_EXES)
+
+test-builds:
+	@$(MAKE) --no-print-directory -s -k $(TEST_BUILDS) || echo "test: a shared build failed"
 
 # ----------------------------------------------------------------------------
 # Coverage
 # ----------------------------------------------------------------------------
 
-# Line and branch points of rtl/ and the cover properties, from every
-# Verilator run of the unit and top-level tests. A test named in
-# COVERAGE_LEFT_OUT must have a row of kind "test" in the exclusion table,
+# Line and branch points of rtl/ and the cover properties, from the
+# Verilator runs of the unit and top-level tests in make test. A test named
+# in COVERAGE_LEFT_OUT must have a row of kind "test" in the exclusion table,
 # which gives the reason, and the report repeats it.
 COVERAGE_ALL      := $(filter %_vlt,$(TESTS)) $(TB_VLT_TESTS)
-COVERAGE_LEFT_OUT ?= top-fig-lock-vlt
 COVERAGE_TESTS    ?= $(filter-out $(COVERAGE_LEFT_OUT),$(COVERAGE_ALL))
 COVERAGE_EXCLUDE  := dv/coverage/exclusions.tsv
 COVERAGE_MIN      ?= 90
 
 .PHONY: coverage coverage-report coverage-lock
-coverage:
-	@$(MAKE) --no-print-directory $(if $(under_jobserver),,-j $(TEST_JOBS)) coverage-report
+coverage: test-runs
 
 # Only the data of the listed tests is merged. Each run removes its own data
 # before it starts.
@@ -297,25 +324,33 @@ coverage-lock:
 # ----------------------------------------------------------------------------
 
 # .ci/run calls make -k -j ci. Every test, proof, build and lint job is a
-# target of that one make, which starts them longest first by the seconds of
-# CI_DURATIONS; a job not in the table starts after those that are. A check
-# that passed leaves CI_DIR/CHECK.passed.
+# target of that one make, and a check that passed leaves CI_DIR/CHECK.passed.
+# The proof tasks start first, then the shared builds with lint and elab,
+# and the tests and planted bugs start once the shared builds are done. Each
+# group starts its longest jobs first, by the seconds of CI_DURATIONS, and a
+# job not in the table starts after those that are.
 CI_CHECKS    := lint test elab mutants coverage formal
 CI_DIR       := $(BUILD)/ci
+CI_TIMES     := $(CI_DIR)/seconds
 CI_DURATIONS := .ci/durations.tsv
+
+# $(call ci_timed,JOB,COMMAND): runs COMMAND and keeps its seconds for
+# make ci-durations
+ci_timed = ( start=$$SECONDS; status=0; ( $(2) ) || status=$$?; mkdir -p $(CI_TIMES); \
+             printf '%s\t%s\n' $(1) $$((SECONDS - start)) > $(CI_TIMES)/$(1); exit $$status )
 
 # $(call ci_target,JOB): the target of a job of the table
 ci_target = $(strip $(if $(filter formal-%,$(1)),$(call formal_results,$(1:formal-%=%)), \
-              $(if $(filter lint-% elab-% mutants,$(1)),$(1), \
-              $(if $(filter tb-vlt,$(1)),$(TB_VLT_EXE), \
-              $(if $(filter tb-sim-%,$(1)),$(filter %/$(1:tb-sim-%=%).done,$(TB_SIM_MODELS)), \
-              $(call test_results,$(1)))))))
+              $(if $(filter lint-% elab-% mutants test-builds,$(1)),$(1), \
+              $(call test_results,$(1)))))
 
-CI_JOBS    := $(addprefix formal-,$(call formal_jobs,$(FORMAL))) mutants tb-vlt $(patsubst %,tb-sim-%,$(TB_SIM_MODEL_NAMES)) \
-              $(sort $(TESTS) $(COVERAGE_TESTS)) $(patsubst rtl/%.f,lint-%,$(LINT_LISTS)) \
-              $(patsubst rtl/%.f,elab-%,$(ELAB_LISTS))
-CI_LONGEST := $(shell sed -e 's/\#.*//' $(CI_DURATIONS) 2> /dev/null | sort -k2,2nr | cut -f1)
-CI_ORDER   := $(filter $(CI_JOBS),$(CI_LONGEST)) $(filter-out $(CI_LONGEST),$(CI_JOBS))
+CI_PROOF_JOBS := $(addprefix formal-,$(call formal_jobs,$(FORMAL)))
+CI_CHECK_JOBS := $(patsubst rtl/%.f,lint-%,$(LINT_LISTS)) $(patsubst rtl/%.f,elab-%,$(ELAB_LISTS))
+CI_TEST_JOBS  := mutants $(sort $(TESTS) $(COVERAGE_TESTS))
+CI_LONGEST    := $(shell sed -e 's/\#.*//' $(CI_DURATIONS) 2> /dev/null | sort -k2,2nr | cut -f1)
+ci_longest     = $(filter $(1),$(CI_LONGEST)) $(filter-out $(CI_LONGEST),$(1))
+CI_ORDER      := $(call ci_longest,$(CI_PROOF_JOBS)) test-builds $(call ci_longest,$(CI_CHECK_JOBS)) \
+                 $(call ci_longest,$(CI_TEST_JOBS))
 
 # The threads of the mutant runner wait on the jobserver and take each slot
 # that frees up ahead of make, which then starts none of its own jobs until
@@ -325,6 +360,12 @@ CI_MUTANT_JOBS ?= 3
 .PHONY: ci ci-durations $(addprefix ci-,$(CI_CHECKS))
 ci: MUTANT_JOBS = $(CI_MUTANT_JOBS)
 ci: $(foreach job,$(CI_ORDER),$(call ci_target,$(job))) $(addprefix ci-,$(CI_CHECKS))
+
+# The planted bugs run simulations, so in make ci they wait for the shared
+# builds like the tests
+ifneq ($(filter ci,$(MAKECMDGOALS)),)
+mutants: | test-builds
+endif
 
 ci-lint: lint
 ci-test: test-summary
@@ -336,10 +377,10 @@ ci-formal: formal
 $(addprefix ci-,$(CI_CHECKS)):
 	@mkdir -p $(CI_DIR) && touch $(CI_DIR)/$(@:ci-%=%).passed
 
-# Prints the seconds of each test and proof of the last run, for the table
+# Prints the seconds of each job of the last run, for the table
 ci-durations:
-	@cat $(TEST_DIR)/*.result $(FORMAL_DIR)/*.result 2> /dev/null | \
-	  sed -nE 's/^(PASS|FAIL) ([^ ]+) \(([0-9]+) s\).*/\2\t\3/p; s/^formal: ([^ ]+) .*\(([0-9]+) s\).*/formal-\1\t\2/p' | \
+	@{ cat $(TEST_DIR)/*.result $(FORMAL_DIR)/*.result $(CI_TIMES)/* 2> /dev/null || true; } | \
+	  sed -E 's/^(PASS|FAIL) ([^ ]+) \(([0-9]+) s\).*/\2\t\3/; s/^formal: ([^ ]+) [^(]*\(([0-9]+) s.*/formal-\1\t\2/' | \
 	  sort -k2,2nr
 
 # ----------------------------------------------------------------------------

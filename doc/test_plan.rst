@@ -241,14 +241,12 @@ the same seed and plusargs, its own trace folder, and every register and
 unknown value started at random from the seed (``+verilator+rand+reset+2``).
 A Verilator run goes on past a failed assertion, so that the coverage data
 of a failing run is complete, and the test fails when its log holds any
-error. The list follows the tests of the simulator. Only top-random4-vlt,
-top-reset-vlt, top-release-credits-vlt and the twins of top-compack8-sN and
-top-compack8-starved-sN are part of ``make test``, because the others add more
-time than its share. All of them run in ``make coverage`` (section 6), and each
-can be run alone with its make target. The variable ``TB_VLT_IN_TEST``
-chooses the ones in ``make test``. A test whose sources set any other
-define than ``TB_NCORES`` would need a build of its own, so its Verilator
-test fails without running.
+error. The list follows the tests of the simulator. Every Verilator test but
+top-fig-lock-vlt (section 6.1) is part of ``make test``, and ``make
+coverage`` merges the data of those same runs, so a make that asks for both
+runs each test once. Each can also be run alone with its make target. A test
+whose sources set any other define than ``TB_NCORES`` would need a build of
+its own, so its Verilator test fails without running.
 
 The tests ``top-rrb-*`` and ``top-dr19`` run in TSO with the RRB and with the
 prefetcher off, except where they turn it on. Every one of them is built
@@ -753,9 +751,10 @@ in the simulator and in the Verilator build, and the released answers leave
 6 Coverage
 ==========
 
-``make coverage`` runs the Verilator tests of the units (``NAME_vlt``) and
-every top-level Verilator test, merges their data with ``verilator_coverage``
-and reports line and branch coverage of ``rtl/`` for each unit and overall.
+``make coverage`` takes the data of the Verilator tests of ``make test``,
+those of the units (``NAME_vlt``) and the top-level ones (``top-NAME-vlt``),
+merges it with ``verilator_coverage`` and reports line and branch coverage of
+``rtl/`` for each unit and overall. It runs no test of its own.
 Every Verilator build counts line and branch points (``--coverage-line``) and
 cover properties (``--coverage-user``). Toggle coverage is not counted.
 

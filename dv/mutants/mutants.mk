@@ -34,9 +34,9 @@ MUTANT_CHECK_SIM := $(if $(value sim_build),$(call sim_build,tb_grf_{unit},-f dv
 .PHONY: mutants mutants-draw
 
 mutants:
-	python3 -B dv/mutants/run.py --table $(MUTANT_TABLE) --units "$(MUTANT_UNITS)" --work $(MUTANT_DIR) \
-	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --make "$(MAKE)" \
-	  --check '$(MUTANT_CHECK_RTL)' --check '$(MUTANT_CHECK_SIM)'
+	@$(call ci_timed,mutants,nice -n $(TEST_NICE) python3 -B dv/mutants/run.py --table $(MUTANT_TABLE) \
+	  --units "$(MUTANT_UNITS)" --work $(MUTANT_DIR) --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
+	  --make "$(MAKE)" --check '$(MUTANT_CHECK_RTL)' --check '$(MUTANT_CHECK_SIM)')
 
 mutants-draw:
 	python3 -B dv/mutants/draw.py --table $(MUTANT_TABLE) $(if $(MUTANT_SEED),--seed $(MUTANT_SEED)) \

@@ -38,7 +38,8 @@ TB_SIM_SOURCES_top4  = $(TB_SOURCES4)
 
 $(BUILD)/tb/model-%.done:
 	@mkdir -p $(@D)
-	@if $(call sim_run,tb_grf_top,$(TB_SIM_SOURCES_$*),1) +test=random +ops=0 > $(@D)/model-$*.log 2>&1; \
+	@if $(call ci_timed,tb-sim-$*,$(call sim_run,tb_grf_top,$(TB_SIM_SOURCES_$*),1) +test=random +ops=0 \
+	       > $(@D)/model-$*.log 2>&1); \
 	then touch $@; else echo "tb: the run of model $* failed, log $(@D)/model-$*.log"; fi
 
 # ----------------------------------------------------------------------------
@@ -52,15 +53,8 @@ TB_VLT_EXE  := $(TB_VLT_DIR)/Vtb_grf_top
 TB_VLT_DEPS := $(wildcard rtl/*.f rtl/*.v rtl/*/*.v rtl/include/*.vh $(MACRO_MODELS) dv/sva/*.sv \
                  dv/tb/*.sv dv/tb/*.svh) $(TB_LIST)
 
-# The build is large enough to take every core of the machine. It compiles
-# on cores of its own even under make -j, because every Verilator run of a
-# top-level test waits for it, and in the slots of make ci it took the one
-# slot that the scheduler gave it and little more (a third of its objects in
-# 45 minutes).
-TB_VLT_JOBS ?= $(shell nproc)
-
 $(TB_VLT_EXE): $(TB_VLT_DEPS)
-	$(call vlt_build,tb_grf_top,$(TB_SOURCES4),$(TB_VLT_DIR),$(TB_VLT_JOBS))
+	@$(call ci_timed,tb-vlt,$(call vlt_build,tb_grf_top,$(TB_SOURCES4),$(TB_VLT_DIR)))
 	@touch $@
 
 # test-NAME-vlt runs test-NAME in that build, with its own trace folder.

@@ -41,14 +41,22 @@ test-common_reset_sync:
 # Verilator
 # ----------------------------------------------------------------------------
 
-test-common_ram_sp_vlt:
-	$(call vlt_run,tb_grf_ram_sp,$(COMMON_RAM_SOURCES),$(COMMON_BUILD)/ram_sp_vlt,$(COMMON_SEED),common_ram_sp_vlt)
+$(eval $(call vlt_unit,common_ram_sp_vlt,tb_grf_ram_sp,$(COMMON_RAM_SOURCES),$(COMMON_BUILD)/ram_sp_vlt))
 
-test-common_clkgate_vlt:
-	$(call vlt_run,tb_grf_clkgate,$(COMMON_GATE_SOURCES),$(COMMON_BUILD)/clkgate_vlt,$(COMMON_SEED),common_clkgate_vlt)
+test-common_ram_sp_vlt: $(COMMON_BUILD)/ram_sp_vlt/Vtb_grf_ram_sp
+	$(call vlt_exec,tb_grf_ram_sp,$(COMMON_BUILD)/ram_sp_vlt,$(COMMON_SEED),common_ram_sp_vlt)
 
-test-common_clkgate_cell_vlt:
-	$(call vlt_run,tb_grf_clkgate,+define+SYNTHESIS $(COMMON_GATE_SOURCES),$(COMMON_BUILD)/clkgate_cell_vlt,$(COMMON_SEED),common_clkgate_cell_vlt)
+$(eval $(call vlt_unit,common_clkgate_vlt,tb_grf_clkgate,$(COMMON_GATE_SOURCES),$(COMMON_BUILD)/clkgate_vlt))
 
-test-common_reset_sync_vlt:
-	$(call vlt_run,tb_grf_reset_sync,$(COMMON_SYNC_SOURCES),$(COMMON_BUILD)/reset_sync_vlt,$(COMMON_SEED),common_reset_sync_vlt)
+test-common_clkgate_vlt: $(COMMON_BUILD)/clkgate_vlt/Vtb_grf_clkgate
+	$(call vlt_exec,tb_grf_clkgate,$(COMMON_BUILD)/clkgate_vlt,$(COMMON_SEED),common_clkgate_vlt)
+
+$(eval $(call vlt_unit,common_clkgate_cell_vlt,tb_grf_clkgate,+define+SYNTHESIS $(COMMON_GATE_SOURCES),$(COMMON_BUILD)/clkgate_cell_vlt))
+
+test-common_clkgate_cell_vlt: $(COMMON_BUILD)/clkgate_cell_vlt/Vtb_grf_clkgate
+	$(call vlt_exec,tb_grf_clkgate,$(COMMON_BUILD)/clkgate_cell_vlt,$(COMMON_SEED),common_clkgate_cell_vlt)
+
+$(eval $(call vlt_unit,common_reset_sync_vlt,tb_grf_reset_sync,$(COMMON_SYNC_SOURCES),$(COMMON_BUILD)/reset_sync_vlt))
+
+test-common_reset_sync_vlt: $(COMMON_BUILD)/reset_sync_vlt/Vtb_grf_reset_sync
+	$(call vlt_exec,tb_grf_reset_sync,$(COMMON_BUILD)/reset_sync_vlt,$(COMMON_SEED),common_reset_sync_vlt)

@@ -13,6 +13,8 @@ test-dpipe:
 	$(call sim_run,tb_grf_dpipe,$(DPIPE_SOURCES),1)
 	$(call sim_run,tb_grf_dpipe,$(DPIPE_SOURCES),2)
 
-test-dpipe_vlt:
-	$(call vlt_run,tb_grf_dpipe,$(DPIPE_SOURCES),$(DPIPE_BUILD)/vlt,1,dpipe_vlt.1)
+$(eval $(call vlt_unit,dpipe_vlt,tb_grf_dpipe,$(DPIPE_SOURCES),$(DPIPE_BUILD)/vlt))
+
+test-dpipe_vlt: $(DPIPE_BUILD)/vlt/Vtb_grf_dpipe
+	$(call vlt_exec,tb_grf_dpipe,$(DPIPE_BUILD)/vlt,1,dpipe_vlt.1)
 	$(call vlt_exec,tb_grf_dpipe,$(DPIPE_BUILD)/vlt,2,dpipe_vlt.2)

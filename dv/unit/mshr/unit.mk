@@ -17,6 +17,8 @@ test-mshr:
 	$(call sim_run,tb_grf_mshr,$(MSHR_SOURCES),6)
 	$(call sim_run,tb_grf_mshr,$(MSHR_SOURCES),8)
 
-test-mshr_vlt:
-	$(call vlt_run,tb_grf_mshr,$(MSHR_SOURCES),$(MSHR_BUILD)/vlt,1,mshr_vlt.1)
+$(eval $(call vlt_unit,mshr_vlt,tb_grf_mshr,$(MSHR_SOURCES),$(MSHR_BUILD)/vlt))
+
+test-mshr_vlt: $(MSHR_BUILD)/vlt/Vtb_grf_mshr
+	$(call vlt_exec,tb_grf_mshr,$(MSHR_BUILD)/vlt,1,mshr_vlt.1)
 	$(call vlt_exec,tb_grf_mshr,$(MSHR_BUILD)/vlt,2,mshr_vlt.2)

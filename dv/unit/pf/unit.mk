@@ -13,6 +13,8 @@ test-pf:
 	$(call sim_run,tb_grf_pf,$(PF_SOURCES),1)
 	$(call sim_run,tb_grf_pf,$(PF_SOURCES),2)
 
-test-pf_vlt:
-	$(call vlt_run,tb_grf_pf,$(PF_SOURCES),$(PF_BUILD)/vlt,1,pf_vlt.1)
+$(eval $(call vlt_unit,pf_vlt,tb_grf_pf,$(PF_SOURCES),$(PF_BUILD)/vlt))
+
+test-pf_vlt: $(PF_BUILD)/vlt/Vtb_grf_pf
+	$(call vlt_exec,tb_grf_pf,$(PF_BUILD)/vlt,1,pf_vlt.1)
 	$(call vlt_exec,tb_grf_pf,$(PF_BUILD)/vlt,2,pf_vlt.2)
