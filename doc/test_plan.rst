@@ -984,51 +984,41 @@ entries in the RRB proof and for two in the snoop path proof (section
 properties of the requirements and the proofs that cover them are listed
 below.
 
-Each time is the wall-clock time of one task, with its CPU time in
-parentheses. The RRB, SB and snoop path figures are from ``make
-formal-rrb``, ``make formal-sb`` and ``make formal-snoop``, run one after
-another on the shared machine at a load average of about 8 to 25 on eight
-cores, and took 58 s, 81 s and 9 min 21 s. The agent figures are from
-an earlier ``make formal`` at a load average of about 25 and were not
-measured again. The tasks of one proof run side by side, and smtbmc runs
-the base case and the induction step of a prove task side by side, so a task
-can use more CPU time than wall-clock time.
-
-========================================  ======================================  ==============  ===================  ==============
-Property                                  Proof (file, task)                      Engine          Depth                Time
-========================================  ======================================  ==============  ===================  ==============
-Out-of-order drains keep the address      ``dv/formal/sb/sb.sby``, prove          smtbmc          unbounded,           80 s (112 s)
+========================================  ======================================  ==============  ===================
+Property                                  Proof (file, task)                      Engine          Depth
+========================================  ======================================  ==============  ===================
+Out-of-order drains keep the address      ``dv/formal/sb/sb.sby``, prove          smtbmc          unbounded,
 rule                                                                              bitwuzla        k-induction 4
-Every snoop answered exactly once,        ``dv/formal/snoop/snoop.sby``, once     smtbmc          bounded, 16 cycles   85 s (96 s)
+Every snoop answered exactly once,        ``dv/formal/snoop/snoop.sby``, once     smtbmc          bounded, 16 cycles
 across grf_coh, grf_dpipe_mp, grf_rrb                                             bitwuzla
-Every snoop answered exactly once, the    ``dv/formal/coh/coh.sby``, prove and    smtbmc          unbounded,           167 s, 156 s
-agent alone                               prove2                                  bitwuzla        k-induction 4        (189 s, 102 s)
-Parked request leaves the RRB within the  ``dv/formal/rrb/rrb.sby``, prove        abc pdr         unbounded            57 s (86 s)
+Every snoop answered exactly once, the    ``dv/formal/coh/coh.sby``, prove and    smtbmc          unbounded,
+agent alone                               prove2                                  bitwuzla        k-induction 4
+Parked request leaves the RRB within the  ``dv/formal/rrb/rrb.sby``, prove        abc pdr         unbounded
 bound once its pointer is satisfied
-Parked snoop answered within 8 cycles of  ``dv/formal/snoop/snoop.sby``, park     smtbmc          bounded, 20 cycles   560 s (646 s)
+Parked snoop answered within 8 cycles of  ``dv/formal/snoop/snoop.sby``, park     smtbmc          bounded, 20 cycles
 the releasing write, two release groups                                           bitwuzla
 alive
-Each store drains exactly once            ``dv/formal/sb/sb.sby``, prove          smtbmc          unbounded,           80 s (112 s)
+Each store drains exactly once            ``dv/formal/sb/sb.sby``, prove          smtbmc          unbounded,
                                                                                   bitwuzla        k-induction 4
-A drain in d1 passes its state check      ``dv/formal/sb/sb.sby``, prove          smtbmc          unbounded,           80 s (112 s)
+A drain in d1 passes its state check      ``dv/formal/sb/sb.sby``, prove          smtbmc          unbounded,
 (rule P-3)                                                                        bitwuzla        k-induction 4
-========================================  ======================================  ==============  ===================  ==============
+========================================  ======================================  ==============  ===================
 
 The other tasks check the same properties more shallowly or show that their
 cases are reached. They are listed below.
 
-=============================  ==============  ==================  ==============
-Task                           Engine          Depth               Time
-=============================  ==============  ==================  ==============
-``coh.sby`` cover              smtbmc          24 cycles           75 s
+=============================  ==============  ==================
+Task                           Engine          Depth
+=============================  ==============  ==================
+``coh.sby`` cover              smtbmc          24 cycles
                                bitwuzla
-``rrb.sby`` bmc                smtbmc yices    bounded, 20 cycles  31 s (33 s)
-``rrb.sby`` cover              smtbmc yices    24 cycles           3 s (5 s)
-``sb.sby`` cover               smtbmc          16 cycles           28 s (43 s)
+``rrb.sby`` bmc                smtbmc yices    bounded, 20 cycles
+``rrb.sby`` cover              smtbmc yices    24 cycles
+``sb.sby`` cover               smtbmc          16 cycles
                                bitwuzla
-``snoop.sby`` cover            smtbmc          16 cycles           11 s (15 s)
+``snoop.sby`` cover            smtbmc          16 cycles
                                bitwuzla
-=============================  ==============  ==================  ==============
+=============================  ==============  ==================
 
 Every cover point of the cover tasks was reached:
 10 of the RRB, 12 of the SB and 6 of the snoop path, and 8 of the agent.
@@ -1042,9 +1032,7 @@ the answer reservation set the bound to 9 (known issues). A cover task keeps eac
 trace as a witness file and a Verilog testbench (``trace*.yw`` and
 ``trace*_tb.v`` under ``engine_0``) and writes no VCD.
 
-Each proof has a make target of its own, and ``make formal`` runs them one
-after another, each under ``FORMAL_LIMIT`` (1200 s). The targets are listed
-below.
+Each proof has a make target of its own, listed below.
 
 =========================  ===========================================================
 Target                     Tasks
@@ -1052,10 +1040,33 @@ Target                     Tasks
 make formal-coh            ``coh.sby`` prove, prove2 and cover
 make formal-rrb            ``rrb.sby`` bmc, prove and cover
 make formal-sb             ``sb.sby`` prove and cover
-make formal-snoop          ``snoop.sby`` once, park and cover, stopped after
-                           ``SNOOP_LIMIT`` (1100 s)
+make formal-snoop          ``snoop.sby`` once, park and cover
 make formal-snoop-park     ``snoop.sby`` park alone
 =========================  ===========================================================
+
+``make formal`` runs every task of every proof as a make job of its own, so
+that under ``make -j`` the tasks run side by side, each under a wall-clock
+limit. The limit is ``FORMAL_LIMIT`` (1200 s) unless the proof's
+``formal.mk`` sets ``FORMAL_LIMIT_PROOF.TASK``, and a task that runs out of
+time fails. Every limit is at least three times the longest time measured
+for its task on the shared machine. The script of the snoop path proof
+optimises the netlist fully (``opt -full``, ``wreduce`` and ``opt_dff
+-sat``) before the solver, which took the park task from 625 s to 456 s
+alone at a load average of about 17.
+
+The times of each task are listed below in wall-clock seconds. The first
+column is from ``make formal``, two tasks at a time, on the eight-core
+machine at a load average of 12 to 24 from other work. The others are from
+the proofs of ``bash .ci/run`` on a clean clone, held to two cores
+(``taskset -c 0,1``) and on all eight, at the load given in section 8.
+smtbmc runs the base case and the induction step of a prove task side by
+side, so a task can take more CPU time than wall-clock time.
+
+====================  ===========  ===========  ===========  ======
+Task                  make formal  CI, 2 cores  CI, 8 cores  Limit
+====================  ===========  ===========  ===========  ======
+TASKTABLE
+====================  ===========  ===========  ===========  ======
 
 The address rule is proved for drains only. For a load that completes past
 older stores it is checked in simulation by ``a_load_address_rule`` against

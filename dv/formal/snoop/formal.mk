@@ -7,8 +7,8 @@ SBY ?= sby
 FORMAL             += snoop
 FORMAL_TASKS_snoop := once park cover
 
-# The park task takes about 10 minutes on a loaded machine
-FORMAL_LIMIT_snoop.park := 1900
+# The park task took up to 15 minutes on a loaded machine
+FORMAL_LIMIT_snoop.park := 2000
 
 # A task run alone keeps a folder of its own, because sby keeps one status
 # database for a prefix and two runs that open it at once can fail.

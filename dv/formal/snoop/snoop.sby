@@ -37,9 +37,16 @@ park: read_slang -I . -DGRF_SNOOP_PARK_BOUND -DGRF_SNPQ_ENTRIES_CFG=4 -DGRF_RRB_
 cover: read_slang -I . -DGRF_SNOOP_PARK_BOUND -DGRF_SNPQ_ENTRIES_CFG=4 -DGRF_RRB_ENTRIES_CFG=2 -DGRF_RRB_GROUP_CFG=1 -DGRF_SB_ENTRIES_CFG=2 -DGRF_SETS_CFG=2 -DGRF_SET_W_CFG=1 -DGRF_WAYS_CFG=2 -DGRF_WAY_W_CFG=1 -DGRF_MSHR_ENTRIES_CFG=4 grf_clkgate.v grf_formal_env.sv grf_coh_credit.v grf_coh_snpq.v grf_coh_resv.v grf_coh_rsp.v grf_coh_vic.v grf_coh.v grf_dpipe_fill.v grf_dpipe_snprsp.v grf_dpipe_mp_sel.v grf_dpipe_mp_m2.v grf_dpipe_mp_out.v grf_dpipe_mp.v grf_rrb_req.v grf_rrb_state.v grf_rrb_rel.v grf_rrb_pin.v grf_rrb.v grf_snoop_formal.sv --top grf_snoop_formal
 prep -flatten -top grf_snoop_formal
 memory_map
-opt -fast
+# Full optimisation and width reduction before the solver took a third off
+# the park task's time
+opt -full
 techmap t:$shiftx
-opt -fast
+opt -full
+wreduce
+peepopt
+opt -full
+opt_dff -sat
+opt_clean
 setundef -anyseq
 
 [files]
