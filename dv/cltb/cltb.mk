@@ -237,13 +237,12 @@ cltb-build:
 
 CL_VLT_DIR  := $(BUILD)/vlt/tb_grf_cluster
 CL_VLT_EXE  := $(CL_VLT_DIR)/Vtb_grf_cluster
-CL_VLT_JOBS ?= $(VLT_JOBS)
 CL_VLT_DEPS  = $(wildcard rtl/*.f rtl/*/*.v rtl/*.v rtl/include/*.vh dv/sva/*.sv dv/tb/*.sv dv/tb/*.svh \
                  dv/l2tb/*.sv dv/cltb/*.sv dv/cltb/*.svh) $(MACRO_MODELS) $(CL_LIST)
 
 $(CL_VLT_EXE): $(CL_VLT_DEPS)
 	@$(cl_need_rtl)
-	$(call vlt_build,tb_grf_cluster,$(CL_SOURCES4),$(CL_VLT_DIR),$(CL_VLT_JOBS))
+	$(call vlt_build,tb_grf_cluster,$(CL_SOURCES4),$(CL_VLT_DIR))
 	@touch $@
 
 # test-NAME-vlt runs test-NAME in that build with its own trace folder. A

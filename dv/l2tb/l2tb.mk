@@ -117,7 +117,6 @@ test-l2-backpressure:
 
 L2TB_VLT_DIR  := $(BUILD)/vlt/tb_grf_l2_top
 L2TB_VLT_EXE  := $(L2TB_VLT_DIR)/Vtb_grf_l2_top
-L2TB_VLT_JOBS ?= $(VLT_JOBS)
 L2TB_VLT_DEPS  = $(wildcard rtl/*.f rtl/*/*.v rtl/include/*.vh dv/sva/*.sv dv/l2tb/*.sv dv/l2tb/*.svh \
                    dv/tb/tb_rand.svh) $(MACRO_MODELS)
 
@@ -126,7 +125,7 @@ $(call test_results,$(L2TB_VLT_TESTS)): | $(L2TB_VLT_EXE)
 
 $(L2TB_VLT_EXE): $(L2TB_VLT_DEPS)
 	@test -f $(L2TB_RTL) || { echo "l2tb: $(L2TB_RTL) not found, grf_l2_top cannot be built"; exit 1; }
-	$(call vlt_build,tb_grf_l2_top,$(L2TB_SOURCES),$(L2TB_VLT_DIR),$(L2TB_VLT_JOBS))
+	$(call vlt_build,tb_grf_l2_top,$(L2TB_SOURCES),$(L2TB_VLT_DIR))
 	@touch $@
 
 # test-NAME-vlt runs test-NAME in that build. A failed assertion does not

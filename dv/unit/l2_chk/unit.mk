@@ -13,6 +13,8 @@ test-l2_chk:
 	$(call sim_run,tb_grf_l2_chk,$(L2_CHK_SOURCES),1)
 	$(call sim_run,tb_grf_l2_chk,$(L2_CHK_SOURCES),2)
 
-test-l2_chk_vlt:
-	$(call vlt_run,tb_grf_l2_chk,$(L2_CHK_SOURCES),$(L2_CHK_BUILD)/vlt,1,l2_chk_vlt.1)
+$(eval $(call vlt_unit,l2_chk_vlt,tb_grf_l2_chk,$(L2_CHK_SOURCES),$(L2_CHK_BUILD)/vlt))
+
+test-l2_chk_vlt: $(L2_CHK_BUILD)/vlt/Vtb_grf_l2_chk
+	$(call vlt_exec,tb_grf_l2_chk,$(L2_CHK_BUILD)/vlt,1,l2_chk_vlt.1)
 	$(call vlt_exec,tb_grf_l2_chk,$(L2_CHK_BUILD)/vlt,2,l2_chk_vlt.2)

@@ -13,6 +13,8 @@ test-l2_coh:
 	$(call sim_run,tb_grf_l2_coh,$(L2_COH_SOURCES),1)
 	$(call sim_run,tb_grf_l2_coh,$(L2_COH_SOURCES),2)
 
-test-l2_coh_vlt:
-	$(call vlt_run,tb_grf_l2_coh,$(L2_COH_SOURCES),$(L2_COH_BUILD)/vlt,1,l2_coh_vlt.1)
+$(eval $(call vlt_unit,l2_coh_vlt,tb_grf_l2_coh,$(L2_COH_SOURCES),$(L2_COH_BUILD)/vlt))
+
+test-l2_coh_vlt: $(L2_COH_BUILD)/vlt/Vtb_grf_l2_coh
+	$(call vlt_exec,tb_grf_l2_coh,$(L2_COH_BUILD)/vlt,1,l2_coh_vlt.1)
 	$(call vlt_exec,tb_grf_l2_coh,$(L2_COH_BUILD)/vlt,2,l2_coh_vlt.2)

@@ -13,6 +13,8 @@ test-l2_data:
 	$(call sim_run,tb_grf_l2_data,$(L2_DATA_SOURCES),1)
 	$(call sim_run,tb_grf_l2_data,$(L2_DATA_SOURCES),2)
 
-test-l2_data_vlt:
-	$(call vlt_run,tb_grf_l2_data,$(L2_DATA_SOURCES),$(L2_DATA_BUILD)/vlt,1,l2_data_vlt.1)
+$(eval $(call vlt_unit,l2_data_vlt,tb_grf_l2_data,$(L2_DATA_SOURCES),$(L2_DATA_BUILD)/vlt))
+
+test-l2_data_vlt: $(L2_DATA_BUILD)/vlt/Vtb_grf_l2_data
+	$(call vlt_exec,tb_grf_l2_data,$(L2_DATA_BUILD)/vlt,1,l2_data_vlt.1)
 	$(call vlt_exec,tb_grf_l2_data,$(L2_DATA_BUILD)/vlt,2,l2_data_vlt.2)

@@ -13,6 +13,8 @@ test-l2_mshr:
 	$(call sim_run,tb_grf_l2_mshr,$(L2_MSHR_SOURCES),1)
 	$(call sim_run,tb_grf_l2_mshr,$(L2_MSHR_SOURCES),2)
 
-test-l2_mshr_vlt:
-	$(call vlt_run,tb_grf_l2_mshr,$(L2_MSHR_SOURCES),$(L2_MSHR_BUILD)/vlt,1,l2_mshr_vlt.1)
+$(eval $(call vlt_unit,l2_mshr_vlt,tb_grf_l2_mshr,$(L2_MSHR_SOURCES),$(L2_MSHR_BUILD)/vlt))
+
+test-l2_mshr_vlt: $(L2_MSHR_BUILD)/vlt/Vtb_grf_l2_mshr
+	$(call vlt_exec,tb_grf_l2_mshr,$(L2_MSHR_BUILD)/vlt,1,l2_mshr_vlt.1)
 	$(call vlt_exec,tb_grf_l2_mshr,$(L2_MSHR_BUILD)/vlt,2,l2_mshr_vlt.2)

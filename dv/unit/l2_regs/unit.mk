@@ -13,6 +13,8 @@ test-l2_regs:
 	$(call sim_run,tb_grf_l2_regs,$(L2_REGS_SOURCES),1)
 	$(call sim_run,tb_grf_l2_regs,$(L2_REGS_SOURCES),2)
 
-test-l2_regs_vlt:
-	$(call vlt_run,tb_grf_l2_regs,$(L2_REGS_SOURCES),$(L2_REGS_BUILD)/vlt,1,l2_regs_vlt.1)
+$(eval $(call vlt_unit,l2_regs_vlt,tb_grf_l2_regs,$(L2_REGS_SOURCES),$(L2_REGS_BUILD)/vlt))
+
+test-l2_regs_vlt: $(L2_REGS_BUILD)/vlt/Vtb_grf_l2_regs
+	$(call vlt_exec,tb_grf_l2_regs,$(L2_REGS_BUILD)/vlt,1,l2_regs_vlt.1)
 	$(call vlt_exec,tb_grf_l2_regs,$(L2_REGS_BUILD)/vlt,2,l2_regs_vlt.2)

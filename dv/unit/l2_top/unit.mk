@@ -12,5 +12,7 @@ TESTS += l2_top l2_top_vlt
 test-l2_top:
 	$(call sim_run,tb_grf_l2_top,$(L2_TOP_SOURCES),1)
 
-test-l2_top_vlt:
-	$(call vlt_run,tb_grf_l2_top,$(L2_TOP_SOURCES),$(L2_TOP_BUILD)/vlt,1,l2_top_vlt.1)
+$(eval $(call vlt_unit,l2_top_vlt,tb_grf_l2_top,$(L2_TOP_SOURCES),$(L2_TOP_BUILD)/vlt))
+
+test-l2_top_vlt: $(L2_TOP_BUILD)/vlt/Vtb_grf_l2_top
+	$(call vlt_exec,tb_grf_l2_top,$(L2_TOP_BUILD)/vlt,1,l2_top_vlt.1)
