@@ -120,9 +120,6 @@ L2TB_VLT_EXE  := $(L2TB_VLT_DIR)/Vtb_grf_l2_top
 L2TB_VLT_DEPS  = $(wildcard rtl/*.f rtl/*/*.v rtl/include/*.vh dv/sva/*.sv dv/l2tb/*.sv dv/l2tb/*.svh \
                    dv/tb/tb_rand.svh) $(MACRO_MODELS)
 
-# Runs started together wait for the one build
-$(call test_results,$(L2TB_VLT_TESTS)): | $(L2TB_VLT_EXE)
-
 $(L2TB_VLT_EXE): $(L2TB_VLT_DEPS)
 	@test -f $(L2TB_RTL) || { echo "l2tb: $(L2TB_RTL) not found, grf_l2_top cannot be built"; exit 1; }
 	$(call vlt_build,tb_grf_l2_top,$(L2TB_SOURCES),$(L2TB_VLT_DIR))
