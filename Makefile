@@ -79,14 +79,18 @@ elab-%: rtl/%.f
 # Each dv fragment appends to TESTS and defines the phony target test-NAME,
 # which exits non-zero on failure. Fragments keep their files under $(BUILD).
 # A make without -j runs TEST_JOBS tests at a time, and one with -j shares
-# its job slots among the tests, the builds and the proofs. Test runs are
-# niced by TEST_NICE so that proofs and builds in the same make, and on the
-# same machine, take the cores first.
+# its job slots among the tests, the builds and the proofs. A test started
+# while a proof task runs is niced by TEST_NICE, so that the proofs take the
+# cores first when the machine has more work than cores. Later tests run at
+# normal priority, because on a shared machine a niced run falls far behind.
 TESTS      :=
 TEST_JOBS  ?= $(shell nproc)
 TEST_LIMIT ?= 3600
 TEST_NICE  ?= 10
 TEST_DIR   := $(BUILD)/test
+
+# Priority of a test or mutant run started now
+test_nice = $$(ls $(FORMAL_DIR)/*.running > /dev/null 2>&1 && echo $(TEST_NICE) || echo 0)
 
 # $(call test_results,NAMES): the result file of each test
 test_results = $(patsubst %,$(TEST_DIR)/%.result,$(1))
@@ -195,14 +199,16 @@ formal: $(call formal_results,$(call formal_jobs,$(FORMAL)))
 
 $(FORMAL_DIR)/%.result: FORCE
 	@mkdir -p $(FORMAL_DIR)
-	@start=$$SECONDS; \
+	@touch $(FORMAL_DIR)/$*.running; \
+	start=$$SECONDS; \
 	if timeout $(call formal_limit,$*) $(MAKE) --no-print-directory formal-$(firstword $(subst ., ,$*)) \
 	     FORMAL_TASK=$(word 2,$(subst ., ,$*)) > $(FORMAL_DIR)/$*.log 2>&1; then \
 	  echo "formal: $* passed ($$((SECONDS - start)) s of $(call formal_limit,$*) s)" | tee $@; \
 	else \
 	  echo "formal: $* FAILED or ran out of $(call formal_limit,$*) s ($$((SECONDS - start)) s)," \
 	    "log $(FORMAL_DIR)/$*.log" | tee $@; \
-	fi
+	fi; \
+	rm -f $(FORMAL_DIR)/$*.running
 
 # ----------------------------------------------------------------------------
 # Test runs
@@ -237,7 +243,7 @@ test-summary: $(call test_results,$(TESTS))
 
 # Every result is made afresh, and none is left from an earlier make
 $(TEST_DIR)/%.result: FORCE | test-results-clean test-builds
-	@TEST_LIMIT=$(TEST_LIMIT) MAKE="$(MAKE)" nice -n $(TEST_NICE) bash dv/run_tests.sh run $(TEST_DIR) $*
+	@TEST_LIMIT=$(TEST_LIMIT) MAKE="$(MAKE)" nice -n $(test_nice) bash dv/run_tests.sh run $(TEST_DIR) $*
 
 test-results-clean:
 	@rm -f $(TEST_DIR)/*.result

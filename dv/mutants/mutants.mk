@@ -34,7 +34,7 @@ MUTANT_CHECK_SIM := $(if $(value sim_build),$(call sim_build,tb_grf_{unit},-f dv
 .PHONY: mutants mutants-draw
 
 mutants:
-	@$(call ci_timed,mutants,nice -n $(TEST_NICE) python3 -B dv/mutants/run.py --table $(MUTANT_TABLE) \
+	@$(call ci_timed,mutants,nice -n $(test_nice) python3 -B dv/mutants/run.py --table $(MUTANT_TABLE) \
 	  --units "$(MUTANT_UNITS)" --work $(MUTANT_DIR) --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
 	  --make "$(MAKE)" --check '$(MUTANT_CHECK_RTL)' --check '$(MUTANT_CHECK_SIM)')
 
