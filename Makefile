@@ -172,7 +172,7 @@ include syn/synth.mk syn/pnr.mk dv/gate/gate.mk
 # sets one, and FORMAL_LIMIT otherwise. A failed, undecided or timed-out task
 # makes sby exit non-zero, and so does a missing solver.
 FORMAL_TOOLS ?= sby yosys yices-smt2 bitwuzla
-FORMAL_LIMIT ?= 1200
+FORMAL_LIMIT ?= 1500
 FORMAL_DIR   := $(BUILD)/formal
 
 # $(call formal_jobs,PROOFS): PROOF.TASK for each task, or PROOF

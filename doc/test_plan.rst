@@ -1046,7 +1046,7 @@ make formal-snoop-park     ``snoop.sby`` park alone
 
 ``make formal`` runs every task of every proof as a make job of its own, so
 that under ``make -j`` the tasks run side by side, each under a wall-clock
-limit. The limit is ``FORMAL_LIMIT`` (1200 s) unless the proof's
+limit. The limit is ``FORMAL_LIMIT`` (1500 s) unless the proof's
 ``formal.mk`` sets ``FORMAL_LIMIT_PROOF.TASK``, and a task that runs out of
 time fails. Every limit is at least three times the longest time measured
 for its task on the shared machine. The script of the snoop path proof

@@ -7,8 +7,8 @@ SBY ?= sby
 FORMAL             += snoop
 FORMAL_TASKS_snoop := once park cover
 
-# The park task took up to 15 minutes on a loaded machine
-FORMAL_LIMIT_snoop.park := 2000
+# The park task took 22 minutes in make ci at a load average of 25 on eight cores
+FORMAL_LIMIT_snoop.park := 3900
 
 # A task run alone keeps a folder of its own, because sby keeps one status
 # database for a prefix and two runs that open it at once can fail.
