@@ -37,9 +37,10 @@ MUTANT_CHECK_SIM := $(if $(value sim_build),$(call sim_build,tb_grf_{bench},-f d
 .PHONY: mutants mutants-draw
 
 mutants:
-	@$(call ci_timed,mutants,nice -n $(TEST_NICE) python3 -B dv/mutants/run.py --table $(MUTANT_TABLE) \
+	@$(call ci_timed,mutants,nice -n $(test_nice) python3 -B dv/mutants/run.py --table $(MUTANT_TABLE) \
 	  --units "$(MUTANT_UNITS)" --work $(MUTANT_DIR) $(if $(MUTANT_IDS),--ids "$(MUTANT_IDS)") \
 	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
+	  --make "$(MAKE)" --check '$(MUTANT_CHECK_RTL)' --check '$(MUTANT_CHECK_SIM)')
 	  --make "$(MAKE)" --check '$(MUTANT_CHECK_RTL)' --check '$(MUTANT_CHECK_SIM)')
 
 mutants-draw:
