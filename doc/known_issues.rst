@@ -111,6 +111,12 @@ The weaknesses below are known and not fixed.
 
    * - Item
      - Reason
+   * - CI time
+     - ``bash .ci/run`` took 34 minutes on eight cores against the aim of
+       half an hour, at a load average of 10 to 28 from other work, and
+       64 minutes held to two cores on the tree before the L2 tests joined
+       ``make test``. Neither was measured on an idle machine (README,
+       section 5).
    * - Releases after a flush
      - A flush that removes every incomplete store older than an entry's
        pointer moves the pointer back to a complete store, and the entry is
