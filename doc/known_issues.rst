@@ -111,6 +111,12 @@ The weaknesses below are known and not fixed.
 
    * - Item
      - Reason
+   * - Reservation checker
+     - ``a_release_reserved`` may fire where no answer waits: two parked
+       entries of one group released by in-order drains about three cycles
+       apart, with a third snoop parked in the next group, can see
+       ``coh_resv_ok`` fall between the second drain's d0 and d2 while both
+       answers already hold their credits. No run has hit it.
    * - CI time
      - ``bash .ci/run`` took 34 minutes on eight cores against the aim of
        half an hour, at a load average of 10 to 28 from other work, and
