@@ -13,7 +13,26 @@ through six credit-flowed coherence channels, to devices through an AXI4
 driven from a flop unless the tables say otherwise.
 
 Sizes and encodings named in this document (``GRF_*``) are defined in
-``rtl/include/grf_params.vh`` and ``rtl/include/grf_defs.vh``.
+``rtl/include/grf_params.vh`` and ``rtl/include/grf_defs.vh``. The values of
+the encodings are listed below.
+
+================  ==========================================================
+Encoding          Values
+================  ==========================================================
+GRF_SIZE_*        B 0, H 1, W 2, D 3
+GRF_SOP_*         STORE 0, AMO 1, LR 2, SC 3, FENCE 4
+GRF_AMO_*         SWAP 0, ADD 1, AND 2, OR 3, XOR 4, MIN 5, MAX 6, MINU 7,
+                  MAXU 8 (9 to 15 are reserved and must not be sent)
+GRF_EXC_*         NONE 0, MISALIGN 1, ACCESS 2
+GRF_REQ_*         RD_SHARED 0, RD_UNIQUE 1, WRITEBACK 2
+GRF_RSP_*         SNPRESP 0, COMPACK 1
+GRF_SNPRESP_*     I 0, S 1, I_D 2, S_D 3, I_WB 4
+GRF_DAT_*         WB 0, SNP 1
+GRF_SNP_*         SHARED 0, UNIQUE 1
+GRF_RSPIN_*       WBACK 0
+GRF_GRANT_*       S 1, E 2, M 3
+GRF_MODE_*        RVWMO 0, TSO 1, TSO_RRB 2
+================  ==========================================================
 
 2 Reset
 =======
@@ -305,16 +324,16 @@ lsu_datin_credit       1          out   DAT-in credit return
 
 The credit counts at reset are listed below.
 
-=============  ==================  ===============================
-Channel        Credits             Held by
-=============  ==================  ===============================
-REQ            GRF_REQ_CREDITS     unit
-RSP out        GRF_RSP_CREDITS     unit
-DAT out        GRF_DAT_CREDITS     unit
-SNP            GRF_SNP_CREDITS     home
-RSP in         GRF_RSPIN_CREDITS   home
-DAT in         GRF_DATIN_CREDITS   home
-=============  ==================  ===============================
+=============  ==================  =====  ===============================
+Channel        Credits             Count  Held by
+=============  ==================  =====  ===============================
+REQ            GRF_REQ_CREDITS     4      unit
+RSP out        GRF_RSP_CREDITS     4      unit
+DAT out        GRF_DAT_CREDITS     4      unit
+SNP            GRF_SNP_CREDITS     8      home
+RSP in         GRF_RSPIN_CREDITS   4      home
+DAT in         GRF_DATIN_CREDITS   4      home
+=============  ==================  =====  ===============================
 
 5.3 Transactions
 ----------------
