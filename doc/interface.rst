@@ -117,12 +117,14 @@ core_st_issue_device      1          in    device attribute
 The unit registers the store issue port and acts on a store-type issue one
 cycle later, so the completion of a store or device store is given no earlier
 than the second cycle after its issue. Load issues are taken in their issue
-cycle.
+cycle. An AMO, LR or SC is taken to perform only once it is the oldest
+store-type op and ``core_rob_head`` names it.
 
 An access must stay within one aligned dword. One that crosses a dword
 boundary completes with GRF_EXC_MISALIGN and touches nothing. AMO, LR and SC
 must be naturally aligned (W or D) and device accesses may not be AMO, LR or
-SC; a violation completes with GRF_EXC_MISALIGN or GRF_EXC_ACCESS.
+SC. One of size B or H, or not naturally aligned, completes with
+GRF_EXC_MISALIGN, and any other one to a device address with GRF_EXC_ACCESS.
 
 3.3 Results and completion
 --------------------------
@@ -212,10 +214,12 @@ request names an op that the flush removed. A second flush may be given in
 F+1. It is applied in F+2, and allocation then waits until F+3.
 
 An AMO, LR or SC that the unit took to perform in F or earlier is not removed.
-It finishes and completes on the port, and its SSN is not reused. One refused
-at issue (misaligned, or to a device address) is removed like any other op. A
-device load that has reached the AXI master by F+1 may still be performed on
-the bus, but it returns no data and no completion.
+It finishes and completes on the port, and its SSN is not reused. The core
+learns that it was kept from ``lsu_ssn_next`` in F+2, which then points one
+past it, and must not reuse its ROB tag until its completion. One
+refused at issue (misaligned, or to a device address) is removed like any
+other op. A device load that has reached the AXI master by F+1 may still be
+performed on the bus, but it returns no data and no completion.
 
 A squash request names the oldest load to re-execute. The core answers with a
 flush at or before that tag. Until that flush is applied, the unit reports no
@@ -249,7 +253,8 @@ A flush and a parked request                       the request stays parked; RRB
 A SnpShared and an RRB entry that holds only       answered at once and nothing parks; a SnpUnique
 loads                                              of the same line parks
 An AMO, LR or SC and a parked request of its line  performs only after the parked request is
-                                                   answered
+                                                   answered. An SC without a reservation fails
+                                                   without waiting for it
 An operation that would pin an eighth way of a     waits; a fill into the set takes the unpinned way
 set                                                or parks, and a prefetch whose victim would be
                                                    pinned is dropped
