@@ -239,6 +239,8 @@ Case                                               Outcome
 =================================================  =================================================
 Two loads and a store to one line in one cycle     loads see older stores by program order (SQ
                                                    forwarding); a partly covered load replays
+Two loads in one cycle to one data bank (PA[5:3])  one of them replays, so its data leaves 7
+of different lines                                 cycles after its issue instead of 3
 A snoop and a drain of the same line               the drain writes first and the snoop returns the
                                                    new data, or the drain's line is lost first and
                                                    the store re-requests ownership; never both
