@@ -433,12 +433,20 @@ Offset  Name         Acc   Reset        Fields
 0x014   POWER_STAT   RO    -            [n] clock of domain n gated (LQ, SQ, SB, RRB, PF,
                                         banks 0-7, MSHR lines as bits 0-13)
 0x018   ERR_STATUS   W1C   0x0          [0] ST_DROP, [1] DEV_ST
-0x01C   ERR_ADDR_L   RO    0x0          address of the first recorded error [31:0]
-0x020   ERR_ADDR_H   RO    0x0          [11:0] address [43:32]
+0x01C   ERR_ADDR_L   RO    0x0          error address [31:0]
+0x020   ERR_ADDR_H   RO    0x0          [11:0] error address [43:32]
 0x024   IRQ_EN       RW    0x0          interrupt enables for ERR_STATUS bits
 0x028   CNT_CTRL     RW    0x1          [0] counters run, [1] write 1 to clear all
 0x100+  CNT_n        RO    0x0          event counter n at 0x100 + 8n (low), + 4 (high)
 ======  ===========  ====  ===========  ==================================================
+
+With ENABLE[1] clear a load reads its tags and then the one hit way, so a
+hit's data leaves 7 cycles after its issue.
+
+ERR_ADDR_L and ERR_ADDR_H hold the address of the first error recorded while
+ERR_STATUS reads zero. It is the line address (PA[5:0] zero) of a dropped
+store, or the byte address of a device store. When both errors come in one
+cycle, the dropped store's address is kept.
 
 The event counters are 48 bits. Reading the low half latches the high half,
 which the next read of the high half returns. The counters are listed below.
@@ -446,18 +454,20 @@ which the next read of the high half returns. The counters are listed below.
 ==  ================  =======================================================
 n   Name              Counts
 ==  ================  =======================================================
-0   LOADS             loads completed
-1   STORES            stores committed
+0   LOADS             load completions given on the port
+1   STORES            stores and device stores committed (AMO and SC are not
+                      counted)
 2   WAY_READS         data-way reads by loads
 3   WAY_MISPRED       way mispredictions
-4   HITS              load hits
+4   HITS              load pipe passes that return data read from the cache,
+                      the pass after a miss's fill included
 5   MISSES            MSHR allocations
 6   MISS_CYCLES       sum over cycles of MSHRs in use
 7   STORES_DRAINED    SB drains written
 8   SNOOPS            snoops received
 9   PARKED            snoops parked
 10  PARK_WORST        largest parked-answer latency seen (cycles)
-11  SNP_SQUASH        loads squashed by a snoop
+11  SNP_SQUASH        squash requests caused by a snoop
 12  RRB_FULL          cycles an RRB entry was wanted and not made
 13  MSHR_FULL         cycles a request found every MSHR busy
 14  PF_ISSUED         prefetches sent
