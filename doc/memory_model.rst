@@ -7,7 +7,8 @@ Griffin-LSU Memory Model and Request Reordering
 
 The mode is selected per hart in the MODE register. A write requests a change,
 which takes effect in the first cycle in which the SB and the RRB are both
-empty. While a change is pending no RRB entry is made, the SB drains in
+empty. A write of the active mode requests no change and withdraws a pending
+one. While a change is pending no RRB entry is made, the SB drains in
 order, and committed stores move from the SQ into the SB only up to the
 youngest store named by an RRB pointer; younger committed stores wait in the
 SQ, where they are still forwarded. The change therefore completes once the
@@ -289,7 +290,8 @@ below close the remaining cycles.
    the line, or after 16 cycles. Fills are served and CompAcks sent oldest
    first, so no fill waits for a younger one.
 9. After an LR, a snoop to the reserved line waits in the snoop queue for at
-   most 64 cycles while other snoops pass it.
+   most 64 cycles, counted from the cycle in which the LR sets its
+   reservation, while other snoops pass it.
 10. Snoop responses and CompAcks travel on RSP out, which never waits for REQ.
 11. A flush moves RRB pointers that name removed stores back to the youngest
     surviving store.
