@@ -13,7 +13,26 @@ through six credit-flowed coherence channels, to devices through an AXI4
 driven from a flop unless the tables say otherwise.
 
 Sizes and encodings named in this document (``GRF_*``) are defined in
-``rtl/include/grf_params.vh`` and ``rtl/include/grf_defs.vh``.
+``rtl/include/grf_params.vh`` and ``rtl/include/grf_defs.vh``. The values of
+the encodings are listed below.
+
+================  ==========================================================
+Encoding          Values
+================  ==========================================================
+GRF_SIZE_*        B 0, H 1, W 2, D 3
+GRF_SOP_*         STORE 0, AMO 1, LR 2, SC 3, FENCE 4
+GRF_AMO_*         SWAP 0, ADD 1, AND 2, OR 3, XOR 4, MIN 5, MAX 6, MINU 7,
+                  MAXU 8 (9 to 15 are reserved and must not be sent)
+GRF_EXC_*         NONE 0, MISALIGN 1, ACCESS 2
+GRF_REQ_*         RD_SHARED 0, RD_UNIQUE 1, WRITEBACK 2
+GRF_RSP_*         SNPRESP 0, COMPACK 1
+GRF_SNPRESP_*     I 0, S 1, I_D 2, S_D 3, I_WB 4
+GRF_DAT_*         WB 0, SNP 1
+GRF_SNP_*         SHARED 0, UNIQUE 1
+GRF_RSPIN_*       WBACK 0
+GRF_GRANT_*       S 1, E 2, M 3
+GRF_MODE_*        RVWMO 0, TSO 1, TSO_RRB 2
+================  ==========================================================
 
 2 Reset
 =======
@@ -98,12 +117,14 @@ core_st_issue_device      1          in    device attribute
 The unit registers the store issue port and acts on a store-type issue one
 cycle later, so the completion of a store or device store is given no earlier
 than the second cycle after its issue. Load issues are taken in their issue
-cycle.
+cycle. An AMO, LR or SC is taken to perform only once it is the oldest
+store-type op and ``core_rob_head`` names it.
 
 An access must stay within one aligned dword. One that crosses a dword
 boundary completes with GRF_EXC_MISALIGN and touches nothing. AMO, LR and SC
 must be naturally aligned (W or D) and device accesses may not be AMO, LR or
-SC; a violation completes with GRF_EXC_MISALIGN or GRF_EXC_ACCESS.
+SC. One of size B or H, or not naturally aligned, completes with
+GRF_EXC_MISALIGN, and any other one to a device address with GRF_EXC_ACCESS.
 
 3.3 Results and completion
 --------------------------
@@ -193,10 +214,12 @@ request names an op that the flush removed. A second flush may be given in
 F+1. It is applied in F+2, and allocation then waits until F+3.
 
 An AMO, LR or SC that the unit took to perform in F or earlier is not removed.
-It finishes and completes on the port, and its SSN is not reused. One refused
-at issue (misaligned, or to a device address) is removed like any other op. A
-device load that has reached the AXI master by F+1 may still be performed on
-the bus, but it returns no data and no completion.
+It finishes and completes on the port, and its SSN is not reused. The core
+learns that it was kept from ``lsu_ssn_next`` in F+2, which then points one
+past it, and must not reuse its ROB tag until its completion. One
+refused at issue (misaligned, or to a device address) is removed like any
+other op. A device load that has reached the AXI master by F+1 may still be
+performed on the bus, but it returns no data and no completion.
 
 A squash request names the oldest load to re-execute. The core answers with a
 flush at or before that tag. Until that flush is applied, the unit reports no
@@ -216,6 +239,8 @@ Case                                               Outcome
 =================================================  =================================================
 Two loads and a store to one line in one cycle     loads see older stores by program order (SQ
                                                    forwarding); a partly covered load replays
+Two loads in one cycle to one data bank (PA[5:3])  one of them replays, so its data leaves 7
+of different lines                                 cycles after its issue instead of 3
 A snoop and a drain of the same line               the drain writes first and the snoop returns the
                                                    new data, or the drain's line is lost first and
                                                    the store re-requests ownership; never both
@@ -230,7 +255,8 @@ A flush and a parked request                       the request stays parked; RRB
 A SnpShared and an RRB entry that holds only       answered at once and nothing parks; a SnpUnique
 loads                                              of the same line parks
 An AMO, LR or SC and a parked request of its line  performs only after the parked request is
-                                                   answered
+                                                   answered. An SC without a reservation fails
+                                                   without waiting for it
 An operation that would pin an eighth way of a     waits; a fill into the set takes the unpinned way
 set                                                or parks, and a prefetch whose victim would be
                                                    pinned is dropped
@@ -305,16 +331,16 @@ lsu_datin_credit       1          out   DAT-in credit return
 
 The credit counts at reset are listed below.
 
-=============  ==================  ===============================
-Channel        Credits             Held by
-=============  ==================  ===============================
-REQ            GRF_REQ_CREDITS     unit
-RSP out        GRF_RSP_CREDITS     unit
-DAT out        GRF_DAT_CREDITS     unit
-SNP            GRF_SNP_CREDITS     home
-RSP in         GRF_RSPIN_CREDITS   home
-DAT in         GRF_DATIN_CREDITS   home
-=============  ==================  ===============================
+=============  ==================  =====  ===============================
+Channel        Credits             Count  Held by
+=============  ==================  =====  ===============================
+REQ            GRF_REQ_CREDITS     4      unit
+RSP out        GRF_RSP_CREDITS     4      unit
+DAT out        GRF_DAT_CREDITS     4      unit
+SNP            GRF_SNP_CREDITS     8      home
+RSP in         GRF_RSPIN_CREDITS   4      home
+DAT in         GRF_DATIN_CREDITS   4      home
+=============  ==================  =====  ===============================
 
 5.3 Transactions
 ----------------
@@ -407,12 +433,20 @@ Offset  Name         Acc   Reset        Fields
 0x014   POWER_STAT   RO    -            [n] clock of domain n gated (LQ, SQ, SB, RRB, PF,
                                         banks 0-7, MSHR lines as bits 0-13)
 0x018   ERR_STATUS   W1C   0x0          [0] ST_DROP, [1] DEV_ST
-0x01C   ERR_ADDR_L   RO    0x0          address of the first recorded error [31:0]
-0x020   ERR_ADDR_H   RO    0x0          [11:0] address [43:32]
+0x01C   ERR_ADDR_L   RO    0x0          error address [31:0]
+0x020   ERR_ADDR_H   RO    0x0          [11:0] error address [43:32]
 0x024   IRQ_EN       RW    0x0          interrupt enables for ERR_STATUS bits
 0x028   CNT_CTRL     RW    0x1          [0] counters run, [1] write 1 to clear all
 0x100+  CNT_n        RO    0x0          event counter n at 0x100 + 8n (low), + 4 (high)
 ======  ===========  ====  ===========  ==================================================
+
+With ENABLE[1] clear a load reads its tags and then the one hit way, so a
+hit's data leaves 7 cycles after its issue.
+
+ERR_ADDR_L and ERR_ADDR_H hold the address of the first error recorded while
+ERR_STATUS reads zero. It is the line address (PA[5:0] zero) of a dropped
+store, or the byte address of a device store. When both errors come in one
+cycle, the dropped store's address is kept.
 
 The event counters are 48 bits. Reading the low half latches the high half,
 which the next read of the high half returns. The counters are listed below.
@@ -420,18 +454,20 @@ which the next read of the high half returns. The counters are listed below.
 ==  ================  =======================================================
 n   Name              Counts
 ==  ================  =======================================================
-0   LOADS             loads completed
-1   STORES            stores committed
+0   LOADS             load completions given on the port
+1   STORES            stores and device stores committed (AMO and SC are not
+                      counted)
 2   WAY_READS         data-way reads by loads
 3   WAY_MISPRED       way mispredictions
-4   HITS              load hits
+4   HITS              load pipe passes that return data read from the cache,
+                      the pass after a miss's fill included
 5   MISSES            MSHR allocations
 6   MISS_CYCLES       sum over cycles of MSHRs in use
 7   STORES_DRAINED    SB drains written
 8   SNOOPS            snoops received
 9   PARKED            snoops parked
 10  PARK_WORST        largest parked-answer latency seen (cycles)
-11  SNP_SQUASH        loads squashed by a snoop
+11  SNP_SQUASH        squash requests caused by a snoop
 12  RRB_FULL          cycles an RRB entry was wanted and not made
 13  MSHR_FULL         cycles a request found every MSHR busy
 14  PF_ISSUED         prefetches sent
