@@ -48,6 +48,14 @@ class tb_axi;
   longint                  b_cycle;
   bit               [ 1:0] b_resp;
 
+  // Transfers a test keeps back, and the cycle of the last address and
+  // data handshakes
+  bit                      hold_writes;
+  bit                      hold_reads;
+  longint                  ar_taken;
+  longint                  aw_taken;
+  longint                  w_taken;
+
   // Counts
   int                      reads;
   int                      writes;
@@ -151,8 +159,9 @@ class tb_axi;
     end
 
     // Read address
-    if (vif.m_axi_arvalid && rng.chance(knobs.ready_pct, 100)) begin
+    if (vif.m_axi_arvalid && !hold_reads && rng.chance(knobs.ready_pct, 100)) begin
       vif.m_axi_arready = 1'b1;
+      ar_taken          = cycle;
       if (busy) fail("AXI read address while another access is outstanding");
       if (vif.m_axi_arlen != 0) fail($sformatf("ARLEN %0d", vif.m_axi_arlen));
       if (vif.m_axi_arid != 0) fail($sformatf("ARID %0d", vif.m_axi_arid));
@@ -168,8 +177,9 @@ class tb_axi;
     end
 
     // Write address and data
-    if (vif.m_axi_awvalid && !aw_done && rng.chance(knobs.ready_pct, 100)) begin
+    if (vif.m_axi_awvalid && !aw_done && !hold_writes && rng.chance(knobs.ready_pct, 100)) begin
       vif.m_axi_awready = 1'b1;
+      aw_taken          = cycle;
       if (busy && !w_done) fail("AXI write address while another access is outstanding");
       if (vif.m_axi_awlen != 0) fail($sformatf("AWLEN %0d", vif.m_axi_awlen));
       if (vif.m_axi_awid != 0) fail($sformatf("AWID %0d", vif.m_axi_awid));
@@ -178,8 +188,9 @@ class tb_axi;
       aw_size = vif.m_axi_awsize;
       busy    = 1'b1;
     end
-    if (vif.m_axi_wvalid && !w_done && rng.chance(knobs.ready_pct, 100)) begin
+    if (vif.m_axi_wvalid && !w_done && !hold_writes && rng.chance(knobs.ready_pct, 100)) begin
       vif.m_axi_wready = 1'b1;
+      w_taken          = cycle;
       if (!vif.m_axi_wlast) fail("WLAST low on a single-beat burst");
       if (busy && !aw_done) fail("AXI write data while another access is outstanding");
       w_done = 1'b1;
