@@ -439,3 +439,50 @@ test-top-release-amo:
 
 test-top-release-sc:
 	$(call tb_run,release-sc,$(TB_SOURCES),84,tso,+test=release_sc)
+
+# ============================================================================
+# Fences between device and memory accesses
+# ============================================================================
+
+# Each test runs in one mode, 16 iterations on fresh lines: the narrow fence
+# or IORW,IORW, the device dword above or below every cacheable page, and y
+# in no cache, read, shared or dirty
+TB_TESTS_FENCE := top-fence-device-r top-fence-device-r-rrb top-fence-device-r-wmo \
+                  top-fence-device-w top-fence-device-w-rrb top-fence-device-w-wmo \
+                  top-fence-device-i top-fence-device-i-rrb top-fence-device-i-wmo
+
+TB_TESTS += $(TB_TESTS_FENCE)
+TESTS    += $(TB_TESTS_FENCE)
+
+.PHONY: $(addprefix test-,$(TB_TESTS_FENCE))
+
+# FENCE O,R behind a device store that the device takes only once another
+# unit's store of y has reached the home
+test-top-fence-device-r:
+	$(call tb_run,fence-device-r,$(TB_SOURCES),91,tso,+test=fence_device_r +mode=tso)
+
+test-top-fence-device-r-rrb:
+	$(call tb_run,fence-device-r-rrb,$(TB_SOURCES),92,tso,+test=fence_device_r +mode=rrb)
+
+test-top-fence-device-r-wmo:
+	$(call tb_run,fence-device-r-wmo,$(TB_SOURCES),93,rvwmo,+test=fence_device_r +mode=rvwmo)
+
+# FENCE O,W behind a held device store, y read by the other unit meanwhile
+test-top-fence-device-w:
+	$(call tb_run,fence-device-w,$(TB_SOURCES),94,tso,+test=fence_device_w +mode=tso)
+
+test-top-fence-device-w-rrb:
+	$(call tb_run,fence-device-w-rrb,$(TB_SOURCES),95,tso,+test=fence_device_w +mode=rrb)
+
+test-top-fence-device-w-wmo:
+	$(call tb_run,fence-device-w-wmo,$(TB_SOURCES),96,rvwmo,+test=fence_device_w +mode=rvwmo)
+
+# FENCE I,R behind a device load held as FENCE O,R holds the device store
+test-top-fence-device-i:
+	$(call tb_run,fence-device-i,$(TB_SOURCES),97,tso,+test=fence_device_i +mode=tso)
+
+test-top-fence-device-i-rrb:
+	$(call tb_run,fence-device-i-rrb,$(TB_SOURCES),98,tso,+test=fence_device_i +mode=rrb)
+
+test-top-fence-device-i-wmo:
+	$(call tb_run,fence-device-i-wmo,$(TB_SOURCES),99,rvwmo,+test=fence_device_i +mode=rvwmo)
