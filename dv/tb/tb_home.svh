@@ -27,6 +27,8 @@ class tb_home_knobs;
   int       credit_lat_max = 4;  // flit taken to its credit returned
   int       slow_lat_min   = 0;  // RSP and DAT credits instead, when slow_lat_max is set
   int       slow_lat_max   = 0;
+  int       req_lat_min    = 0;  // REQ credits instead, when req_lat_max is set
+  int       req_lat_max    = 0;
   int       grant_s_alone  = 10;  // percent of ReadShared granted S with no other holder
   int       grant_m        = 50;  // percent of ReadUnique granted M
   int       flaky_rate     = 30;  // percent of fills of flaky lines that fail
@@ -67,6 +69,8 @@ class tb_home_wb;
   tb_line_data_t data;
   bit            complete;
   longint        complete_cycle;
+  longint        req_cycle;
+  longint        wback_cycle     = -1;  // WbAck sent
 endclass
 
 class tb_home_snoop;
@@ -157,6 +161,7 @@ class tb_home_port;
   tb_home_txn       reads[int];
   tb_home_wb        wbs[int];
   tb_home_snoop     last_answer[tb_line_t];  // last completed snoop of each line
+  tb_home_wb        sent_wb    [tb_line_t];  // last WriteBack of each line whose REQ has left
   longint           last_wb_cycle   [tb_line_t];
   int               error_fills     [tb_line_t];
 
@@ -202,6 +207,7 @@ class tb_home_port;
     reads.delete();
     wbs.delete();
     last_answer.delete();
+    sent_wb.delete();
     reads_in_flight = 0;
   endfunction
 
@@ -389,6 +395,8 @@ class tb_home;
   endfunction
 
   function longint credit_due(int channel);
+    if (knobs.req_lat_max > 0 && channel == TB_CH_REQ)
+      return cycle + rng.range(knobs.req_lat_min, knobs.req_lat_max);
     if (knobs.slow_lat_max > 0 && channel inside {TB_CH_RSP, TB_CH_DAT})
       return cycle + rng.range(knobs.slow_lat_min, knobs.slow_lat_max);
     return cycle + rng.range(0, knobs.credit_lat_max);
@@ -740,6 +748,37 @@ class tb_home;
     snoop.complete = 1'b1;
   endfunction
 
+  // GRF_SNPRESP_I_WB is legal only for a WriteBack already sent (interface
+  // specification, sections 4 and 5.3): its REQ flit left the port after
+  // the line was last granted, no later than the answer, and its WbAck did
+  // not go out before the snoop. A WriteBack still waiting for a REQ credit
+  // must be cancelled and the snoop answered with data.
+  function void check_wb_answer(tb_home_port port, tb_home_snoop snoop);
+    tb_home_wb wb;
+    longint    granted;
+    granted = line_of(snoop.line).grant_cycle[port.core];
+    wb      = port.sent_wb.exists(snoop.line) ? port.sent_wb[snoop.line] : null;
+    if (wb == null || wb.req_cycle < granted) begin
+      fail($sformatf(
+           "unit %0d answered I_WB to snoop id %0d of line %h sent at cycle %0d, and no WriteBack REQ of the line has left since its grant at cycle %0d",
+           port.core,
+           snoop.id,
+           snoop.line,
+           snoop.sent_cycle,
+           granted
+           ));
+    end else if (wb.wback_cycle >= 0 && wb.wback_cycle < snoop.sent_cycle) begin
+      fail($sformatf(
+           "unit %0d answered I_WB to snoop id %0d of line %h sent at cycle %0d, after the WbAck of its WriteBack at cycle %0d",
+           port.core,
+           snoop.id,
+           snoop.line,
+           snoop.sent_cycle,
+           wb.wback_cycle
+           ));
+    end
+  endfunction
+
   // --------------------------------------------------------------------------
   // Flits from a unit
   // --------------------------------------------------------------------------
@@ -760,9 +799,11 @@ class tb_home;
         wb.txn        = txn;
         port.wbs[txn] = wb;
       end
-      wb          = port.wbs[txn];
-      wb.req_seen = 1'b1;
-      wb.line     = flit.addr;
+      wb                      = port.wbs[txn];
+      wb.req_seen             = 1'b1;
+      wb.req_cycle            = flit.cycle;
+      wb.line                 = flit.addr;
+      port.sent_wb[flit.addr] = wb;
       if (wb.beat_seen[0] && wb.beat_seen[1]) complete_wb(port, wb);
     end else if (flit.opcode inside {GRF_REQ_RD_SHARED, GRF_REQ_RD_UNIQUE}) begin
       tb_home_txn txn;
@@ -926,7 +967,7 @@ class tb_home;
       // always finds it.
       if (flit.opcode == GRF_REQ_WRITEBACK) begin
         take_req(port, flit);
-        port.returns[TB_CH_REQ].push_back(cycle + rng.range(0, knobs.credit_lat_max));
+        port.returns[TB_CH_REQ].push_back(credit_due(TB_CH_REQ));
       end else begin
         port.req_in.push_back(flit);
       end
@@ -950,6 +991,7 @@ class tb_home;
           port.snoops[flit.id].sent && !port.snoops[flit.id].responded) begin
         port.snoops[flit.id].responded = 1'b1;
         port.snoops[flit.id].rsp_cycle = cycle;
+        if (flit.resp == GRF_SNPRESP_I_WB) check_wb_answer(port, port.snoops[flit.id]);
       end
       note(port.core, $sformatf("RSP opcode %0d resp %0d id %0d", flit.opcode, flit.resp, flit.id));
       port.rsp_in.push_back(flit);
@@ -1067,7 +1109,7 @@ class tb_home;
   function void consume(tb_home_port port);
     if (port.req_in.size() > 0 && rng.chance(3, 4)) begin
       take_req(port, port.req_in.pop_front());
-      port.returns[TB_CH_REQ].push_back(cycle + rng.range(0, knobs.credit_lat_max));
+      port.returns[TB_CH_REQ].push_back(credit_due(TB_CH_REQ));
     end
     if (port.dat_in.size() > 0) begin
       take_dat(port, port.dat_in.pop_front());
@@ -1146,6 +1188,7 @@ class tb_home;
       vif.home_rspin_opcode = GRF_RSPIN_WBACK;
       vif.home_rspin_txn    = 4'(flit.txn);
       note(port.core, $sformatf("WbAck txn %0d", flit.txn));
+      flit.wb.wback_cycle = cycle;
       port.wbs.delete(flit.txn);
     end
 
