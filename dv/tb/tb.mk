@@ -439,3 +439,26 @@ test-top-release-amo:
 
 test-top-release-sc:
 	$(call tb_run,release-sc,$(TB_SOURCES),84,tso,+test=release_sc)
+
+# ============================================================================
+# Snoops against WriteBacks that wait for a REQ credit
+# ============================================================================
+
+TB_TESTS_WB := top-wb-snoop-late-credit top-wb-snoop-late-credit-rrb top-wb-snoop-late-credit-wmo
+
+TB_TESTS += $(TB_TESTS_WB)
+TESTS    += $(TB_TESTS_WB)
+
+.PHONY: $(addprefix test-,$(TB_TESTS_WB))
+
+# Fourteen lines of one set, loaded and stored by unit 0 and loaded by unit 1,
+# REQ credits returned 1 to 40 cycles late, and home snoops of the lines that
+# unit 0 owns at the home. Memory must end with the last value stored.
+test-top-wb-snoop-late-credit:
+	$(call tb_run,wb-snoop-late-credit,$(TB_SOURCES),91,tso,+test=wb_snoop_late_credit +mode=tso +ops=1500)
+
+test-top-wb-snoop-late-credit-rrb:
+	$(call tb_run,wb-snoop-late-credit-rrb,$(TB_SOURCES),92,tso,+test=wb_snoop_late_credit +mode=rrb +ops=1500)
+
+test-top-wb-snoop-late-credit-wmo:
+	$(call tb_run,wb-snoop-late-credit-wmo,$(TB_SOURCES),93,rvwmo,+test=wb_snoop_late_credit +mode=rvwmo +ops=4000)

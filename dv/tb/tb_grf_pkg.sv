@@ -30,6 +30,7 @@ package tb_grf_pkg;
   `include "tb_tests_fig.svh"
   `include "tb_tests_credit.svh"
   `include "tb_tests_release.svh"
+  `include "tb_tests_wb.svh"
   `include "tb_tests.svh"
 
 endpackage

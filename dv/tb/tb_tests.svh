@@ -3,7 +3,7 @@
 // Test sequences selected by +test
 // ============================================================================
 
-class tb_tests extends tb_tests_release;
+class tb_tests extends tb_tests_wb;
 
   int unsigned       iterations;
   int                litmus_runs;
