@@ -30,6 +30,8 @@ class tb_l2_home_knobs;
   int       beat_gap_max   = 2;
   int       wback_lat_max  = 10;   // WriteBack complete to WbAck
   int       credit_lat_max = 3;    // flit taken to its credit returned
+  int       req_lat_min    = 0;    // REQ credits instead, when req_lat_max is set
+  int       req_lat_max    = 0;
   int       grant_s_alone  = 20;   // percent of ReadShared granted S with no other holder
   int       grant_m        = 50;   // percent of ReadUnique granted M
   int       flaky_rate     = 0;    // percent of fills that fail
@@ -111,6 +113,8 @@ class tb_l2_home_wb;
   tb_l2_data_t data;
   bit          complete;
   longint      complete_cycle;
+  longint      req_cycle;
+  longint      wback_cycle = -1;  // WbAck sent
 endclass
 
 class tb_l2_home_line;
@@ -185,6 +189,7 @@ class tb_l2_home;
   tb_l2_home_snoop     snoops        [int];
   tb_l2_home_read      reads         [int];
   tb_l2_home_wb        wbs           [int];
+  tb_l2_home_wb        sent_wb       [tb_l2_line_t];  // last WriteBack of each line whose REQ has left
   tb_l2_forward        forwards      [$];
 
   // Answer reservation as seen at the ports: marked snoops and when the LSU answered them
@@ -242,6 +247,7 @@ class tb_l2_home;
     snoops.delete();
     reads.delete();
     wbs.delete();
+    sent_wb.delete();
     rsp_after_prev  = GRF_L2_RSP_CREDITS;
     parked_old_prev = 0;
     foreach (lines[line]) begin
@@ -571,9 +577,11 @@ class tb_l2_home;
         wb.txn   = txn;
         wbs[txn] = wb;
       end
-      wb          = wbs[txn];
-      wb.req_seen = 1'b1;
-      wb.line     = line;
+      wb            = wbs[txn];
+      wb.req_seen   = 1'b1;
+      wb.req_cycle  = board.cycle;
+      wb.line       = line;
+      sent_wb[line] = wb;
       lsu.l2_dropped(line);
       board.count(GRF_L2_EV_WB_OUT);
       if (wb.beat_seen[0] && wb.beat_seen[1]) complete_wb(wb);
@@ -631,6 +639,25 @@ class tb_l2_home;
     finish(read.owner);
   endfunction
 
+  // GRF_SNPRESP_I_WB is legal only for a WriteBack already sent (L2
+  // specification, section 4.4): its REQ flit left the port after the line
+  // was last granted, no later than the answer, and its WbAck did not go out
+  // before the snoop. A WriteBack still waiting for a REQ credit must be
+  // cancelled and the snoop answered with data.
+  function void check_wb_answer(tb_l2_home_snoop snoop);
+    tb_l2_home_wb wb;
+    longint       granted;
+    granted = line_of(snoop.line).grant_cycle;
+    wb      = sent_wb.exists(snoop.line) ? sent_wb[snoop.line] : null;
+    if (wb == null || wb.req_cycle < granted) begin
+      fail($sformatf("I_WB to snoop id %0d of line %h sent at cycle %0d, and no WriteBack REQ of the line has left since its grant at cycle %0d",
+                     snoop.id, snoop.line, snoop.sent_cycle, granted));
+    end else if (wb.wback_cycle >= 0 && wb.wback_cycle < snoop.sent_cycle) begin
+      fail($sformatf("I_WB to snoop id %0d of line %h sent at cycle %0d, after the WbAck of its WriteBack at cycle %0d",
+                     snoop.id, snoop.line, snoop.sent_cycle, wb.wback_cycle));
+    end
+  endfunction
+
   function void take_snoop_rsp(int id, int resp);
     tb_l2_home_snoop snoop;
     if (!snoops.exists(id) || !snoops[id].sent) begin
@@ -648,6 +675,7 @@ class tb_l2_home;
     snoop.responded = 1'b1;
     snoop.rsp_cycle = board.cycle;
     snoop.resp      = resp;
+    if (resp == GRF_SNPRESP_I_WB) check_wb_answer(snoop);
     board.hit($sformatf("l2_answer_%0d", resp));
     lsu.check_after_snoop(snoop.line, snoop.is_unique);
     if (!(resp inside {GRF_SNPRESP_I_D, GRF_SNPRESP_S_D}) && (snoop.beat_seen[0] || snoop.beat_seen[1])) begin
@@ -843,6 +871,8 @@ class tb_l2_home;
   endfunction
 
   function longint credit_due(int channel);
+    if (knobs.req_lat_max > 0 && channel == TB_L2_CH_REQ)
+      return board.cycle + rng.range(knobs.req_lat_min, knobs.req_lat_max);
     return board.cycle + rng.range(1, knobs.credit_lat_max);
   endfunction
 
@@ -956,6 +986,7 @@ class tb_l2_home;
       vif.home_rspin_valid  = 1'b1;
       vif.home_rspin_opcode = GRF_RSPIN_WBACK;
       vif.home_rspin_txn    = 4'(flit.txn);
+      flit.wb.wback_cycle = board.cycle;
       wbs.delete(flit.txn);
       note($sformatf("WbAck txn %0d", flit.txn));
     end
