@@ -11,7 +11,8 @@ L2TB_SOURCES  = $(MACRO_MODELS) +incdir+rtl/include -f $(L2TB_RTL) $(L2TB_SVA) -
 
 L2TB_TESTS := l2-read l2-writeback l2-snoop l2-recall l2-ent-order l2-park \
               l2-dr32 l2-dr33 l2-dr34-credits l2-dr35 l2-fig-hit \
-              l2-reset l2-fill-err l2-regs l2-random l2-random-set l2-backpressure
+              l2-reset l2-fill-err l2-regs l2-random l2-random-set l2-backpressure \
+              l2-wb-snoop-late-credit
 
 L2TB_VLT_TESTS := $(addsuffix -vlt,$(L2TB_TESTS))
 
@@ -110,6 +111,12 @@ test-l2-random-set:
 
 test-l2-backpressure:
 	$(call l2tb_run,backpressure,133,+cycles=30000)
+
+# Fourteen lines of one set, REQ credits returned 1 to 40 cycles late and
+# home snoops of lines the L2 owns, so that snoops meet dirty victims whose
+# WriteBack waits for a credit
+test-l2-wb-snoop-late-credit:
+	$(call l2tb_run,wb_snoop_late_credit,141,+cycles=30000)
 
 # ----------------------------------------------------------------------------
 # Verilator build, shared by every run

@@ -173,24 +173,25 @@ class tb_l2_tests extends tb_l2_env;
     wait_ready();
 
     case (test)
-      "read":         test_read();
-      "writeback":    test_writeback();
-      "snoop":        test_snoop();
-      "recall":       test_recall();
-      "ent_order":    test_ent_order();
-      "park":         test_park();
-      "dr32":         test_dr32();
-      "dr33":         test_dr33();
-      "dr34":         test_dr34();
-      "dr35":         test_dr35();
-      "fig_hit":      test_fig_hit();
-      "reset":        test_reset();
-      "fill_err":     test_fill_err();
-      "regs":         test_regs();
-      "random":       test_random(0);
-      "random_set":   test_random(1);
-      "backpressure": test_random(2);
-      default:        fail($sformatf("unknown test %s", test));
+      "read":                 test_read();
+      "writeback":            test_writeback();
+      "snoop":                test_snoop();
+      "recall":               test_recall();
+      "ent_order":            test_ent_order();
+      "park":                 test_park();
+      "dr32":                 test_dr32();
+      "dr33":                 test_dr33();
+      "dr34":                 test_dr34();
+      "dr35":                 test_dr35();
+      "fig_hit":              test_fig_hit();
+      "reset":                test_reset();
+      "fill_err":             test_fill_err();
+      "regs":                 test_regs();
+      "random":               test_random(0);
+      "random_set":           test_random(1);
+      "backpressure":         test_random(2);
+      "wb_snoop_late_credit": test_wb_snoop_late_credit();
+      default:                fail($sformatf("unknown test %s", test));
     endcase
 
     report();
@@ -1146,6 +1147,50 @@ class tb_l2_tests extends tb_l2_env;
     print_figure("l2_random_fills", lsu.fills_done);
     print_figure("l2_random_marked", lsu.marked_taken);
     print_figure("l2_random_recalls", lsu.recalls_taken);
+    finish(test);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Home snoops of dirty victims whose WriteBack waits for a REQ credit
+  // --------------------------------------------------------------------------
+
+  // Fourteen lines of one L2 set, so that misses evict dirty lines, while
+  // the home returns REQ credits 1 to 40 cycles late and, every few cycles,
+  // snoops a line that the directory gives to the L2. A victim stays with
+  // the L2 at the home until its WriteBack arrives. The sweep at the end
+  // checks that memory holds the latest data of every line.
+  task test_wb_snoop_late_credit();
+    int          cycles;
+    int          latest;
+    int          snooped;
+    longint      start;
+    tb_rand      pick;
+    tb_l2_line_t set_lines[$];
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 30000;
+    if (!$value$plusargs("req_lat_max=%d", latest)) latest = 40;
+    pick = new(seed, 64'hB1C);
+    random_knobs(1);
+    home.knobs.req_lat_min = latest > 0 ? 1 : 0;
+    home.knobs.req_lat_max = latest;
+    for (int k = 0; k < 14; k++) begin
+      set_lines.push_back(line_at(401, 700 + k));
+      lsu.pool.push_back(set_lines[k]);
+      home.pool.push_back(set_lines[k]);
+    end
+    snooped = 0;
+    start = board.cycle;
+    while (board.cycle - start < cycles) begin
+      tb_l2_line_t line;
+      wait_cycles(pick.range(2, 16));
+      line = set_lines[pick.below(set_lines.size())];
+      if (home.l2_owns(line) && home.line_idle(line)) begin
+        void'(home.core_request(line, pick.chance(1, 2)));
+        snooped++;
+      end
+    end
+    stop_random(test);
+    print_figure("l2_wb_snoops_of_owned_lines", snooped);
+    print_figure("l2_wb_writebacks", home.writebacks);
     finish(test);
   endtask
 
