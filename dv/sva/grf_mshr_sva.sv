@@ -64,11 +64,18 @@ module grf_mshr_sva #(
     input logic [           WBB-1:0] wb_hit_slot,
     input logic [         2*WBB-1:0] wb_beat_sel,
     input logic [   $clog2(WBB)-1:0] wb_head_slot,
+    input logic [               2:0] wb_state            [WBT],
+    input logic [        LINE_W-1:0] wb_line             [WBT],
+    input logic                      req_full_q,
+    input logic                      wb_req_hold,
+    input logic                      wb_req_withdraw,
+    input logic                      dp_wbq_cancel_m2,
     input logic                      mshr_clk_gated
 );
 
   localparam logic [1:0] REQ_WRITEBACK = 2'd2;
   localparam logic [1:0] MREQ_PREFETCH = 2'd3;
+  localparam logic [2:0] WB_LOADED = 3'd2;
 
   // --------------------------------------------------------------------------
   // Shadow of the channel protocol
@@ -253,7 +260,7 @@ module grf_mshr_sva #(
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       mshr_req_valid && !coh_req_ready |=>
-      mshr_req_valid && $stable(
+      (mshr_req_valid || wb_req_hold) && $stable(
       mshr_req_opcode
   ) && $stable(
       mshr_req_txn
@@ -261,6 +268,23 @@ module grf_mshr_sva #(
       mshr_req_line
   ))
   else $error("grf_mshr: REQ flit changed before it was sent");
+
+  a_req_kept_while_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_full_q && !mshr_req_valid && !wb_req_withdraw |=>
+      req_full_q && $stable(
+      mshr_req_opcode
+  ) && $stable(
+      mshr_req_txn
+  ) && $stable(
+      mshr_req_line
+  ))
+  else $error("grf_mshr: REQ flit lost while held back");
+
+  a_req_hold_writeback :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_full_q && wb_req_hold |-> mshr_req_opcode == REQ_WRITEBACK)
+  else $error("grf_mshr: read held back from the REQ port");
 
   a_wbdat_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -349,6 +373,73 @@ module grf_mshr_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) mshr_wbq_queued |-> mshr_wbq_hit)
   else $error("grf_mshr: QUEUED answer without a hit");
 
+  // --------------------------------------------------------------------------
+  // WriteBack sent only with its REQ flit
+  // --------------------------------------------------------------------------
+
+  // A WriteBack counts as sent from the cycle its REQ flit is taken. A snoop
+  // check finds it QUEUED until then, and once a check has found it so, its
+  // flit never leaves.
+  localparam int WBT_W = $clog2(WBT);
+
+  logic             wb_left        [WBT];
+  logic [WBT_W-1:0] check_idx;
+  logic             check_queued_q;
+  logic [WBT_W-1:0] check_idx_q;
+  wire              wb_req_take = req_take && mshr_req_opcode == REQ_WRITEBACK;
+  wire  [WBT_W-1:0] wb_idx = wb_req_idx[WBT_W-1:0];
+
+  always_comb begin
+    check_idx = '0;
+    for (int i = 0; i < WBT; i++) begin
+      if (wb_snoop_match[i] && wb_tracker_busy[i]) check_idx = WBT_W'(i);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < WBT; i++) wb_left[i] <= 1'b0;
+      check_queued_q <= 1'b0;
+      check_idx_q    <= '0;
+    end else begin
+      for (int i = 0; i < WBT; i++) begin
+        if (!wb_tracker_busy[i]) wb_left[i] <= 1'b0;
+      end
+      if (wb_req_take) wb_left[wb_idx] <= 1'b1;
+      check_queued_q <= dp_wbq_valid_m1 && mshr_wbq_queued;
+      check_idx_q    <= check_idx;
+    end
+  end
+
+  a_wbq_queued_until_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dp_wbq_valid_m1 && mshr_wbq_hit |->
+      mshr_wbq_queued == !(wb_left[check_idx] || (wb_req_take && wb_idx == check_idx)))
+  else $error("grf_mshr: snoop check of tracker %0d disagrees with its REQ flit", check_idx);
+
+  a_wb_not_sent_after_check :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_queued_q && wb_req_take |-> wb_idx != check_idx_q)
+  else $error("grf_mshr: WriteBack %0d sent after a snoop found it queued", check_idx_q);
+
+  a_wb_req_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_req_valid && mshr_req_opcode == REQ_WRITEBACK |->
+      wb_state[wb_idx] == WB_LOADED && wb_line[wb_idx] == mshr_req_line)
+  else $error("grf_mshr: WriteBack flit offered for tracker %0d, which does not own it", wb_idx);
+
+  a_wb_cancel_unsent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_queued_q && dp_wbq_cancel_m2 |-> !wb_left[check_idx_q])
+  else $error("grf_mshr: cancel of WriteBack %0d after its REQ flit left", check_idx_q);
+
+  c_wb_withdrawn :
+  cover property (@(posedge clk) disable iff (!rst_n) wb_req_withdraw);
+
+  c_wb_sent_at_check :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dp_wbq_valid_m1 && wb_req_take && wb_idx == check_idx && mshr_wbq_hit);
+
   a_pulses_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {
@@ -385,6 +476,8 @@ bind grf_mshr grf_mshr_sva #(
     .wb_hit_slot(u_wbb.hit_slot),
     .wb_beat_sel(u_wbb.beat_sel_q),
     .wb_head_slot(u_wbb.head_slot),
+    .wb_state(u_wbb.state_q),
+    .wb_line(u_wbb.line_q),
     .free_nth(u_alloc.free_nth_q),
     .free_least(u_alloc.free_least_q),
     .*

@@ -143,7 +143,7 @@ module grf_mshr (
   output reg [GRF_LINE_ADDR_W-1:0] mshr_err_line;
 
   // channels through grf_coh
-  output reg mshr_req_valid;
+  output mshr_req_valid;
   output reg [1:0] mshr_req_opcode;
   output reg [GRF_TXN_W-1:0] mshr_req_txn;
   output reg [GRF_LINE_ADDR_W-1:0] mshr_req_line;
@@ -440,6 +440,8 @@ module grf_mshr (
   wire [GRF_LINE_ADDR_W-1:0] wb_cand_line;
   reg wb_cand_take;
   wire wb_req_accept = mshr_req_valid && coh_req_ready && (mshr_req_opcode == GRF_REQ_WRITEBACK);
+  wire wb_req_hold;
+  wire wb_req_withdraw;
 
   grf_mshr_wbb u_wbb (
       .clk           (clk),
@@ -462,6 +464,8 @@ module grf_mshr (
       .cand_take     (wb_cand_take),
       .req_accept    (wb_req_accept),
       .req_accept_idx(mshr_req_txn[GRF_WBT_IDX_W-1:0]),
+      .req_hold      (wb_req_hold),
+      .req_withdraw  (wb_req_withdraw),
       .wbdat_valid   (mshr_wbdat_valid),
       .wbdat_txn     (mshr_wbdat_txn),
       .wbdat_beat    (mshr_wbdat_beat),
@@ -475,12 +479,18 @@ module grf_mshr (
   // REQ flits
   // --------------------------------------------------------------------------
 
-  // Reads and WriteBacks alternate when both wait.
+  // Reads and WriteBacks alternate when both wait. A WriteBack flit that a
+  // snoop has found unsent is held off the port for a cycle, and the
+  // snoop's cancel empties the register a cycle later. Both come from flops,
+  // so no credit or snoop compare reaches the register enables.
   reg [GRF_MSHR_IDX_W-1:0] req_rr_q;
   reg req_wb_first_q;
+  reg req_full_q;
   wire [GRF_MSHR_IDX_W:0] req_pick = rr_pick(entry_want_req, req_rr_q);
-  wire req_load = !mshr_req_valid || coh_req_ready;
+  wire req_load = !req_full_q || (coh_req_ready && !wb_req_hold) || wb_req_withdraw;
   wire req_read_wins = req_pick[GRF_MSHR_IDX_W] && (!wb_cand_valid || !req_wb_first_q);
+
+  assign mshr_req_valid = req_full_q && !wb_req_hold;
 
   always @(*) begin
     req_issue    = {GRF_MSHR_ENTRIES{1'b0}};
@@ -496,14 +506,14 @@ module grf_mshr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mshr_req_valid  <= 1'b0;
+      req_full_q      <= 1'b0;
       mshr_req_opcode <= GRF_REQ_RD_SHARED;
       mshr_req_txn    <= {GRF_TXN_W{1'b0}};
       mshr_req_line   <= {GRF_LINE_ADDR_W{1'b0}};
       req_rr_q        <= {GRF_MSHR_IDX_W{1'b0}};
       req_wb_first_q  <= 1'b0;
     end else if (req_load) begin
-      mshr_req_valid <= (|req_issue) || wb_cand_take;
+      req_full_q <= (|req_issue) || wb_cand_take;
       if (|req_issue) begin
         mshr_req_opcode <= entry_unique[req_pick[GRF_MSHR_IDX_W-1:0]] ?
             GRF_REQ_RD_UNIQUE : GRF_REQ_RD_SHARED;

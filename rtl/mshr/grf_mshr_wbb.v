@@ -23,6 +23,8 @@ module grf_mshr_wbb (
     cand_take,
     req_accept,
     req_accept_idx,
+    req_hold,
+    req_withdraw,
     wbdat_valid,
     wbdat_txn,
     wbdat_beat,
@@ -36,15 +38,16 @@ module grf_mshr_wbb (
   `include "grf_defs.vh"
 
   localparam integer PORTS = 4;
-  localparam integer STATE_W = 2;
+  localparam integer STATE_W = 3;
   localparam integer FIFO_CNT_W = GRF_WBB_IDX_W + 1;
   localparam [GRF_WBB_IDX_W-1:0] LAST_SLOT = GRF_WBB_ENTRIES[GRF_WBB_IDX_W-1:0] - 1'b1;
   localparam [GRF_WBT_IDX_W-1:0] LAST_TRACKER = GRF_WBT_ENTRIES[GRF_WBT_IDX_W-1:0] - 1'b1;
 
-  localparam [STATE_W-1:0] WB_FREE = 2'd0;
-  localparam [STATE_W-1:0] WB_QUEUED = 2'd1;  // WriteBack not yet sent
-  localparam [STATE_W-1:0] WB_SENT = 2'd2;  // REQ sent, beats going out
-  localparam [STATE_W-1:0] WB_TRACKED = 2'd3;  // data freed, waits for WbAck
+  localparam [STATE_W-1:0] WB_FREE = 3'd0;
+  localparam [STATE_W-1:0] WB_QUEUED = 3'd1;  // WriteBack not yet sent
+  localparam [STATE_W-1:0] WB_LOADED = 3'd2;  // REQ in the output register, no credit yet
+  localparam [STATE_W-1:0] WB_SENT = 3'd3;  // REQ sent, beats going out
+  localparam [STATE_W-1:0] WB_TRACKED = 3'd4;  // data freed, waits for WbAck
 
   input clk;
   input rst_n;
@@ -66,6 +69,8 @@ module grf_mshr_wbb (
   input cand_take;
   input req_accept;
   input [GRF_WBT_IDX_W-1:0] req_accept_idx;
+  output req_hold;
+  output req_withdraw;
   output wbdat_valid;
   output [GRF_TXN_W-1:0] wbdat_txn;
   output wbdat_beat;
@@ -86,6 +91,8 @@ module grf_mshr_wbb (
   reg [               GRF_LINE_W-1:0] data_q       [0:GRF_WBB_ENTRIES-1];
   reg                                 m2_valid_q;
   reg [          GRF_LINE_ADDR_W-1:0] m2_line_q;
+  reg                                 hold_q;
+  reg                                 withdraw_q;
   reg [            GRF_WBT_IDX_W-1:0] rr_q;
 
   // beats queue, in REQ order
@@ -149,13 +156,16 @@ module grf_mshr_wbb (
   // Line checks
   // --------------------------------------------------------------------------
 
-  // Each buffer slot takes the line of its QUEUED owner from registers, so
+  // Each buffer slot takes the line of its unsent owner from registers, so
   // that the snoop line meets one compare a slot before it selects data.
-  // QUEUED entries own distinct slots and hold distinct lines.
+  // Unsent entries (QUEUED or LOADED) own distinct slots and hold distinct
+  // lines.
   reg [GRF_WBT_ENTRIES-1:0] tracker_busy;
+  reg [GRF_WBT_ENTRIES-1:0] tracker_loaded;
+  reg [GRF_WBT_ENTRIES-1:0] tracker_unsent;
   reg [GRF_WBT_ENTRIES-1:0] snoop_match;
   reg [GRF_WBB_ENTRIES-1:0] slot_queued;
-  reg [GRF_LINE_ADDR_W-1:0] slot_line    [0:GRF_WBB_ENTRIES-1];
+  reg [GRF_LINE_ADDR_W-1:0] slot_line      [0:GRF_WBB_ENTRIES-1];
   reg [GRF_WBB_ENTRIES-1:0] hit_slot;
   reg [     GRF_LINE_W-1:0] hit_data;
   reg [GRF_WBT_ENTRIES-1:0] cancel_hit;
@@ -166,16 +176,17 @@ module grf_mshr_wbb (
       slot_line[k]   = {GRF_LINE_ADDR_W{1'b0}};
     end
     for (i = 0; i < GRF_WBT_ENTRIES; i = i + 1) begin
-      tracker_busy[i] = state_q[i] != WB_FREE;
-      snoop_match[i]  = line_q[i] == wbq_line_m1;
+      tracker_busy[i]   = state_q[i] != WB_FREE;
+      tracker_loaded[i] = state_q[i] == WB_LOADED;
+      tracker_unsent[i] = state_q[i] == WB_QUEUED || tracker_loaded[i];
+      snoop_match[i]    = line_q[i] == wbq_line_m1;
       for (k = 0; k < GRF_WBB_ENTRIES; k = k + 1) begin
-        if (state_q[i] == WB_QUEUED && slot_q[i] == k[GRF_WBB_IDX_W-1:0]) begin
+        if (tracker_unsent[i] && slot_q[i] == k[GRF_WBB_IDX_W-1:0]) begin
           slot_queued[k] = 1'b1;
           slot_line[k]   = slot_line[k] | line_q[i];
         end
       end
-      cancel_hit[i] = wbq_cancel_m2 && m2_valid_q && (state_q[i] == WB_QUEUED) &&
-                      (line_q[i] == m2_line_q);
+      cancel_hit[i] = wbq_cancel_m2 && m2_valid_q && tracker_unsent[i] && (line_q[i] == m2_line_q);
     end
     hit_data = {GRF_LINE_W{1'b0}};
     for (k = 0; k < GRF_WBB_ENTRIES; k = k + 1) begin
@@ -195,9 +206,17 @@ module grf_mshr_wbb (
     end
   end
 
-  assign wbq_hit    = wbq_valid_m1 && (|(snoop_match & tracker_busy));
-  assign wbq_queued = wbq_valid_m1 && (|hit_slot);
-  assign wbq_data   = hit_data;
+  // A WriteBack counts as sent from the cycle its REQ flit is accepted. The
+  // flit of a LOADED entry that is not accepted in the check cycle is held
+  // back in m2, so that the snoop's cancel can withdraw it. The data select
+  // does not wait for the credit.
+  wire loaded_hit = wbq_valid_m1 && (|(snoop_match & tracker_loaded));
+
+  assign wbq_hit      = wbq_valid_m1 && (|(snoop_match & tracker_busy));
+  assign wbq_queued   = wbq_valid_m1 && (|hit_slot) && !(loaded_hit && req_accept);
+  assign wbq_data     = hit_data;
+  assign req_hold     = hold_q || withdraw_q;
+  assign req_withdraw = withdraw_q;
 
   // --------------------------------------------------------------------------
   // WriteBack request candidate
@@ -294,6 +313,8 @@ module grf_mshr_wbb (
       data_busy_q  <= {GRF_WBB_ENTRIES{1'b0}};
       m2_valid_q   <= 1'b0;
       m2_line_q    <= {GRF_LINE_ADDR_W{1'b0}};
+      hold_q       <= 1'b0;
+      withdraw_q   <= 1'b0;
       rr_q         <= {GRF_WBT_IDX_W{1'b0}};
       fifo_head_q  <= {GRF_WBB_IDX_W{1'b0}};
       fifo_tail_q  <= {GRF_WBB_IDX_W{1'b0}};
@@ -304,6 +325,8 @@ module grf_mshr_wbb (
       if (wbq_valid_m1) begin
         m2_line_q <= wbq_line_m1;
       end
+      hold_q     <= loaded_hit && !req_accept;
+      withdraw_q <= hold_q && (|(cancel_hit & tracker_loaded));
 
       // new victim
       if (vic_valid && tracker_found && slot_found) begin
@@ -322,10 +345,13 @@ module grf_mshr_wbb (
         end
       end
 
-      // REQ taken
+      // REQ loaded, then accepted
       if (cand_take) begin
-        state_q[cand_idx] <= WB_SENT;
+        state_q[cand_idx] <= WB_LOADED;
         rr_q <= (cand_idx == LAST_TRACKER) ? {GRF_WBT_IDX_W{1'b0}} : cand_idx + 1'b1;
+      end
+      if (req_accept) begin
+        state_q[req_accept_idx] <= WB_SENT;
       end
 
       // WbAck

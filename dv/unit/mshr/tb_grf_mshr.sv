@@ -150,6 +150,8 @@ module tb_grf_mshr;
   logic [7:0] ssn_base;
   bit wb_direct;
   int wb_step;
+  logic [37:0] wb_line;
+  bit wb_credit;
 
   // --------------------------------------------------------------------------
   // Responder state
@@ -189,6 +191,7 @@ module tb_grf_mshr;
   bit     [ 1:0] written           [    N];
   int            inflight_until    [    N];
   int            wb_beats          [   16];
+  int            n_wb_sent;
   logic   [ 3:0] script_valid;
   logic   [37:0] script_line       [PORTS];
   logic   [ 1:0] script_kind       [PORTS];
@@ -324,6 +327,7 @@ module tb_grf_mshr;
       end
 
       // write-back beats and WbAcks
+      if (mshr_req_valid && coh_req_ready && mshr_req_opcode == OP_WB) n_wb_sent++;
       if (mshr_wbdat_valid && coh_wbdat_ready) begin
         wb_beats[mshr_wbdat_txn]++;
         if (wb_beats[mshr_wbdat_txn] == 2) begin
@@ -403,6 +407,19 @@ module tb_grf_mshr;
         dp_mreq_valid[0]   = 1'b1;
         dp_mreq_line[37:0] = pool_line(51);
         dp_mreq_kind[1:0]  = K_LOAD;
+      end
+      6: begin
+        dp_vic_valid = 1'b1;
+        dp_vic_line  = wb_line;
+        dp_vic_data  = {random_beat(), random_beat()};
+      end
+      7: begin
+        dp_wbq_valid_m1 = 1'b1;
+        dp_wbq_line_m1  = wb_line;
+        coh_req_ready   = wb_credit;
+      end
+      8: begin
+        coh_req_ready = 1'b1;
       end
       default: begin
       end
@@ -957,7 +974,8 @@ module tb_grf_mshr;
     wb_step = 4;
     tick(1);
     wb_step = 0;
-    while (u_model.wbs.size() != 0 && u_model.wbs[0].state == u_model.W_QUEUED) tick();
+    while (u_model.wbs.size() != 0 && u_model.wbs[0].state inside {u_model.W_QUEUED, u_model.W_LOADED})
+      tick();
     wb_step = 5;
     tick(1);
     wb_step = 0;
@@ -968,6 +986,69 @@ module tb_grf_mshr;
     at_cycle_start();
     request(0, line_b, K_LOAD);
     wait_idle();
+  endtask
+
+  // A WriteBack whose REQ flit is loaded but has no credit is still unsent.
+  // credit_at_check 0: the snoop finds it queued, takes its data and cancels
+  // it, and the flit must not leave although a credit arrives in the cancel
+  // cycle. credit_at_check 1: the credit arrives in the check cycle, the flit
+  // leaves and the snoop finds the WriteBack sent.
+  function automatic bit wb_loaded(logic [37:0] line);
+    int e;
+    e = u_model.find_wb_line(line);
+    return e >= 0 && u_model.wbs[e].state == u_model.W_LOADED;
+  endfunction
+
+  task automatic wb_credit_case(logic [37:0] line, bit credit_at_check);
+    int cancel_before;
+    int withdrawn_before;
+    int left_before;
+    int sent_before;
+    int waited;
+    $display("[%0d] test: snoop of a WriteBack waiting for a REQ credit, credit %s", cycle,
+             credit_at_check ? "in the check cycle" : "in the cancel cycle");
+    cancel_before    = u_model.n_cancel;
+    withdrawn_before = u_model.n_wb_withdrawn;
+    left_before      = u_model.n_wb_left_at_check;
+    sent_before      = n_wb_sent;
+    req_ready_rate   = 0;
+    wb_direct        = 1;
+    wb_line          = line;
+    wb_credit        = credit_at_check;
+
+    wb_step = 6;
+    tick(1);
+    wb_step = 0;
+    waited  = 0;
+    while (!wb_loaded(line) && waited < 20) begin
+      tick();
+      waited++;
+    end
+    if (waited >= 20) $error("WriteBack of %h was not loaded", line);
+    tick(3);
+
+    wb_step = 7;
+    tick(1);
+    wb_step = 8;
+    tick(1);
+    wb_step = 0;
+    req_ready_rate = 100;
+    tick(8);
+    if (credit_at_check) begin
+      if (u_model.n_wb_left_at_check == left_before || n_wb_sent == sent_before)
+        $error("WriteBack did not leave in the cycle of the check");
+    end else begin
+      if (u_model.n_cancel == cancel_before || u_model.n_wb_withdrawn == withdrawn_before)
+        $error("loaded WriteBack was not withdrawn");
+      if (n_wb_sent != sent_before) $error("withdrawn WriteBack left the port");
+    end
+    wb_direct = 0;
+    wait_idle();
+  endtask
+
+  task automatic test_wb_credit();
+    wb_credit_case(pool_line(52), 0);
+    wb_credit_case(pool_line(53), 1);
   endtask
 
   // --------------------------------------------------------------------------
@@ -1079,6 +1160,9 @@ module tb_grf_mshr;
     ssn_base  = 8'h00;
     wb_direct = 0;
     wb_step   = 0;
+    wb_line   = '0;
+    wb_credit = 0;
+    n_wb_sent = 0;
     pool_size = 14;
     req_rate  = 0;
     quiet_knobs();
@@ -1104,6 +1188,7 @@ module tb_grf_mshr;
     test_drop();
     test_drop_race();
     test_wb_sequence();
+    test_wb_credit();
     test_pass_gap();
 
     random_phase(RANDOM_CYCLES, RANDOM_CYCLES / 2 + ($urandom % 1000));
@@ -1121,6 +1206,8 @@ module tb_grf_mshr;
         "upgrades %0d, parks %0d, withdrawals %0d (timed out %0d), drops %0d, errors %0d, write-backs %0d, cancels %0d",
         u_model.n_upgrade, u_model.n_park, u_model.n_withdraw, u_model.n_park_timeout, u_model.n_drop, u_model.n_err,
         u_model.n_wb, u_model.n_cancel);
+    $display("loaded write-backs withdrawn %0d, sent in the cycle of their snoop check %0d",
+             u_model.n_wb_withdrawn, u_model.n_wb_left_at_check);
     $display("gated cycles %0d, requests that woke the gate %0d", n_gated, n_wake);
     if (n_gated == 0 || n_wake == 0) $error("the line clock never closed and reopened");
     if (u_model.errors != 0) begin

@@ -110,6 +110,7 @@ module tb_grf_mshr_model (
 
   typedef enum int {
     W_QUEUED,
+    W_LOADED,
     W_SENT,
     W_TRACKED
   } wb_state_t;
@@ -187,11 +188,14 @@ module tb_grf_mshr_model (
   } pend_t;
   pend_t        pend           [$];
 
-  bit           prev_req_valid;
-  bit           prev_req_taken;
+  bit           flit_valid;
+  logic  [ 1:0] flit_opcode;
+  logic  [ 3:0] flit_txn;
+  logic  [37:0] flit_line;
   bit           prev_ck_valid;
   bit           prev_ck_taken;
   bit           m2_valid;
+  bit           m2_queued;
   logic  [37:0] m2_line;
   int           progress;
   int           reads_past_wb;
@@ -199,7 +203,7 @@ module tb_grf_mshr_model (
 
   // counters for the test
   int n_alloc, n_merge, n_hazard, n_full, n_upgrade, n_park, n_withdraw, n_drop, n_err;
-  int n_wb, n_cancel, n_compack, n_ru, n_park_timeout;
+  int n_wb, n_cancel, n_wb_withdrawn, n_wb_left_at_check, n_compack, n_ru, n_park_timeout;
 
   // The RTL asks to withdraw early enough that its turn among the MSHRs and
   // the registered withdrawal still end the park within the limit.
@@ -297,16 +301,16 @@ module tb_grf_mshr_model (
     wb_order.delete();
     pend.delete();
     for (int p = 0; p < PORTS; p++) exp_valid[p] = 0;
-    exp_allocs     = 0;
-    exp_full       = 0;
-    exp_free       = 0;
-    prev_req_valid = 0;
-    prev_req_taken = 0;
-    prev_ck_valid  = 0;
-    prev_ck_taken  = 0;
-    m2_valid       = 0;
-    reads_past_wb  = 0;
-    wb_could_go    = 0;
+    exp_allocs    = 0;
+    exp_full      = 0;
+    exp_free      = 0;
+    flit_valid    = 0;
+    prev_ck_valid = 0;
+    prev_ck_taken = 0;
+    m2_valid      = 0;
+    m2_queued     = 0;
+    reads_past_wb = 0;
+    wb_could_go   = 0;
   endfunction
 
   initial begin
@@ -363,6 +367,7 @@ module tb_grf_mshr_model (
 
   task automatic step();
     bit               req_new;
+    bit               req_leaving;
     bit               ck_new;
     int               free_left;
     bit   [PORTS-1:0] allocating;
@@ -432,10 +437,26 @@ module tb_grf_mshr_model (
     if (mshr_free_valid !== exp_free)
       fail($sformatf("free pulse %b, expected %b", mshr_free_valid, exp_free));
 
-    // 2: REQ flit loaded last cycle
-    req_new = mshr_req_valid && !(prev_req_valid && !prev_req_taken);
+    // 2: REQ flit loaded last cycle. A flit stays offered until it is sent,
+    // except a WriteBack that a snoop in m2 found queued, which is held back
+    // in that cycle and withdrawn by the snoop's cancel.
+    req_new = 0;
+    if (mshr_req_valid) begin
+      if (!flit_valid) req_new = 1;
+      else if (mshr_req_opcode !== flit_opcode || mshr_req_txn !== flit_txn ||
+               mshr_req_line !== flit_line)
+        fail("REQ flit changed before it was sent");
+    end else if (flit_valid &&
+                 !(flit_opcode == OP_WB && m2_valid && m2_queued && m2_line == flit_line)) begin
+      fail($sformatf("REQ flit for %h dropped before it was sent", flit_line));
+    end
+    req_leaving = mshr_req_valid && coh_req_ready;
     if (req_new) begin
       progress++;
+      flit_valid  = 1;
+      flit_opcode = mshr_req_opcode;
+      flit_txn    = mshr_req_txn;
+      flit_line   = mshr_req_line;
       if (mshr_req_opcode == OP_WB) begin
         e = find_wb_line(mshr_req_line);
         if (!mshr_req_txn[3]) fail("WriteBack with a read txn");
@@ -443,7 +464,7 @@ module tb_grf_mshr_model (
           fail($sformatf("WriteBack for line %h not queued", mshr_req_line));
         else if (find_wb_txn(mshr_req_txn) >= 0) fail("WriteBack txn in use");
         else begin
-          wbs[e].state = W_SENT;
+          wbs[e].state = W_LOADED;
           wbs[e].txn   = mshr_req_txn;
           n_wb++;
         end
@@ -514,14 +535,24 @@ module tb_grf_mshr_model (
              ));
       end
     end
+    // A WriteBack counts as sent from the cycle its REQ flit is taken
     if (dp_wbq_valid_m1) begin
+      bit unsent;
       e = find_wb_line(dp_wbq_line_m1);
       checks++;
+      unsent = e >= 0 && (wbs[e].state == W_QUEUED ||
+                          (wbs[e].state == W_LOADED && !(req_leaving && mshr_req_opcode == OP_WB)));
+      if (e >= 0 && wbs[e].state == W_LOADED && !unsent) n_wb_left_at_check++;
       if (mshr_wbq_hit !== (e >= 0))
         fail($sformatf("snoop check hit %b for %h", mshr_wbq_hit, dp_wbq_line_m1));
-      else if (e >= 0 && mshr_wbq_queued !== (wbs[e].state == W_QUEUED))
-        fail("snoop check QUEUED wrong");
-      else if (e >= 0 && wbs[e].state == W_QUEUED && mshr_wbq_data !== wbs[e].data)
+      else if (e >= 0 && mshr_wbq_queued !== unsent)
+        fail($sformatf(
+             "snoop check QUEUED %b for %h in state %s",
+             mshr_wbq_queued,
+             dp_wbq_line_m1,
+             wbs[e].state.name()
+             ));
+      else if (unsent && mshr_wbq_data !== wbs[e].data)
         fail("snoop check data wrong");
     end else if (mshr_wbq_hit || mshr_wbq_queued) begin
       fail("snoop check answer without a query");
@@ -815,24 +846,33 @@ module tb_grf_mshr_model (
       w.beats    = 0;
       wbs.push_back(w);
     end
-    if (m2_valid && dp_wbq_cancel_m2) begin
-      e = find_wb_line(m2_line);
-      if (e < 0 || wbs[e].state != W_QUEUED) fail("test cancelled a WriteBack that is not queued");
-      else begin
-        wbs.delete(e);
-        n_cancel++;
-      end
-    end
-    m2_valid = dp_wbq_valid_m1;
-    m2_line  = dp_wbq_line_m1;
-    wb_could_go = wb_could_go_now;
-    if (mshr_req_valid && coh_req_ready && mshr_req_opcode == OP_WB) begin
+    if (req_leaving && mshr_req_opcode == OP_WB) begin
       e = find_wb_txn(mshr_req_txn);
+      if (m2_valid && m2_queued && m2_line == mshr_req_line)
+        fail($sformatf("WriteBack of %h sent after a snoop took its data", mshr_req_line));
       if (e >= 0) begin
+        wbs[e].state    = W_SENT;
         wbs[e].accepted = 1;
         wb_order.push_back(mshr_req_txn);
       end
     end
+    if (m2_valid && dp_wbq_cancel_m2) begin
+      e = find_wb_line(m2_line);
+      if (e < 0 || !(wbs[e].state inside {W_QUEUED, W_LOADED}))
+        fail("test cancelled a WriteBack that is not queued");
+      else begin
+        if (wbs[e].state == W_LOADED) begin
+          if (flit_valid && flit_opcode == OP_WB && flit_line == m2_line) flit_valid = 0;
+          n_wb_withdrawn++;
+        end
+        wbs.delete(e);
+        n_cancel++;
+      end
+    end
+    m2_valid    = dp_wbq_valid_m1;
+    m2_queued   = dp_wbq_valid_m1 && mshr_wbq_queued;
+    m2_line     = dp_wbq_line_m1;
+    wb_could_go = wb_could_go_now;
     if (mshr_wbdat_valid && coh_wbdat_ready) begin
       e = find_wb_txn(mshr_wbdat_txn);
       progress++;
@@ -851,8 +891,7 @@ module tb_grf_mshr_model (
       else wbs.delete(e);
     end
 
-    prev_req_valid = mshr_req_valid;
-    prev_req_taken = coh_req_ready;
+    if (req_leaving) flit_valid = 0;
     prev_ck_valid  = mshr_compack_valid;
     prev_ck_taken  = coh_compack_ready;
   endtask
