@@ -58,10 +58,17 @@ module grf_l2_mshr_sva #(
     input logic [   WBT-1:0] tracker_busy,
     input logic [WBT*LW-1:0] tracker_line,
     input logic              fill_t2_valid,
-    input logic [ IDX_W-1:0] fill_t2_idx
+    input logic [ IDX_W-1:0] fill_t2_idx,
+    input logic              req_full,
+    input logic              wb_req_hold,
+    input logic              wb_req_withdraw,
+    input logic [       2:0] wb_state      [WBT],
+    input logic [    LW-1:0] wb_line       [WBT]
 );
 
+  localparam int WBT_W = $clog2(WBT);
   localparam logic [1:0] REQ_WRITEBACK = 2'd2;
+  localparam logic [2:0] WB_LOADED = 3'd3;
   localparam logic [1:0] VIC_GONE = 2'd1;
   localparam logic [1:0] VIC_RECALL = 2'd2;
   localparam logic [1:0] VIC_SENT = 2'd3;
@@ -86,10 +93,32 @@ module grf_l2_mshr_sva #(
 
   a_req_holds :
   assert property (@(posedge clk) disable iff (!rst_n) l2m_req_valid && !l2c_req_ready |=>
-                   l2m_req_valid && $stable(
+                   (l2m_req_valid || wb_req_hold) && $stable(
       {l2m_req_opcode, l2m_req_txn, l2m_req_line}
   ))
   else $error("grf_l2_mshr: REQ flit changed before it was taken");
+
+  a_req_kept_while_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   req_full && !l2m_req_valid && !wb_req_withdraw |=> req_full && $stable(
+      {l2m_req_opcode, l2m_req_txn, l2m_req_line}
+  ))
+  else $error("grf_l2_mshr: REQ flit lost while held back");
+
+  a_req_hold_writeback :
+  assert property (@(posedge clk) disable iff (!rst_n) req_full && wb_req_hold |->
+                   l2m_req_opcode == REQ_WRITEBACK)
+  else $error("grf_l2_mshr: read held back from the REQ port");
+
+  // An offered WriteBack flit belongs to a LOADED tracker of its line, so a
+  // cancelled one never reaches the port
+  a_wb_req_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   l2m_req_valid && l2m_req_opcode == REQ_WRITEBACK |->
+                   wb_state[l2m_req_txn[WBT_W-1:0]] == WB_LOADED &&
+                   wb_line[l2m_req_txn[WBT_W-1:0]] == l2m_req_line)
+  else $error("grf_l2_mshr: WriteBack flit offered for tracker %0d, which does not own it",
+              l2m_req_txn[WBT_W-1:0]);
 
   a_wbdat_holds :
   assert property (@(posedge clk) disable iff (!rst_n) l2m_wbdat_valid && !l2c_wbdat_ready |=>
@@ -239,6 +268,8 @@ module grf_l2_mshr_sva #(
   cover property (@(posedge clk) disable iff (!rst_n) l2m_req_valid && !l2c_req_ready [* 3]);
   c_read_waits_wb :
   cover property (@(posedge clk) disable iff (!rst_n) l2p_t2_miss_valid ##1 read_meets_wb);
+  c_wb_withdrawn :
+  cover property (@(posedge clk) disable iff (!rst_n) wb_req_withdraw);
 
 endmodule
 
@@ -325,6 +356,7 @@ endmodule
 
 module grf_l2_mshr_wbb_sva #(
     parameter int WBT   = 8,
+    parameter int WBT_W = 3,
     parameter int SLOTS = 4,
     parameter int CNT_W = 3
 ) (
@@ -335,6 +367,14 @@ module grf_l2_mshr_wbb_sva #(
     input logic [  WBT-1:0] busy,
     input logic [SLOTS-1:0] slot_busy,
     input logic [  WBT-1:0] t1_match,
+    input logic             t1_queued,
+    input logic [  WBT-1:0] t2_match,
+    input logic             t2_queued,
+    input logic             cand_load,
+    input logic [WBT_W-1:0] cand_tracker,
+    input logic             req_taken,
+    input logic [WBT_W-1:0] req_taken_tracker,
+    input logic             req_withdraw,
     input logic             d2_write,
     input logic             d2_claim,
     input logic             d2_keep,
@@ -347,8 +387,8 @@ module grf_l2_mshr_wbb_sva #(
     input logic             t2_cancel
 );
 
-  localparam logic [2:0] WB_SENT = 3'd3;
-  localparam logic [2:0] WB_DONE = 3'd4;
+  localparam logic [2:0] WB_SENT = 3'd4;
+  localparam logic [2:0] WB_DONE = 3'd5;
 
   a_claim_free :
   assert property (@(posedge clk) disable iff (!rst_n) claim && claim_keep |-> !(&busy) && !(&slot_busy))
@@ -379,8 +419,42 @@ module grf_l2_mshr_wbb_sva #(
                                                                                           WB_DONE})
   else $error("grf_l2_mshr_wbb: WbAck for a WriteBack not sent");
 
+  // A WriteBack counts as sent from the cycle its REQ flit is taken. A check
+  // in t1 finds it unsent until then, and once a check has found it so, its
+  // flit neither leaves in t2 nor is loaded then.
+  logic [WBT-1:0] wb_left;
+  wire  [WBT-1:0] taking = req_taken ? WBT'(1) << req_taken_tracker : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wb_left <= '0;
+    else wb_left <= (wb_left & busy) | taking;
+  end
+
+  a_t1_queued_until_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) |t1_match |->
+                   t1_queued == !(|(t1_match & (wb_left | taking))))
+  else $error("grf_l2_mshr_wbb: check in t1 disagrees with the REQ flit of its WriteBack");
+
+  a_not_taken_after_check :
+  assert property (@(posedge clk) disable iff (!rst_n) t2_queued && req_taken |->
+                   !t2_match[req_taken_tracker])
+  else $error("grf_l2_mshr_wbb: WriteBack %0d sent in t2 of a check that found it unsent",
+              req_taken_tracker);
+
+  a_no_load_in_t2 :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_load |-> !t2_match[cand_tracker])
+  else $error("grf_l2_mshr_wbb: WriteBack %0d loaded while its line is in t2", cand_tracker);
+
+  a_cancel_unsent :
+  assert property (@(posedge clk) disable iff (!rst_n) t2_cancel |-> !(|(t2_match & wb_left)))
+  else $error("grf_l2_mshr_wbb: cancel of a WriteBack whose REQ flit has left");
+
   c_bypass :
   cover property (@(posedge clk) disable iff (!rst_n) t2_bypass && t2_cancel);
+  c_withdraw :
+  cover property (@(posedge clk) disable iff (!rst_n) req_withdraw);
+  c_sent_at_check :
+  cover property (@(posedge clk) disable iff (!rst_n) |(t1_match & taking));
   c_slots_full :
   cover property (@(posedge clk) disable iff (!rst_n) &slot_busy);
   c_trackers_full :
@@ -446,7 +520,12 @@ bind grf_l2_mshr grf_l2_mshr_sva #(
     .tracker_busy       (tracker_busy),
     .tracker_line       (tracker_line),
     .fill_t2_valid      (fill_t2_valid),
-    .fill_t2_idx        (fill_t2_idx)
+    .fill_t2_idx        (fill_t2_idx),
+    .req_full           (req_full),
+    .wb_req_hold        (wb_req_hold),
+    .wb_req_withdraw    (wb_req_withdraw),
+    .wb_state           (u_wbb.state),
+    .wb_line            (u_wbb.line)
 );
 
 bind grf_l2_mshr_miss grf_l2_mshr_miss_sva #(
@@ -476,24 +555,33 @@ bind grf_l2_mshr_miss grf_l2_mshr_miss_sva #(
 
 bind grf_l2_mshr_wbb grf_l2_mshr_wbb_sva #(
     .WBT  (WBT),
+    .WBT_W(WBT_W),
     .SLOTS(SLOTS),
     .CNT_W(FIFO_CNT_W)
 ) u_grf_l2_mshr_wbb_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .claim      (claim),
-    .claim_keep (claim_keep),
-    .busy       (busy),
-    .slot_busy  (slot_busy),
-    .t1_match   (t1_match),
-    .d2_write   (d2_write),
-    .d2_claim   (d2_claim),
-    .d2_keep    (d2_keep),
-    .fifo_count (fifo_count),
-    .fifo_push  (fifo_push),
-    .fifo_pop   (fifo_pop),
-    .wback_valid(wback_valid),
-    .wback_state(state[wback_tracker]),
-    .t2_bypass  (t2_bypass),
-    .t2_cancel  (t2_cancel)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .claim            (claim),
+    .claim_keep       (claim_keep),
+    .busy             (busy),
+    .slot_busy        (slot_busy),
+    .t1_match         (t1_match),
+    .t1_queued        (t1_queued),
+    .t2_match         (t2_match),
+    .t2_queued        (t2_queued),
+    .cand_load        (cand_load),
+    .cand_tracker     (cand_tracker),
+    .req_taken        (req_taken),
+    .req_taken_tracker(req_taken_tracker),
+    .req_withdraw     (req_withdraw),
+    .d2_write         (d2_write),
+    .d2_claim         (d2_claim),
+    .d2_keep          (d2_keep),
+    .fifo_count       (fifo_count),
+    .fifo_push        (fifo_push),
+    .fifo_pop         (fifo_pop),
+    .wback_valid      (wback_valid),
+    .wback_state      (state[wback_tracker]),
+    .t2_bypass        (t2_bypass),
+    .t2_cancel        (t2_cancel)
 );

@@ -187,7 +187,7 @@ module grf_l2_mshr (
   output l2m_wbb_room;
 
   // Home channels
-  output reg l2m_req_valid;
+  output l2m_req_valid;
   output reg [GRF_REQ_OPCODE_W-1:0] l2m_req_opcode;
   output reg [TXN_W-1:0] l2m_req_txn;
   output reg [LW-1:0] l2m_req_line;
@@ -254,9 +254,14 @@ module grf_l2_mshr (
   wire compack_found;
   wire [IDX_W-1:0] compack_pick;
 
-  // Loads of the offer registers
+  // Loads of the offer registers. A WriteBack flit that an op in t1 found
+  // unsent is held off the port in t2, and a cancel in t2 empties the REQ
+  // flop in the next cycle. Both come from flops.
+  reg req_full;
+  wire wb_req_hold;
+  wire wb_req_withdraw;
   wire req_take = l2m_req_valid && l2c_req_ready;
-  wire req_free = !l2m_req_valid || req_take;
+  wire req_free = !req_full || req_take || wb_req_withdraw;
   wire wb_found;
   reg wb_turn;
   wire pick_wb = wb_found && (!rd_found || wb_turn);
@@ -587,6 +592,8 @@ module grf_l2_mshr (
       .cand_load        (wb_load),
       .req_taken        (req_wb_taken),
       .req_taken_tracker(l2m_req_txn[WBT_W-1:0]),
+      .req_hold         (wb_req_hold),
+      .req_withdraw     (wb_req_withdraw),
       .wbdat_valid      (l2m_wbdat_valid),
       .wbdat_txn        (l2m_wbdat_txn),
       .wbdat_beat       (l2m_wbdat_beat),
@@ -603,10 +610,12 @@ module grf_l2_mshr (
   // REQ, CompAck and error fill
   // --------------------------------------------------------------------------
 
+  assign l2m_req_valid = req_full && !wb_req_hold;
+
   // Reads and WriteBacks take the REQ register in turn
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      l2m_req_valid       <= 1'b0;
+      req_full            <= 1'b0;
       l2m_req_opcode      <= GRF_REQ_RD_SHARED;
       l2m_req_txn         <= {TXN_W{1'b0}};
       l2m_req_line        <= {LW{1'b0}};
@@ -621,17 +630,17 @@ module grf_l2_mshr (
       l2m_ev_wb_out       <= 1'b0;
     end else begin
       if (wb_load) begin
-        l2m_req_valid  <= 1'b1;
+        req_full       <= 1'b1;
         l2m_req_opcode <= GRF_REQ_WRITEBACK;
         l2m_req_txn    <= wb_cand_txn;
         l2m_req_line   <= wb_cand_line;
       end else if (rd_load) begin
-        l2m_req_valid  <= 1'b1;
+        req_full       <= 1'b1;
         l2m_req_opcode <= miss_unique[rd_pick] ? GRF_REQ_RD_UNIQUE : GRF_REQ_RD_SHARED;
         l2m_req_txn    <= read_txn(rd_pick);
         l2m_req_line   <= miss_line[rd_pick*LW+:LW];
-      end else if (req_take) begin
-        l2m_req_valid <= 1'b0;
+      end else if (req_take || wb_req_withdraw) begin
+        req_full <= 1'b0;
       end
       if (req_load) wb_turn <= !pick_wb;
 

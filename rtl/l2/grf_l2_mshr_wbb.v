@@ -24,6 +24,8 @@ module grf_l2_mshr_wbb (
     cand_load,
     req_taken,
     req_taken_tracker,
+    req_hold,
+    req_withdraw,
     wbdat_valid,
     wbdat_txn,
     wbdat_beat,
@@ -56,8 +58,9 @@ module grf_l2_mshr_wbb (
   localparam [STATE_W-1:0] WB_FREE = 3'd0;
   localparam [STATE_W-1:0] WB_FILL = 3'd1;  // claimed, line on its way from the array
   localparam [STATE_W-1:0] WB_QUEUED = 3'd2;  // WriteBack not yet sent
-  localparam [STATE_W-1:0] WB_SENT = 3'd3;  // REQ loaded, beats still to go
-  localparam [STATE_W-1:0] WB_DONE = 3'd4;  // data freed, waits for WbAck
+  localparam [STATE_W-1:0] WB_LOADED = 3'd3;  // REQ in the REQ flop, no credit yet
+  localparam [STATE_W-1:0] WB_SENT = 3'd4;  // REQ sent, beats still to go
+  localparam [STATE_W-1:0] WB_DONE = 3'd5;  // data freed, waits for WbAck
 
   input clk;
   input rst_n;
@@ -86,6 +89,8 @@ module grf_l2_mshr_wbb (
   input cand_load;
   input req_taken;
   input [WBT_W-1:0] req_taken_tracker;
+  output req_hold;
+  output req_withdraw;
 
   // Beats and WbAck
   output reg wbdat_valid;
@@ -126,6 +131,8 @@ module grf_l2_mshr_wbb (
   reg [WBT-1:0] t2_match;
   reg t2_bypass;
   reg [LINE_W-1:0] t2_line_data;
+  reg t2_hold;
+  reg t3_withdraw;
 
   // Beat queue in REQ order
   reg [WBT_W-1:0] fifo_tracker[0:SLOTS-1];
@@ -180,9 +187,11 @@ module grf_l2_mshr_wbb (
 
   reg [WBT-1:0] t1_match;
   reg [WBT-1:0] queued;
+  reg [WBT-1:0] in_req;
   reg [WBT-1:0] in_d1;
   reg [WBT-1:0] in_d2;
   reg [WBT-1:0] loading;
+  reg [WBT-1:0] taking;
   reg [SLOTS-1:0] t1_slot_hit;
   reg [LINE_W-1:0] t1_slot_data;
   integer index;
@@ -190,10 +199,12 @@ module grf_l2_mshr_wbb (
   always @(*) begin
     for (entry = 0; entry < WBT; entry = entry + 1) begin
       t1_match[entry] = t1_valid && busy[entry] && (line[entry] == t1_line);
-      queued[entry]   = (state[entry] == WB_FILL) || (state[entry] == WB_QUEUED);
+      in_req[entry]   = state[entry] == WB_LOADED;
+      queued[entry]   = (state[entry] == WB_FILL) || (state[entry] == WB_QUEUED) || in_req[entry];
       in_d1[entry]    = d1_claim && d1_keep && (d1_tracker == entry[WBT_W-1:0]);
       in_d2[entry]    = d2_claim && d2_keep && (d2_tracker == entry[WBT_W-1:0]);
       loading[entry]  = cand_load && (cand_tracker == entry[WBT_W-1:0]);
+      taking[entry]   = req_taken && (req_taken_tracker == entry[WBT_W-1:0]);
     end
     t1_slot_data = {LINE_W{1'b0}};
     for (index = 0; index < SLOTS; index = index + 1) begin
@@ -207,9 +218,14 @@ module grf_l2_mshr_wbb (
     end
   end
 
-  // A WriteBack loaded for the home in the t1 cycle is sent by t2, and the
-  // snoop sees it so.
-  wire t1_queued = |(t1_match & queued & ~loading);
+  // A WriteBack counts as sent from the cycle its REQ flit is taken. A flit
+  // in the REQ flop, or loaded into it in t1, that is not taken in t1 is
+  // held back in t2, so that a cancel in t2 can withdraw it. The line data
+  // does not wait for the credit.
+  wire t1_unsent = |(t1_match & queued);
+  wire t1_queued = |(t1_match & queued & ~taking);
+  wire t1_hold = |(t1_match & (in_req | loading) & ~taking);
+  wire [WBT-1:0] cancel_hit = t2_match & {WBT{t2_cancel}};
 
   // A claimed line reaches its slot in d2. A snoop whose t1 meets that cycle
   // takes the line from d2, and one whose t1 is a cycle earlier takes it from
@@ -219,25 +235,29 @@ module grf_l2_mshr_wbb (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      t2_match  <= {WBT{1'b0}};
-      t2_hit    <= 1'b0;
-      t2_queued <= 1'b0;
-      t2_bypass <= 1'b0;
+      t2_match    <= {WBT{1'b0}};
+      t2_hit      <= 1'b0;
+      t2_queued   <= 1'b0;
+      t2_bypass   <= 1'b0;
+      t2_hold     <= 1'b0;
+      t3_withdraw <= 1'b0;
     end else begin
-      t2_match  <= t1_match;
-      t2_hit    <= |t1_match;
-      t2_queued <= t1_queued;
-      t2_bypass <= t1_queued && t1_from_d1;
+      t2_match    <= t1_match;
+      t2_hit      <= |t1_match;
+      t2_queued   <= t1_queued;
+      t2_bypass   <= t1_unsent && t1_from_d1;
+      t2_hold     <= t1_hold;
+      t3_withdraw <= t2_hold && (|(cancel_hit & in_req));
     end
   end
 
   always @(posedge clk) begin
-    if (t1_queued) t2_line_data <= t1_from_d2 ? d2_data : t1_slot_data;
+    if (t1_unsent) t2_line_data <= t1_from_d2 ? d2_data : t1_slot_data;
   end
 
-  assign t2_data = t2_bypass ? d2_data : t2_line_data;
-
-  wire [WBT-1:0] cancel_hit = t2_match & {WBT{t2_cancel}};
+  assign t2_data      = t2_bypass ? d2_data : t2_line_data;
+  assign req_hold     = t2_hold || t3_withdraw;
+  assign req_withdraw = t3_withdraw;
 
   // --------------------------------------------------------------------------
   // WriteBack candidate
@@ -245,7 +265,7 @@ module grf_l2_mshr_wbb (
 
   // A WriteBack whose line a snoop is checking in t2 stays queued, so that
   // the snoop can still cancel it.
-  reg  [WBT-1:0] queued_free;
+  reg [WBT-1:0] queued_free;
 
   always @(*) begin
     for (entry = 0; entry < WBT; entry = entry + 1) begin
@@ -376,7 +396,8 @@ module grf_l2_mshr_wbb (
           if (d2_claim && d2_keep && d2_tracker == entry[WBT_W-1:0] && state[entry] == WB_FILL) begin
             state[entry] <= WB_QUEUED;
           end
-          if (cand_load && cand_tracker == entry[WBT_W-1:0]) state[entry] <= WB_SENT;
+          if (loading[entry]) state[entry] <= WB_LOADED;
+          if (taking[entry]) state[entry] <= WB_SENT;
           if (last_beat_taken && wbdat_tracker == entry[WBT_W-1:0]) state[entry] <= WB_DONE;
           if (wback_valid && wback_tracker == entry[WBT_W-1:0]) acked[entry] <= 1'b1;
         end

@@ -214,8 +214,16 @@ module tb_grf_l2_mshr;
     vic_read_pct = 100;
     run_phase("victims of waiting reads", 3000);
     drain("victims of waiting reads drain");
-    req_ready_pct = 80;
     vic_read_pct = 0;
+
+    // WriteBacks held in the REQ flop for credits while ops check their lines
+    req_ready_pct = 5;
+    check_pct = 70;
+    cancel_pct = 50;
+    run_phase("WriteBacks waiting for credits", 3000);
+    drain("WriteBacks waiting for credits drain");
+    req_ready_pct = 80;
+    check_pct = 40;
     hot_sets = 8;
     cancel_pct = 30;
     wb_line_pct = 10;
@@ -234,8 +242,11 @@ module tb_grf_l2_mshr;
         "tb_grf_l2_mshr: %0d misses, %0d fills, %0d error fills, %0d recalls, %0d WriteBacks, %0d cancels, %0d victims of waiting reads, %0d checks, %0d failures",
         stat_misses, stat_fills, stat_error_fills, stat_recalls, stat_writebacks, stat_cancels,
         stat_vic_reads, checks, errors);
+    $display("tb_grf_l2_mshr: %0d loaded WriteBacks withdrawn, %0d sent in the t1 cycle of a check",
+             stat_withdrawn, stat_left_at_check);
     if (errors != 0 || stat_fills == 0 || stat_writebacks == 0 || stat_cancels == 0 ||
-        stat_recalls == 0 || stat_error_fills == 0 || stat_vic_reads == 0) begin
+        stat_recalls == 0 || stat_error_fills == 0 || stat_vic_reads == 0 || stat_withdrawn == 0 ||
+        stat_left_at_check == 0) begin
       $fatal(1, "FAIL: %0d errors", errors);
     end
     $display("PASS");

@@ -81,8 +81,11 @@ op_t           op_t2;
 bit            pending_idx      [MISSES];
 bit            hist_valid       [     4];
 logic [LW-1:0] hist_line        [     4];
-bit            req_valid_before;
-bit            req_ready_before;
+bit            flit_valid;
+logic [   1:0] flit_opcode;
+logic [   3:0] flit_txn;
+logic [LW-1:0] flit_line;
+int            held_tracker;
 bit            expect_ev_miss;
 bit            expect_ev_wb_out;
 bit            ack_scheduled    [   WBT];
@@ -496,8 +499,8 @@ function automatic void drive_idle();
   l2u_ans_valid     = 1'b0;
   l2u_ansdat_valid  = 1'b0;
   l2d_d2_valid      = 1'b0;
-  req_valid_before  = 0;
-  req_ready_before  = 0;
+  flit_valid        = 0;
+  held_tracker      = -1;
   expect_ev_miss    = 0;
   expect_ev_wb_out  = 0;
   foreach (ack_scheduled[index]) ack_scheduled[index] = 0;
@@ -510,22 +513,38 @@ endfunction
 function automatic void observe();
   int idx;
   int tracker;
+  bit held;
   answers_t want;
 
-  // A REQ loaded at the last edge
-  if (l2m_req_valid && (!req_valid_before || req_ready_before)) begin
+  // A REQ flit stays offered until it is taken, except a WriteBack that the
+  // op now in t2 found unsent. That flit is held back in t2, and a cancel in
+  // t2 withdraws it.
+  held = flit_valid && flit_opcode == REQ_WRITEBACK && op_t2.answers.wbq_queued &&
+         op_t2.answers.tracker == int'(flit_txn[2:0]);
+  if (flit_valid && l2m_req_valid &&
+      {l2m_req_opcode, l2m_req_txn, l2m_req_line} !== {flit_opcode, flit_txn, flit_line}) begin
+    fail("REQ flit changed before it was taken");
+  end
+  if (flit_valid && !l2m_req_valid && !held) fail("REQ flit dropped before it was taken");
+
+  // A REQ first offered now. A WriteBack loaded in the t1 cycle of an op on
+  // its line is first offered in t3.
+  if (l2m_req_valid && !flit_valid) begin
+    flit_valid  = 1;
+    flit_opcode = l2m_req_opcode;
+    flit_txn    = l2m_req_txn;
+    flit_line   = l2m_req_line;
     if (l2m_req_opcode == REQ_WRITEBACK) begin
       tracker = l2m_req_txn[2:0];
       if (m_wb[tracker].state != T_QUEUED || m_wb[tracker].line !== l2m_req_line) begin
         fail($sformatf(
              "WriteBack of tracker %0d loaded in state %s", tracker, m_wb[tracker].state.name()));
       end
-      // Loaded in the t1 cycle of a pass, it is sent for that pass in t2;
-      // loaded in the t2 cycle, it could no longer be cancelled
-      if (hist_valid[(cycle-2)%4] && hist_line[(cycle-2)%4] == l2m_req_line)
+      // Loaded in the t2 cycle of a pass, it could no longer be cancelled
+      if (hist_valid[(cycle-2)%4] && hist_line[(cycle-2)%4] == l2m_req_line &&
+          held_tracker != tracker)
         fail("WriteBack loaded in the t2 cycle of a pass on its line");
-      if (op_t2.answers.tracker == tracker) op_t2.answers.wbq_queued = 0;
-      m_wb[tracker].state = T_SENT;
+      m_wb[tracker].state = T_LOADED;
     end else begin
       idx = l2m_req_txn[2:0];
       if (l2m_req_txn[3] || !m_miss[idx].active || m_miss[idx].req_loaded || m_compack[idx]) begin
@@ -623,8 +642,15 @@ function automatic void step(bit fill_grant, bit vic_grant, op_t granted);
   // REQ flit
   if (l2m_req_valid && l2c_req_ready) begin
     progress();
+    flit_valid = 0;
     if (l2m_req_opcode == REQ_WRITEBACK) begin
       tracker = l2m_req_txn[2:0];
+      if (m_wb[tracker].state != T_LOADED)
+        fail($sformatf(
+             "WriteBack of tracker %0d sent in state %s", tracker, m_wb[tracker].state.name()));
+      if (op_t2.answers.wbq_queued && op_t2.answers.tracker == tracker)
+        fail($sformatf("WriteBack of tracker %0d sent after an op in t2 found it unsent", tracker));
+      m_wb[tracker].state = T_SENT;
       m_beat_queue.push_back(tracker);
       expect_ev_wb_out = 1;
       stat_writebacks++;
@@ -744,6 +770,9 @@ function automatic void step(bit fill_grant, bit vic_grant, op_t granted);
 
   // t2 cancel, victim line into its entry, claim, then the pass itself
   if (dec.cancel) begin
+    if (m_wb[dec.cancel_tracker].state == T_LOADED) stat_withdrawn++;
+    if (flit_valid && flit_opcode == REQ_WRITEBACK && int'(flit_txn[2:0]) == dec.cancel_tracker)
+      flit_valid = 0;
     m_wb[dec.cancel_tracker].state = T_FREE;
     m_wb[dec.cancel_tracker].acked = 0;
     stat_cancels++;
@@ -860,8 +889,7 @@ always @(negedge clk) begin
     vic_grant     = l2p_vic_ready;
     step(fill_grant, vic_grant, op_t0);
 
-    req_valid_before = l2m_req_valid;
-    req_ready_before = l2c_req_ready;
+    held_tracker = (!l2m_req_valid && op_t2.answers.wbq_queued) ? op_t2.answers.tracker : -1;
     if (!model_idle() && cycle - last_progress > WATCHDOG_CYCLES) begin
       $fatal(1, "watchdog: no progress for %0d cycles in %s", WATCHDOG_CYCLES, phase);
     end

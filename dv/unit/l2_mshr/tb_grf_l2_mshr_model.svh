@@ -40,6 +40,7 @@ typedef enum int {
   T_FREE,
   T_FILL,
   T_QUEUED,
+  T_LOADED,
   T_SENT,
   T_DONE
 } tracker_state_t;
@@ -111,6 +112,8 @@ int stat_error_fills;
 int stat_recalls;
 int stat_writebacks;
 int stat_cancels;
+int stat_withdrawn;
+int stat_left_at_check;
 int stat_vic_reads;
 
 function automatic void fail(string message);
@@ -159,7 +162,7 @@ endfunction
 function automatic int slots_used();
   int used = 0;
   foreach (m_wb[index]) begin
-    if (m_wb[index].state inside {T_FILL, T_QUEUED, T_SENT}) used++;
+    if (m_wb[index].state inside {T_FILL, T_QUEUED, T_LOADED, T_SENT}) used++;
   end
   return used;
 endfunction
@@ -217,6 +220,12 @@ endfunction
 // Busy answers of t2, from the state seen by the op in t1
 // ----------------------------------------------------------------------------
 
+// A WriteBack counts as sent from the cycle its REQ flit is taken
+function automatic bit wb_taken_now(int tracker);
+  return l2m_req_valid && l2c_req_ready && l2m_req_opcode == REQ_WRITEBACK &&
+         l2m_req_txn[2:0] == 3'(tracker);
+endfunction
+
 typedef struct {
   bit              victim;
   bit              recall_out;
@@ -245,8 +254,10 @@ function automatic answers_t t1_answers(bit valid, logic [LW-1:0] line, logic [9
   end
   answers.tracker = tracker_of(line);
   if (answers.tracker >= 0) begin
+    bit leaving = m_wb[answers.tracker].state == T_LOADED && wb_taken_now(answers.tracker);
     answers.wbq_hit    = 1;
-    answers.wbq_queued = m_wb[answers.tracker].state inside {T_FILL, T_QUEUED};
+    answers.wbq_queued = m_wb[answers.tracker].state inside {T_FILL, T_QUEUED, T_LOADED} && !leaving;
+    if (leaving) stat_left_at_check++;
   end
   return answers;
 endfunction
