@@ -219,9 +219,9 @@ Two loads and a store to one line in one cycle     loads see older stores by pro
 A snoop and a drain of the same line               the drain writes first and the snoop returns the
                                                    new data, or the drain's line is lost first and
                                                    the store re-requests ownership; never both
-A snoop and a WriteBack of the same line           QUEUED WriteBack: answered with data and the
-                                                   WriteBack cancelled. Sent: answered invalid with
-                                                   data in the WriteBack
+A snoop and a WriteBack of the same line           REQ flit not yet sent: answered with data and
+                                                   the WriteBack cancelled. REQ flit sent: answered
+                                                   invalid with data in the WriteBack
 A snoop and a fill of the same line                cannot meet: the home does not snoop before
                                                    CompAck
 An AMO and an older store to the same line         the AMO waits until the store is written
@@ -348,6 +348,11 @@ line in S or I; SnpUnique leaves it in I. A snoop that finds no line answers
 GRF_SNPRESP_I. A snoop that finds a WriteBack not yet sent answers with data
 and cancels that WriteBack. A snoop that finds a WriteBack already sent
 answers GRF_SNPRESP_I_WB, and the home takes the data from that WriteBack.
+A WriteBack counts as sent once its REQ flit has left on ``lsu_req_*``, so a
+GRF_SNPRESP_I_WB answer always follows the REQ flit of its WriteBack, and a
+cancelled WriteBack sends neither its REQ flit nor its DAT beats. When the
+REQ credit for a waiting WriteBack becomes usable in the cycle the unit
+checks it for the snoop, the flit leaves and the answer is GRF_SNPRESP_I_WB.
 Clean lines are evicted silently.
 
 5.4 The home's guarantees

@@ -319,8 +319,9 @@ Finding                                           Outcome
 ================================================  ================================================
 Line not in the L2                                answered as by the LSU in release 1.0: from the
                                                   write-back buffer with data (WriteBack
-                                                  cancelled) if queued, GRF_SNPRESP_I_WB if sent,
-                                                  and GRF_SNPRESP_I otherwise
+                                                  cancelled) if its REQ flit has not left on
+                                                  ``l2_req_*``, GRF_SNPRESP_I_WB if it has, and
+                                                  GRF_SNPRESP_I otherwise
 L1 record I                                       answered by the L2 from its own state and data
                                                   (filtered)
 Mirror match: SnpUnique on any entry, or          marked snoop sent to the LSU, snoop queue entry

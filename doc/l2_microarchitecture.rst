@@ -702,8 +702,11 @@ Order of reads            The read of miss n waits while the CompAck of the prev
 Error fill                ``l2m_err_valid`` is a pulse of one cycle, sent once both beats are in and
                           the victim has left. It frees the miss, and its CompAck follows.
 Snoop of a WriteBack      A queued WriteBack whose line is in t2 is not loaded into the REQ flop, so a
-                          snoop can still cancel it. One loaded in the t1 cycle of an op on its line is
-                          reported to that op as sent. When the snoop meets the claim in d1 or d2,
+                          snoop can still cancel it. A WriteBack counts as sent only once its REQ
+                          flit is taken. A flit that is in the REQ flop, or is loaded into it, in the
+                          t1 cycle of an op on its line and is not taken then is held off
+                          ``l2m_req_valid`` in t2, and a cancel in t2 empties the REQ flop in the
+                          next cycle. When the snoop meets the claim in d1 or d2,
                           ``l2m_t2_wbb_data`` is taken from ``l2d_d2_data``.
 Early WbAck               A WbAck that arrives before the second beat is sent is kept, and the
                           tracker is freed after that beat.

@@ -834,7 +834,7 @@ dp_wbq_line_m1          LINE_ADDR_W       line
 mshr_wbq_hit            1                 line in the buffer or tracker (combinational)
 mshr_wbq_queued         1                 WriteBack not yet sent: answer with data, cancel
 mshr_wbq_data           512               that entry's data
-dp_wbq_cancel_m2        1                 cancel the QUEUED WriteBack of dp_wbq_line
+dp_wbq_cancel_m2        1                 cancel the unsent WriteBack of dp_wbq_line
 dp_snp_res_valid_m3     1                 snoop answered
 dp_snp_res_id_m3        SNP_ID_W          snoop id
 dp_snp_res_resp_m3      3                 GRF_SNPRESP_*
@@ -876,6 +876,14 @@ at the buffer's write and read indices, because every slot ages each cycle.
 
 The maintenance pipe still holds fills and AMOs out of m0 while a snoop is
 parked and a drain is in d1 or d2 (section 2.3), from a signal of its own.
+
+A WriteBack whose REQ flit waits in the REQ register of grf_mshr for a credit
+is still unsent. The buffer check reports it as sent only if the flit leaves
+in the check cycle. Otherwise the flit is held off the channel while the
+snoop is in m2, and the snoop's cancel empties the register in the next
+cycle, so the cancelled WriteBack sends no DAT beats. The hold and the
+cancel act through flops, so no credit or snoop compare reaches the enables
+of the REQ register.
 
 4.13 Victim choice (grf_dpipe, grf_coh, grf_rrb, grf_mshr)
 ----------------------------------------------------------
