@@ -228,6 +228,24 @@ TESTS             += $(filter-out $(COVERAGE_LEFT_OUT),$(TB_VLT_TESTS))
 # misses its target.
 KNOWN_FAILING ?= top-fig-lock top-fig-lock-vlt top-rrb-p3 top-rrb-p3-vlt
 
+# Each known failing test names its failure in KNOWN_REASON_NAME, an
+# extended regular expression without single quotes or groups, whose
+# alternatives are the error lines that the failure prints. A failed run
+# counts as known only when every alternative matches an error line of its
+# log and every error line matches one of them (dv/run_tests.sh). The error
+# count of TEST FAILED is part of the reason, so that any further error of
+# the testbench fails the run, and the trace check must pass. After $fatal,
+# Verilator adds a line for the $stop that ends the run.
+KNOWN_REASON_top-fig-lock     := target snoop_squashes_rrb missed: |TEST FAILED fig_lock, 1 errors$$|^tb: fig-lock: the simulation failed$$
+KNOWN_REASON_top-fig-lock-vlt := $(KNOWN_REASON_top-fig-lock)|: Verilog \$$stop$$
+KNOWN_REASON_top-rrb-p3       := p3_cancel not built: |TEST FAILED p3_cancel, 1 errors$$|^tb: rrb-p3: the simulation failed$$
+KNOWN_REASON_top-rrb-p3-vlt   := $(KNOWN_REASON_top-rrb-p3)|: Verilog \$$stop$$
+
+# Environment of a summary: the list and one KNOWN_REASON_ variable per test,
+# with underscores for the dashes of its name
+known_env = KNOWN_FAILING="$(KNOWN_FAILING)" \
+            $(foreach test,$(KNOWN_FAILING),KNOWN_REASON_$(subst -,_,$(test))='$(KNOWN_REASON_$(test))')
+
 # make test and make coverage run their tests in one make of their own,
 # under -j TEST_JOBS unless they already run under -j, so that a make that
 # asks for both runs each test once. test-summary and coverage-report do the
@@ -241,7 +259,7 @@ test-runs:
 	@$(MAKE) --no-print-directory -k $(if $(under_jobserver),,-j $(TEST_JOBS)) $(or $(TEST_GOALS),test-summary)
 
 test-summary: $(call test_results,$(TESTS))
-	@KNOWN_FAILING="$(KNOWN_FAILING)" bash dv/run_tests.sh summary $(TEST_DIR) $(TEST_DIR)/summary.txt $(TESTS)
+	@$(known_env) bash dv/run_tests.sh summary $(TEST_DIR) $(TEST_DIR)/summary.txt $(TESTS)
 
 # Every result is made afresh, and none is left from an earlier make
 $(TEST_DIR)/%.result: FORCE | test-results-clean test-builds
@@ -281,7 +299,7 @@ coverage: test-runs
 coverage-report: $(call test_results,$(COVERAGE_TESTS))
 	@rm -rf $(COV_DIR)/merged.dat $(COV_DIR)/annotated
 	@status=0; \
-	KNOWN_FAILING="$(KNOWN_FAILING)" bash dv/run_tests.sh summary $(TEST_DIR) $(COV_DIR)/test/summary.txt \
+	$(known_env) bash dv/run_tests.sh summary $(TEST_DIR) $(COV_DIR)/test/summary.txt \
 	  $(COVERAGE_TESTS) || status=1; \
 	files=$$(ls $(foreach test,$(COVERAGE_TESTS),$(COV_DATA)/$(test).dat $(COV_DATA)/$(test).*.dat) \
 	  2> /dev/null || true); \

@@ -121,10 +121,15 @@ test-top-litmus-rvwmo:
 # ----------------------------------------------------------------------------
 
 # $(call tb_run,NAME,SOURCES,SEED,MODEL,PLUSARGS)
+# The trace is checked whether the simulation passed or not, and the test
+# fails if either fails, with a line for each.
 define tb_run
 	@mkdir -p $(TB_BUILD)
-	$(call tb_sim,$(2),$(3)) $(5) +trace=$(TB_BUILD)/$(1).trace
-	$(call tb_check,$(1),$(4))
+	@rm -f $(TB_BUILD)/$(1).trace $(TB_BUILD)/$(1).failed
+	$(call tb_sim,$(2),$(3)) $(5) +trace=$(TB_BUILD)/$(1).trace \
+	  || echo "the simulation failed" >> $(TB_BUILD)/$(1).failed
+	$(call tb_check,$(1),$(4)) || echo "the trace check failed" >> $(TB_BUILD)/$(1).failed
+	@if [ -e $(TB_BUILD)/$(1).failed ]; then sed 's/^/tb: $(1): /' $(TB_BUILD)/$(1).failed; exit 1; fi
 endef
 
 test-top-random2:
