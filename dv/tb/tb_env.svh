@@ -466,8 +466,10 @@ class tb_env;
     $display("tb: longest CompAck wait after a fill: %0d cycles with RSP and DAT credits",
              home.compack_worst);
     foreach (home.ports[c]) begin
-      $display("tb: unit %0d longest wait of a snoop that did not park %0d, of a SNP credit %0d, in cycles with RSP and DAT credits",
+      $display("tb: unit %0d longest wait of a snoop that could not park %0d, of a SNP credit %0d, in cycles with RSP and DAT credits",
                c, home.ports[c].snoop_wait_worst, home.ports[c].snp_stall_worst);
+      $display("tb: unit %0d snoops that could park %0d, parked %0d, parked against the home's rule %0d",
+               c, home.ports[c].could_park, home.ports[c].parked, home.ports[c].parked_unforeseen);
     end
     foreach (cores[c]) begin
       $display("tb: unit %0d MSHRs busy at most %0d, RRB entries alive at most %0d", c,

@@ -88,6 +88,8 @@ class tb_home_snoop;
   longint        data_cycle;     // last data beat on DAT out
   int            credit_cycles;  // cycles since sent with RSP and DAT credits held
   longint        parks_at_send;
+  bit            may_park;
+  longint        probe_parks;    // parks of its id in tb_rrb_probe when sent, for figures
   bit            late;
 endclass
 
@@ -165,6 +167,15 @@ class tb_home_port;
   // Cycles with credits held in which snoops wait and no SNP credit is left
   int               snp_stall;
 
+  // What may make RRB entries, from the APB and core ports: TSO with the
+  // RRB written, the RRB seen empty since, the cycle from which issued ops
+  // count, and the last issue to each line
+  bit               rrb_written;
+  bit               rrb_mode;
+  bit               rrb_clear;
+  longint           rrb_since;
+  longint           touched         [tb_line_t];
+
   // Measurements
   int               compack_waits   [        $];
   tb_line_t         compack_lines   [        $];
@@ -173,6 +184,9 @@ class tb_home_port;
   longint           reads_sum;
   int               snoop_wait_worst;
   int               snp_stall_worst;
+  int               could_park;
+  int               parked;
+  int               parked_unforeseen;
 
   function new(int core, virtual tb_grf_if vif);
     this.core = core;
@@ -191,6 +205,11 @@ class tb_home_port;
     home_returned   = '{default: 1'b0};
     hold_until      = '{default: 0};
     snp_stall       = 0;
+    rrb_written     = 1'b0;
+    rrb_mode        = 1'b0;
+    rrb_clear       = 1'b0;
+    rrb_since       = 0;
+    touched.delete();
     foreach (returns[i]) returns[i].delete();
     req_in.delete();
     rsp_in.delete();
@@ -909,6 +928,7 @@ class tb_home;
     virtual tb_grf_if vif;
     vif = port.vif;
     count_credit_cycles(port);
+    watch_core(port);
 
     // Flits sent by the unit use one of its credits
     if (vif.lsu_req_valid) begin
@@ -950,6 +970,11 @@ class tb_home;
           port.snoops[flit.id].sent && !port.snoops[flit.id].responded) begin
         port.snoops[flit.id].responded = 1'b1;
         port.snoops[flit.id].rsp_cycle = cycle;
+        if (port.snoops[flit.id].may_park) port.could_park++;
+        if (tb_rrb_probe_pkg::id_parks[port.core][flit.id] != port.snoops[flit.id].probe_parks) begin
+          port.parked++;
+          if (!port.snoops[flit.id].may_park) port.parked_unforeseen++;
+        end
       end
       note(port.core, $sformatf("RSP opcode %0d resp %0d id %0d", flit.opcode, flit.resp, flit.id));
       port.rsp_in.push_back(flit);
@@ -986,28 +1011,98 @@ class tb_home;
       fail($sformatf("unit %0d returned a DAT-in credit it never had", port.core));
   endfunction
 
-  // RSP-out credits the unit keeps for released answers
+  // Largest RSP-out reservation for released answers that the interface
+  // specification (section 5.3) allows: up to GRF_RRB_GROUP credits for the
+  // next group and one for each released answer not yet sent, of which there
+  // are at most GRF_RRB_GROUP (memory model, section 3.6). Every snoop that
+  // the reservation covers has been sent and not yet answered on RSP out,
+  // and only one that could park can have been released.
   virtual function int reserved_rsp(int core);
-    return tb_rrb_probe_pkg::view[core].rsp_reserved;
+    int open;
+    int released;
+    open     = 0;
+    released = 0;
+    foreach (ports[core].snoops[id]) begin
+      if (!ports[core].snoops[id].sent || ports[core].snoops[id].responded) continue;
+      open++;
+      if (ports[core].snoops[id].may_park && released < GRF_RRB_GROUP) released++;
+    end
+    return released + (open - released < GRF_RRB_GROUP ? open - released : GRF_RRB_GROUP);
   endfunction
 
-  // Times snoop ID of the unit has parked
+  // Parks of snoop ID that an agent shows on its ports; the unit shows none
   virtual function longint parks_of(int core, int id);
-    return tb_rrb_probe_pkg::id_parks[core][id];
+    return 0;
+  endfunction
+
+  // Core issues, mode writes and mode reads of the unit. Issues from two
+  // cycles before a write of TSO with the RRB count, because the free counts
+  // lag. If the LQ or the SQ still holds ops at that write, every earlier
+  // issue counts, since those ops may complete or drain under the new mode.
+  // Entries of an earlier spell in TSO with the RRB are gone once MODE_STAT
+  // has shown another mode active with no change pending; until then the
+  // issues of that spell count as well.
+  function void watch_core(tb_home_port port);
+    virtual tb_grf_if vif;
+    longint           since;
+    vif = port.vif;
+    for (int slot = 0; slot < 2; slot++) begin
+      if (vif.core_ld_issue_valid[slot]) port.touched[vif.core_ld_issue_addr[44*slot+6+:38]] = cycle;
+    end
+    if (vif.core_st_issue_valid) port.touched[vif.core_st_issue_addr[43:6]] = cycle;
+    if (!vif.apb_psel || !vif.apb_penable || !vif.apb_pready) return;
+
+    // Mode write
+    if (vif.apb_pwrite && vif.apb_paddr == GRF_REG_MODE && vif.apb_pwdata[1:0] != 2'd3) begin
+      if (vif.apb_pwdata[1:0] == GRF_MODE_TSO_RRB && !port.rrb_mode) begin
+        since = (vif.lsu_lq_free == GRF_LQ_ENTRIES && vif.lsu_sq_free == GRF_SQ_ENTRIES) ? cycle - 2 : 0;
+        if (port.rrb_written && !port.rrb_clear && port.rrb_since < since) since = port.rrb_since;
+        port.rrb_since   = since;
+        port.rrb_written = 1'b1;
+        port.rrb_clear   = 1'b0;
+      end
+      port.rrb_mode = vif.apb_pwdata[1:0] == GRF_MODE_TSO_RRB;
+    end
+
+    // MODE_STAT read
+    if (!vif.apb_pwrite && vif.apb_paddr == GRF_REG_MODE_STAT && !port.rrb_mode &&
+        vif.apb_prdata[1:0] != GRF_MODE_TSO_RRB && !vif.apb_prdata[4])
+      port.rrb_clear = 1'b1;
+  endfunction
+
+  // A snoop can park only on an RRB entry of its line (memory model,
+  // sections 3.1 and 3.3). The unit must have been set to TSO with the RRB
+  // and not seen to leave it, must have issued an op to the line in that
+  // spell, and must hold the line as the directory records it: owned for
+  // SnpShared, which parks only on a store entry, and owned or shared for
+  // SnpUnique.
+  function bit may_park(tb_home_port port, tb_home_snoop snoop);
+    tb_home_line entry;
+    if (!port.rrb_written || port.rrb_clear || !port.touched.exists(snoop.line)) return 1'b0;
+    if (port.touched[snoop.line] < port.rrb_since) return 1'b0;
+    entry = line_of(snoop.line);
+    if (entry.owner == port.core) return 1'b1;
+    return snoop.is_unique && entry.sharers[port.core];
   endfunction
 
   // CompAck bound (interface 5.3): a cycle counts once the second fill beat
   // has reached the unit and only while the unit holds a DAT-out credit and
-  // more RSP-out credits than it reserves for released answers (memory
-  // model, section 3.6). The reservation is read from the unit, because the
-  // ports do not show it. The count is taken before this cycle's flits use
-  // them.
-  // Snoops that never parked are held to the same bound from the cycle they
+  // more RSP-out credits than the largest reservation allowed. The count is
+  // taken before this cycle's flits use them.
+  // Snoops that cannot park are held to the same bound from the cycle they
   // were sent, and so is the return of SNP credits while snoops wait for
   // one. A parked snoop leaves the snoop queue (memory model, section 4,
   // rule 7), so neither waits for a release.
   function void count_credit_cycles(tb_home_port port);
     bit held;
+
+    // An op issued after the snoop was sent can still make the entry it
+    // parks on, so the rule is applied again every cycle until the answer
+    foreach (port.snoops[id]) begin
+      if (port.snoops[id].sent && !port.snoops[id].responded && !port.snoops[id].may_park)
+        port.snoops[id].may_park = may_park(port, port.snoops[id]);
+    end
+
     held = port.unit_credits[TB_CH_RSP] > reserved_rsp(port.core) &&
            port.unit_credits[TB_CH_DAT] > 0;
     foreach (port.reads[id]) begin
@@ -1031,13 +1126,13 @@ class tb_home;
       tb_home_snoop snoop;
       snoop = port.snoops[id];
       if (!snoop.sent || snoop.responded || cycle <= snoop.sent_cycle || !held) continue;
-      if (parks_of(port.core, id) != snoop.parks_at_send) continue;
+      if (snoop.may_park || parks_of(port.core, id) != snoop.parks_at_send) continue;
       snoop.credit_cycles++;
       if (snoop.credit_cycles > port.snoop_wait_worst) port.snoop_wait_worst = snoop.credit_cycles;
       if (snoop_bound > 0 && snoop.credit_cycles > snoop_bound && !snoop.late) begin
         snoop.late = 1'b1;
         fail($sformatf(
-             "snoop id %0d of line %h to unit %0d, not parked, unanswered after %0d cycles with credits, bound %0d",
+             "snoop id %0d of line %h to unit %0d, which cannot park, unanswered after %0d cycles with credits, bound %0d",
              id,
              snoop.line,
              port.core,
@@ -1132,6 +1227,8 @@ class tb_home;
       flit.snoop.sent       = 1'b1;
       flit.snoop.sent_cycle = cycle;
       flit.snoop.parks_at_send = parks_of(port.core, flit.id);
+      flit.snoop.may_park      = may_park(port, flit.snoop);
+      flit.snoop.probe_parks   = tb_rrb_probe_pkg::id_parks[port.core][flit.id];
       note(port.core, $sformatf("SNP opcode %0d id %0d line %h", flit.opcode, flit.id, flit.addr));
       snoops_sent++;
     end
