@@ -24,6 +24,7 @@ class tb_uop;
   bit              [ 7:0] ssn;
   longint                 ready_cycle;
   bit                     issued;
+  longint                 issue_cycle;
 
   // Access
   longint unsigned        va;
@@ -58,6 +59,8 @@ class tb_uop;
 
   // Expectations
   int                     error_fills;
+  bit                     dev_read_sent;
+  bit                     dev_read_shared;  // its read may have been a removed load's
   bit                     dev_read_seen;
   bit                     dev_read_error;
   longint unsigned        dev_read_data;
@@ -108,6 +111,11 @@ class tb_core_knobs;
   int flush_rate      = 0;  // random flushes per 10,000 cycles
   int squash_delay    = 3;  // cycles at most before a squash is answered
   int junk_data       = 25;  // percent of stores with junk above their size
+
+  // Flushes of a device load at the ROB head: allowed, and percent of the
+  // cycles with one issued there that flush at it
+  bit flush_device_head = 1'b0;
+  int device_flush      = 0;
 endclass
 
 // ----------------------------------------------------------------------------
@@ -163,6 +171,9 @@ class tb_core;
   bit                     flushed_last;
   bit                     flushed_before;
   longint                 removed         [bit [7:0]];
+  tb_uop                  removed_reads   [      $];  // removed device loads, reads may follow
+  tb_uop                  read_owner;  // op of the AXI read in flight
+  int                     device_flushes;
   int                     flush_ssn                      = TB_NONE;
   int                     directed_flush_pc              = TB_NONE;  // flush at this op once
   int                     directed_restart_pc;
@@ -250,6 +261,8 @@ class tb_core;
     flushed_before = 1'b0;
     last_retire    = cycle;
     removed.delete();
+    removed_reads.delete();
+    read_owner     = null;
     late_issue.delete();
     expect_ssn     = '{TB_NONE, TB_NONE};
     expect_lq_tail = '{TB_NONE, TB_NONE};
@@ -732,6 +745,13 @@ class tb_core;
     for (int i = index; i < rob.size(); i++) begin
       if (!rob[i].issued && issue_at_apply.exists(rob[i].pc)) late_issue.push_back(rob[i]);
     end
+
+    // Device loads issued before the flush cycle may still be read on the bus
+    for (int i = index; i < rob.size(); i++) begin
+      if (rob[i].is_load && rob[i].device && rob[i].issued && rob[i].issue_cycle < cycle &&
+          (!rob[i].dev_read_sent || rob[i].dev_read_shared))
+        removed_reads.push_back(rob[i]);
+    end
     while (rob.size() > index) removed[rob.pop_back().rob] = cycle;
     next_tag   = target.rob;
     pc         = restart_pc;
@@ -741,9 +761,10 @@ class tb_core;
 
   // The op at the head may be in the middle of being performed (a device
   // load, an AMO or SC), so a flush not caused by the op itself starts
-  // behind it unless it is a plain load.
+  // behind it unless it is a plain load, or a device load when the knob
+  // allows it.
   function bit flushable(int index);
-    return index != 0 || rob[0].is_load && !rob[0].device;
+    return index != 0 || rob[0].is_load && (!rob[0].device || knobs.flush_device_head);
   endfunction
 
   // Issues what is ready and counts the ops issued ahead of TARGET (kept)
@@ -813,7 +834,8 @@ class tb_core;
         vif.core_st_issue_data   = uop.operand;
         vif.core_st_issue_device = uop.device;
       end
-      uop.issued = 1'b1;
+      uop.issued      = 1'b1;
+      uop.issue_cycle = cycle;
       flush_log.removed_issues[1]++;
       note($sformatf("issue removed %s size %0d", uop.describe(), uop.size));
     end
@@ -880,6 +902,14 @@ class tb_core;
         flush_at(index, rob[index].pc, "squash");
         return 1'b1;
       end
+    end
+
+    // Flush at a device load that may be on the bus
+    if (rob.size() > 0 && rob[0].is_load && rob[0].device && rob[0].issued && !rob[0].done &&
+        knobs.flush_device_head && rng.chance(knobs.device_flush, 100)) begin
+      device_flushes++;
+      flush_at(0, rob[0].pc, "device");
+      return 1'b1;
     end
 
     // Random flush
@@ -1139,7 +1169,8 @@ class tb_core;
         vif.core_st_issue_device = uop.device;
         stypes++;
       end
-      uop.issued = 1'b1;
+      uop.issued      = 1'b1;
+      uop.issue_cycle = cycle;
       note($sformatf("issue %s size %0d", uop.describe(), uop.size));
     end
   endfunction
@@ -1148,27 +1179,68 @@ class tb_core;
   // Device path hooks, called by the AXI model
   // --------------------------------------------------------------------------
 
+  static function bit reads(tb_uop uop, bit [43:0] addr, int size);
+    return uop.pa == addr && uop.size == size;
+  endfunction
+
+  // Reads come in program order, so a read of a removed load comes ahead of
+  // the head's own read, and a removed load that does not match the read was
+  // dropped before the bus. A read that matches both a removed load and the
+  // waiting head is taken as the head's, until a second read of the head
+  // shows that it was the removed load's.
   function void device_read(bit [43:0] addr, int size);
-    if (rob.size() == 0 || !rob[0].is_load || !rob[0].device || !rob[0].issued) begin
-      fail($sformatf("AXI read of %h while the ROB head is not an issued device load", addr));
+    tb_uop head;
+    bit    head_waits;
+    while (removed_reads.size() > 0 && !reads(removed_reads[0], addr, size))
+      void'(removed_reads.pop_front());
+    head       = (rob.size() > 0) ? rob[0] : null;
+    head_waits = head != null && head.is_load && head.device && head.issued && reads(head, addr, size);
+
+    // Second read of the head
+    if (head_waits && head.dev_read_shared) begin
+      if (head.data_valid)
+        fail($sformatf("device load took the data of a removed load's read: %s", head.describe()));
+      head.dev_read_shared = 1'b0;
+      head.dev_read_seen   = 1'b0;
+      read_owner           = head;
       return;
     end
-    if (rob[0].dev_read_seen) begin
-      fail($sformatf("second AXI read for %s", rob[0].describe()));
+
+    // Read of a removed load
+    if (removed_reads.size() > 0 && !(head_waits && !head.dev_read_sent)) begin
+      read_owner = removed_reads.pop_front();
+      note($sformatf("AXI read of removed %s", read_owner.describe()));
+      return;
     end
-    if (rob[0].pa != addr || rob[0].size != size) begin
-      fail($sformatf("AXI read of %h size %0d for %s", addr, size, rob[0].describe()));
+
+    if (!head_waits) begin
+      if (head == null || !head.is_load || !head.device || !head.issued)
+        fail($sformatf("AXI read of %h while the ROB head is not an issued device load", addr));
+      else fail($sformatf("AXI read of %h size %0d for %s", addr, size, head.describe()));
+      return;
+    end
+    if (head.dev_read_sent) fail($sformatf("second AXI read for %s", head.describe()));
+    read_owner         = head;
+    head.dev_read_sent = 1'b1;
+    if (removed_reads.size() > 0) begin
+      void'(removed_reads.pop_front());
+      head.dev_read_shared = 1'b1;
     end
   endfunction
 
+  // Data of a removed load's read goes nowhere.
   function void device_read_data(longint unsigned data, bit error);
-    if (rob.size() == 0 || !rob[0].is_load || !rob[0].device) begin
-      fail("AXI read data with no device load at the ROB head");
+    tb_uop owner;
+    owner      = read_owner;
+    read_owner = null;
+    if (owner == null) begin
+      fail("AXI read data with no read in flight");
       return;
     end
-    rob[0].dev_read_seen  = 1'b1;
-    rob[0].dev_read_error = error;
-    rob[0].dev_read_data  = data;
+    if (index_of(owner) == TB_NONE) return;
+    owner.dev_read_seen  = 1'b1;
+    owner.dev_read_error = error;
+    owner.dev_read_data  = data;
   endfunction
 
   // --------------------------------------------------------------------------
