@@ -439,3 +439,45 @@ test-top-release-amo:
 
 test-top-release-sc:
 	$(call tb_run,release-sc,$(TB_SOURCES),84,tso,+test=release_sc)
+
+# ============================================================================
+# Flushed device loads and release groups of one set
+# ============================================================================
+
+TB_TESTS_FLUSH := top-flush-device top-flush-device-wmo top-flush-device-rrb \
+                  top-flush-device-random top-flush-device-random-rrb \
+                  top-release-groups top-release-groups-slow
+
+TB_TESTS += $(TB_TESTS_FLUSH)
+TESTS    += $(TB_TESTS_FLUSH)
+
+.PHONY: $(addprefix test-,$(TB_TESTS_FLUSH))
+
+# A device load flushed before its read is on the bus, and with its R beat
+# from F-1 to F+3, each followed by a new op with its ROB tag and LQ index
+test-top-flush-device:
+	$(call tb_run,flush-device,$(TB_SOURCES),91,tso,+test=flush_device +mode=tso)
+
+test-top-flush-device-wmo:
+	$(call tb_run,flush-device-wmo,$(TB_SOURCES),92,rvwmo,+test=flush_device +mode=rvwmo)
+
+test-top-flush-device-rrb:
+	$(call tb_run,flush-device-rrb,$(TB_SOURCES),93,tso,+test=flush_device +mode=rrb)
+
+# Random runs whose core flushes at issued device loads at the ROB head
+test-top-flush-device-random:
+	$(call tb_run,flush-device-random,$(TB_SOURCES),94,tso,+test=flush_device_random \
+	  +ops=$(TB_OPS) +flush=20 +recall=20)
+
+test-top-flush-device-random-rrb:
+	$(call tb_run,flush-device-random-rrb,$(TB_SOURCES),95,tso,+test=flush_device_random +mode=rrb \
+	  +ops=$(TB_OPS) +flush=20 +recall=20)
+
+# Seven S stores of one set in four release groups, every S line snooped,
+# eight timings; the slow run returns RSP and DAT credits 20 to 80 cycles
+# after each flit
+test-top-release-groups:
+	$(call tb_run,release-groups,$(TB_SOURCES),85,tso,+test=release_groups)
+
+test-top-release-groups-slow:
+	$(call tb_run,release-groups-slow,$(TB_SOURCES),86,tso,+test=release_groups +slow_min=20 +slow_max=80)

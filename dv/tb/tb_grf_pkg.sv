@@ -28,6 +28,7 @@ package tb_grf_pkg;
   `include "tb_env.svh"
   `include "tb_tests_rrb.svh"
   `include "tb_tests_fig.svh"
+  `include "tb_tests_flush.svh"
   `include "tb_tests_credit.svh"
   `include "tb_tests_release.svh"
   `include "tb_tests.svh"

@@ -12,7 +12,7 @@ localparam int TB_RC_HOLD        = 40;  // cycles the home keeps RSP and DAT cre
 localparam int TB_RH_ROUNDS      = 2;
 localparam int TB_RH_HOLD        = 3 * GRF_COMPACK_BOUND;
 
-class tb_tests_credit extends tb_tests_fig;
+class tb_tests_credit extends tb_tests_flush;
 
   // Cycles from the plain traffic to the release of A's fill, one a round
   int release_offset[TB_RC_ROUNDS] = '{-6, -3, 0, 2, 4, 6, 9, 12};
