@@ -1194,15 +1194,18 @@ class tb_core;
     while (removed_reads.size() > 0 && !reads(removed_reads[0], addr, size))
       void'(removed_reads.pop_front());
     head       = (rob.size() > 0) ? rob[0] : null;
-    head_waits = head != null && head.is_load && head.device && head.issued && reads(head, addr, size);
+    head_waits = head != null && head.is_load && head.device && head.issued &&
+        head.issue_cycle < cycle && reads(head, addr, size);
 
-    // Second read of the head
+    // A further read of the head shows that the one before was a removed
+    // load's, and this one may be another removed load's as well.
     if (head_waits && head.dev_read_shared) begin
       if (head.data_valid)
         fail($sformatf("device load took the data of a removed load's read: %s", head.describe()));
-      head.dev_read_shared = 1'b0;
       head.dev_read_seen   = 1'b0;
-      read_owner           = head;
+      head.dev_read_shared = removed_reads.size() > 0;
+      if (head.dev_read_shared) void'(removed_reads.pop_front());
+      read_owner = head;
       return;
     end
 
