@@ -473,9 +473,10 @@ test-top-flush-device-random-rrb:
 	$(call tb_run,flush-device-random-rrb,$(TB_SOURCES),95,tso,+test=flush_device_random +mode=rrb \
 	  +ops=$(TB_OPS) +flush=20 +recall=20)
 
-# Seven S stores of one set in four release groups, every S line snooped,
-# eight timings; the slow run returns RSP and DAT credits 20 to 80 cycles
-# after each flit
+# Stores to every way of one set and to three boundary lines behind a store
+# whose fill the home holds, a SnpShared of every line of the set, eight
+# timings. The slow run returns RSP and DAT credits 20 to 80 cycles after
+# each flit.
 test-top-release-groups:
 	$(call tb_run,release-groups,$(TB_SOURCES),85,tso,+test=release_groups)
 
