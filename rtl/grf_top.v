@@ -337,6 +337,7 @@ module grf_top (
   wire lq_dev_signed;
   wire [7:0] lq_dev_rob;
   wire [7:0] lq_dev_ptr;
+  wire lq_dev_kill;
   wire [1:0] lq_ev_load;
   wire lq_ev_snp_squash;
   wire lq_clk_gated;
@@ -827,6 +828,7 @@ module grf_top (
       .atom_dev_done_valid(atom_dev_done_valid),
       .atom_dev_done_idx(atom_dev_done_idx),
       .atom_dev_done_exc(atom_dev_done_exc),
+      .lq_dev_kill(lq_dev_kill),
       .lq_ev_load(lq_ev_load),
       .lq_ev_snp_squash(lq_ev_snp_squash),
       .lq_clk_gated(lq_clk_gated)
@@ -1138,6 +1140,9 @@ module grf_top (
   // grf_dpipe
   // --------------------------------------------------------------------------
 
+  // Device load data, without that of a load a flush removed
+  wire atom_ld_data_live = atom_ld_data_valid & ~lq_dev_kill;
+
   grf_dpipe u_dpipe (
       .clk(clk),
       .rst_n(rst_n_sync),
@@ -1305,7 +1310,7 @@ module grf_top (
       .atom_amo_new_valid(atom_amo_new_valid),
       .atom_amo_new_data(atom_amo_new_data),
       .atom_amo_new_write(atom_amo_new_write),
-      .atom_ld_data_valid(atom_ld_data_valid),
+      .atom_ld_data_valid(atom_ld_data_live),
       .atom_ld_data_rob(atom_ld_data_rob),
       .atom_ld_data_idx(atom_ld_data_idx),
       .atom_ld_data(atom_ld_data),

@@ -112,6 +112,7 @@ module grf_lq (
     atom_dev_done_valid,
     atom_dev_done_idx,
     atom_dev_done_exc,
+    lq_dev_kill,
     lq_ev_load,
     lq_ev_snp_squash,
     lq_clk_gated
@@ -262,6 +263,7 @@ module grf_lq (
   input atom_dev_done_valid;
   input [IDX_W-1:0] atom_dev_done_idx;
   input [1:0] atom_dev_done_exc;
+  output lq_dev_kill;
 
   // events and power
   output [1:0] lq_ev_load;
@@ -652,7 +654,8 @@ module grf_lq (
       .sqb_mask            (sqb_mask),
       .cpl_set             (cpl_set),
       .dev_done            (dev_done),
-      .dev_done_exc        (dev_done_exc)
+      .dev_done_exc        (dev_done_exc),
+      .lq_dev_kill         (lq_dev_kill)
   );
 
 endmodule

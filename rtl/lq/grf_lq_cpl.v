@@ -79,7 +79,8 @@ module grf_lq_cpl (
     sqb_mask,
     cpl_set,
     dev_done,
-    dev_done_exc
+    dev_done_exc,
+    lq_dev_kill
 );
 
   `include "grf_params.vh"
@@ -174,6 +175,7 @@ module grf_lq_cpl (
   output [ENTRIES-1:0] cpl_set;
   output [ENTRIES-1:0] dev_done;
   output [1:0] dev_done_exc;
+  output lq_dev_kill;
 
   function ssn_before;
     input [SSN_W-1:0] first;
@@ -606,5 +608,10 @@ module grf_lq_cpl (
 
   assign dev_done = decode(dev_idx_q) & {ENTRIES{dev_live}};
   assign dev_done_exc = atom_dev_done_exc;
+
+  // The read of a removed load may still be performed on the bus, so its data
+  // is dropped on the way to the result port. The removal is taken in the
+  // apply cycle as well, because data taken then leaves in the next cycle.
+  assign lq_dev_kill = dev_busy_q && (dev_killed_q || entry_remove[dev_idx_q]);
 
 endmodule
