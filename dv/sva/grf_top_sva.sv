@@ -17,10 +17,25 @@ module grf_top_sva #(
     parameter int MSHRS      = 8,
     parameter int MSHR_W     = 3,
     parameter int WB_TXNS    = 8,
-    parameter int PARK_BOUND = 8
+    parameter int PARK_BOUND = 8,
+    parameter int LQ_ENTRIES = 32,
+    parameter int LQ_IDX_W   = 5,
+    parameter int ROB_W      = 8,
+    parameter int LD_PORTS   = 2
 ) (
     input logic                         clk,
     input logic                         rst_n_sync,
+    // load port
+    input logic [         LD_PORTS-1:0] core_ld_alloc_valid,
+    input logic [   LD_PORTS*ROB_W-1:0] core_ld_alloc_rob,
+    input logic [         LQ_IDX_W-1:0] lsu_lq_tail,
+    input logic [         LD_PORTS-1:0] core_ld_issue_valid,
+    input logic [LD_PORTS*LQ_IDX_W-1:0] core_ld_issue_lq_idx,
+    input logic                         core_flush_valid,
+    input logic [            ROB_W-1:0] core_flush_rob,
+    input logic [         LD_PORTS-1:0] lsu_ld_data_valid,
+    input logic [   LD_PORTS*ROB_W-1:0] lsu_ld_data_rob,
+    input logic [LD_PORTS*LQ_IDX_W-1:0] lsu_ld_data_lq_idx,
     input logic [                  1:0] regs_mode_active,
     input logic [            SSN_W-1:0] sb_ssn_oldest,
     input logic                         sb_ssn_any,
@@ -456,6 +471,73 @@ module grf_top_sva #(
   end
 
   // ==========================================================================
+  // No load data for an op that a flush removed
+  // ==========================================================================
+
+  // Each LQ index keeps the ROB tag of its load and whether that load has
+  // issued since its allocation. The flush clears the mark of every index at
+  // or after the flush tag in the apply cycle, so data that names the index
+  // is refused from the second cycle after the flush until the index is
+  // allocated and issued again. An index whose load already retired may be
+  // cleared as well, which is harmless because it gets no more data.
+  logic [ROB_W-1:0] lq_rob[LQ_ENTRIES];
+  logic [LQ_ENTRIES-1:0] lq_issued;
+  logic flush_apply;
+  logic [ROB_W-1:0] flush_apply_rob;
+
+  function automatic logic at_or_after_flush(logic [ROB_W-1:0] rob);
+    logic [ROB_W-1:0] distance;
+    distance = rob - flush_apply_rob;
+    return !distance[ROB_W-1];
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      flush_apply     <= 1'b0;
+      flush_apply_rob <= '0;
+      lq_issued       <= '0;
+      for (int idx = 0; idx < LQ_ENTRIES; idx++) lq_rob[idx] <= '0;
+    end else begin
+      flush_apply     <= core_flush_valid;
+      flush_apply_rob <= core_flush_rob;
+      for (int slot = 0; slot < LD_PORTS; slot++) begin
+        automatic logic [LQ_IDX_W-1:0] idx = LQ_IDX_W'((lsu_lq_tail + slot) % LQ_ENTRIES);
+        if (core_ld_alloc_valid[slot]) begin
+          lq_rob[idx]    <= core_ld_alloc_rob[slot*ROB_W+:ROB_W];
+          lq_issued[idx] <= 1'b0;
+        end
+      end
+      for (int port = 0; port < LD_PORTS; port++) begin
+        if (core_ld_issue_valid[port]) begin
+          lq_issued[core_ld_issue_lq_idx[port*LQ_IDX_W+:LQ_IDX_W]] <= 1'b1;
+        end
+      end
+      if (flush_apply) begin
+        for (int idx = 0; idx < LQ_ENTRIES; idx++) begin
+          if (at_or_after_flush(lq_rob[idx])) lq_issued[idx] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar port = 0; port < LD_PORTS; port++) begin : g_ld_data
+    a_ld_data_live :
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        lsu_ld_data_valid[port] |-> lq_issued[lsu_ld_data_lq_idx[port*LQ_IDX_W+:LQ_IDX_W]])
+    else
+      $error(
+          "grf_top: load data on port %0d for LQ index %0d (ROB tag %0d), which holds no issued load",
+          port,
+          $sampled(
+              lsu_ld_data_lq_idx[port*LQ_IDX_W+:LQ_IDX_W]
+          ),
+          $sampled(
+              lsu_ld_data_rob[port*ROB_W+:ROB_W]
+          )
+      );
+  end
+
+  // ==========================================================================
   // Writable copies held by this unit
   // ==========================================================================
 
@@ -631,7 +713,11 @@ bind grf_top grf_top_sva #(
     .SNP_W     (GRF_SNP_ID_W),
     .MSHRS     (GRF_MSHR_ENTRIES),
     .MSHR_W    (GRF_MSHR_IDX_W),
-    .WB_TXNS   (GRF_WBT_ENTRIES)
+    .WB_TXNS   (GRF_WBT_ENTRIES),
+    .LQ_ENTRIES(GRF_LQ_ENTRIES),
+    .LQ_IDX_W  (GRF_LQ_IDX_W),
+    .ROB_W     (GRF_ROB_TAG_W),
+    .LD_PORTS  (GRF_LD_PORTS)
 ) u_grf_top_sva (
     .sb_entry_ssn_old(u_sb.entry_ssn_old),
     .sb_entry_live   (u_sb.entry_live),
