@@ -228,6 +228,12 @@ whose lower neighbour is kept (or the head), so the counts and the tail of
 the next cycle need no scan. A load in s0 of the apply cycle is checked
 against the removal in s1, from a registered copy of the removal vector.
 
+A device load that grf_atom has already taken is not recalled by a flush, and
+its read is still performed on the bus. From the apply cycle until that read
+finishes, the LQ holds ``lq_dev_kill`` high, and the top masks
+``atom_ld_data_valid`` with it before load pipe 1, so the data of the removed
+load never reaches the core port. Its completion is dropped in the LQ.
+
 A free entry at the tail, and the free entry after it, take the fields of
 the two allocation slots (ROB tag, pointer and barrier copies) in every cycle.
 A free entry also clears its state fields, its marks, its address check and
@@ -1100,6 +1106,7 @@ atom_ld_data_rob        ROB_TAG_W         ROB tag
 atom_ld_data_idx        LQ_IDX_W          LQ entry
 atom_ld_data            64                data
 dp_atom_ld_ready        1                 load port 1 free this cycle
+lq_dev_kill             1                 the device load in flight was removed by a flush
 ======================  ================  ==================================================
 
 The old value of an AMO leaves the data banks in m3 and is registered in
