@@ -734,24 +734,51 @@ bind grf_rrb grf_rrb_sva #(
 // ============================================================================
 
 module grf_rrb_resv_sva #(
-    parameter int ENTRIES = 16,
-    parameter int IDX_W   = 4,
-    parameter int SSN_W   = 8
+    parameter int ENTRIES    = 16,
+    parameter int IDX_W      = 4,
+    parameter int SSN_W      = 8,
+    parameter int SB_ENTRIES = 16,
+    parameter int SB_IDX_W   = 4
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     coh_resv_ok,
-    input logic [        SSN_W-1:0] sb_ssn_oldest,
-    input logic                     sb_ssn_any,
-    input logic                     dp_park_valid_m1,
-    input logic [        IDX_W-1:0] dp_park_idx_m1,
-    input logic [      ENTRIES-1:0] entry_valid,
-    input logic [      ENTRIES-1:0] entry_rel,
-    input logic [      ENTRIES-1:0] entry_home,
-    input logic [ENTRIES*SSN_W-1:0] entry_ptr,
-    input logic [      ENTRIES-1:0] fwd_a_vec,
-    input logic [      ENTRIES-1:0] fwd_b_vec
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        coh_resv_ok,
+    input logic [           SSN_W-1:0] sb_ssn_oldest,
+    input logic                        sb_ssn_any,
+    input logic                        dp_park_valid_m1,
+    input logic [           IDX_W-1:0] dp_park_idx_m1,
+    input logic [         ENTRIES-1:0] entry_valid,
+    input logic [         ENTRIES-1:0] entry_rel,
+    input logic [         ENTRIES-1:0] entry_home,
+    input logic [   ENTRIES*SSN_W-1:0] entry_ptr,
+    input logic [         ENTRIES-1:0] fwd_a_vec,
+    input logic [         ENTRIES-1:0] fwd_b_vec,
+    // events that can complete the oldest incomplete op
+    input logic                        sb_drn_valid_d0,
+    input logic                        dp_drn_ready_d0,
+    input logic                        sb_drn_ooo_d0,
+    input logic [        SB_IDX_W-1:0] sb_drn_idx_d0,
+    input logic [SB_ENTRIES*SSN_W-1:0] sb_entry_ssn_old,
+    input logic [      SB_ENTRIES-1:0] sb_entry_drop,
+    input logic                        atom_mp_valid,
+    input logic [           SSN_W-1:0] atom_mp_ssn,
+    input logic                        atom_sc_fail_early,
+    input logic [           SSN_W-1:0] atom_seq_ssn,
+    input logic                        sq_atom_valid,
+    input logic                        sq_atom_device,
+    input logic                        atom_sq_ready,
+    input logic [           SSN_W-1:0] sq_atom_ssn,
+    input logic                        sq_leave_fire,
+    input logic                        sq_cmt_valid,
+    input logic                        sb_cmt_ready,
+    input logic                        sq_cmt_fence,
+    input logic [           SSN_W-1:0] sq_cmt_ssn,
+    input logic                        core_st_alloc_valid,
+    input logic [           SSN_W-1:0] lsu_ssn_next
 );
+
+  localparam int SSNS = 1 << SSN_W;
+  localparam logic [SSN_W-1:0] SSN_ONE = 1;
 
   function automatic logic ssn_before(logic [SSN_W-1:0] earlier, logic [SSN_W-1:0] later);
     logic [SSN_W-1:0] distance;
@@ -761,20 +788,88 @@ module grf_rrb_resv_sva #(
 
   logic [SSN_W-1:0] oldest_last;
   logic             any_last;
+  logic             resv_last;
+  logic             mp_valid_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      oldest_last <= '0;
-      any_last    <= 1'b1;
+      oldest_last   <= '0;
+      any_last      <= 1'b1;
+      resv_last     <= 1'b0;
+      mp_valid_last <= 1'b0;
     end else begin
-      oldest_last <= sb_ssn_oldest;
-      any_last    <= sb_ssn_any;
+      oldest_last   <= sb_ssn_oldest;
+      any_last      <= sb_ssn_any;
+      resv_last     <= coh_resv_ok;
+      mp_valid_last <= atom_mp_valid;
     end
   end
 
-  // An entry is released in the cycle after its pointer is satisfied. The
+  // --------------------------------------------------------------------------
+  // Reservation at each completing event
+  // --------------------------------------------------------------------------
+
+  // Every event that can complete the oldest incomplete op marks the SSN it
+  // completes with coh_resv_ok of the cycle in which it was allowed. A leave
+  // of the SQ head marks its own SSN and the next one, because the leave
+  // completes an op that never completes by itself as well as a fence or
+  // performed op that it makes the head. An atomic is allowed in the cycle
+  // before it is offered to the pipe. A mark lives until its SSN is given to
+  // a new op.
+  logic [SSNS-1:0] event_seen;
+  logic [SSNS-1:0] event_held;
+
+  wire drain_event = sb_drn_valid_d0 && dp_drn_ready_d0 && !sb_drn_ooo_d0;
+  wire mp_event = atom_mp_valid && !mp_valid_last;
+  wire device_event = sq_atom_valid && sq_atom_device && atom_sq_ready;
+  wire leave_event = sq_leave_fire && !(sq_cmt_valid && sb_cmt_ready && !sq_cmt_fence);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_seen <= '0;
+      event_held <= '0;
+    end else begin
+      if (core_st_alloc_valid) event_seen[lsu_ssn_next] <= 1'b0;
+
+      if (drain_event) begin
+        event_seen[sb_entry_ssn_old[sb_drn_idx_d0*SSN_W+:SSN_W]] <= 1'b1;
+        event_held[sb_entry_ssn_old[sb_drn_idx_d0*SSN_W+:SSN_W]] <= coh_resv_ok;
+      end
+      for (int entry = 0; entry < SB_ENTRIES; entry++) begin
+        if (sb_entry_drop[entry]) begin
+          event_seen[sb_entry_ssn_old[entry*SSN_W+:SSN_W]] <= 1'b1;
+          event_held[sb_entry_ssn_old[entry*SSN_W+:SSN_W]] <= coh_resv_ok;
+        end
+      end
+      if (mp_event) begin
+        event_seen[atom_mp_ssn] <= 1'b1;
+        event_held[atom_mp_ssn] <= resv_last;
+      end
+      if (atom_sc_fail_early) begin
+        event_seen[atom_seq_ssn] <= 1'b1;
+        event_held[atom_seq_ssn] <= coh_resv_ok;
+      end
+      if (device_event) begin
+        event_seen[sq_atom_ssn] <= 1'b1;
+        event_held[sq_atom_ssn] <= coh_resv_ok;
+      end
+      if (leave_event) begin
+        event_seen[sq_cmt_ssn]         <= 1'b1;
+        event_held[sq_cmt_ssn]         <= coh_resv_ok;
+        event_seen[sq_cmt_ssn+SSN_ONE] <= 1'b1;
+        event_held[sq_cmt_ssn+SSN_ONE] <= coh_resv_ok;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Release of a parked snoop
+  // --------------------------------------------------------------------------
+
+  // An entry is released in the cycle in which its pointer is satisfied. The
   // pointer is satisfied by a completion when the report of the cycle before
-  // did not yet satisfy it. Otherwise a flush moved the pointer back to a
+  // did not yet satisfy it, and that completion is of the op the report of
+  // the cycle before named. Otherwise a flush moved the pointer back to a
   // store that was already complete, and no store completes.
   logic [ENTRIES-1:0] parked;
   logic [ENTRIES-1:0] by_completion;
@@ -785,7 +880,9 @@ module grf_rrb_resv_sva #(
       automatic logic [SSN_W-1:0] ptr = entry_ptr[entry*SSN_W+:SSN_W];
       automatic logic satisfied = !sb_ssn_any || ssn_before(ptr, sb_ssn_oldest);
       automatic logic satisfied_last = !any_last || ssn_before(ptr, oldest_last);
-      automatic logic releasing = entry_valid[entry] && !entry_rel[entry] && satisfied &&
+      automatic
+      logic
+      releasing = entry_valid[entry] && !entry_rel[entry] && satisfied &&
           !fwd_a_vec[entry] && !fwd_b_vec[entry];
       parked[entry] = entry_home[entry] || (dp_park_valid_m1 && dp_park_idx_m1 == entry);
       by_completion[entry] = releasing && parked[entry] && !satisfied_last;
@@ -794,13 +891,27 @@ module grf_rrb_resv_sva #(
   end
 
   a_release_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) by_completion != '0 |-> coh_resv_ok)
-  else $error("grf_rrb: entries %0h with a parked snoop released while the answer reservation is short",
-              by_completion);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      by_completion != '0 |-> event_seen[oldest_last] && event_held[oldest_last])
+  else
+    $error(
+        "grf_rrb: entries %0h with a parked snoop released by the completion of SSN %0d, %s",
+        $sampled(
+            by_completion
+        ),
+        $sampled(
+            oldest_last
+        ),
+        $sampled(
+            event_seen[oldest_last]
+        ) ? "allowed without the answer reservation" : "which no reserved event completed"
+    );
 
   rrb_release_parked :
   cover property (@(posedge clk) disable iff (!rst_n) by_completion != '0);
   rrb_release_parked_by_flush :
   cover property (@(posedge clk) disable iff (!rst_n) by_flush != '0);
+  rrb_release_resv_short :
+  cover property (@(posedge clk) disable iff (!rst_n) by_completion != '0 && !coh_resv_ok);
 
 endmodule
