@@ -129,6 +129,7 @@ module tb_grf_lq;
   logic atom_dev_done_valid;
   logic [IW-1:0] atom_dev_done_idx;
   logic [1:0] atom_dev_done_exc;
+  logic lq_dev_kill;
   logic [1:0] lq_ev_load;
   logic lq_ev_snp_squash;
   logic lq_clk_gated;
@@ -243,6 +244,7 @@ module tb_grf_lq;
       .atom_dev_done_valid     (atom_dev_done_valid),
       .atom_dev_done_idx       (atom_dev_done_idx),
       .atom_dev_done_exc       (atom_dev_done_exc),
+      .lq_dev_kill             (lq_dev_kill),
       .lq_ev_load              (lq_ev_load),
       .lq_ev_snp_squash        (lq_ev_snp_squash),
       .lq_clk_gated            (lq_clk_gated)

@@ -1280,6 +1280,17 @@ task automatic sample_comb();
   end
   if ((sel[0] != null) && (sel[0] == sel[1])) fail("one load in both pipes");
 
+  // The device load in flight is killed from the apply cycle of the flush
+  // that removes it until its read finishes
+  begin
+    bit kill_expected;
+    kill_expected = (dev_inflight != null) && (dev_inflight_dead || dev_inflight.removed ||
+        ((flush_op != null) && (dev_inflight.seq >= flush_op.seq)));
+    if (lq_dev_kill !== kill_expected) begin
+      fail($sformatf("lq_dev_kill %b, expected %b", lq_dev_kill, kill_expected));
+    end
+  end
+
   // oldest ready first, and ready the cycle after its wake-up
   foreach (rob_q[i]) begin
     Op  l = rob_q[i];
