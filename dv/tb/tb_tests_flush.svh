@@ -3,10 +3,10 @@
 // Flushed device loads and release groups of one set
 // ============================================================================
 
-localparam longint unsigned TB_FD_DEVICE_VA = TB_DEVICE_VA_BASE + 64'h10_0000;
-localparam int              TB_FD_READ_LAT  = 8;     // AR handshake to R beat
-localparam int              TB_FD_HOLD      = 20;    // cycles the restarted load is held
-localparam int              TB_FD_WAIT      = 2000;
+localparam longint unsigned TB_FL_DEVICE_VA = TB_DEVICE_VA_BASE + 64'h10_0000;
+localparam int              TB_FL_READ_LAT  = 8;     // AR handshake to R beat
+localparam int              TB_FL_HOLD      = 20;    // cycles the restarted load is held
+localparam int              TB_FL_WAIT      = 2000;
 localparam int              TB_FR_DEVICE    = 12;    // weight of device ops in the random run
 localparam int              TB_FR_FLUSHES   = 100;   // device-load flushes a random run must make
 localparam int              TB_RG_S_LINES   = 8;     // one store to every way of the set
@@ -17,10 +17,10 @@ localparam int              TB_RG_MIN_PARKS = 3;     // a round with fewer is no
 // What takes the removed load's ROB tag and LQ index; the value is the
 // restart pc
 typedef enum int {
-  TB_FD_SAME,    // the same device load, held for TB_FD_HOLD cycles
-  TB_FD_DEVICE,  // a load of another device register, issued at once
-  TB_FD_PLAIN    // a load of a line in the cache
-} tb_fd_next_e;
+  TB_FL_SAME,    // the same device load, held for TB_FL_HOLD cycles
+  TB_FL_DEVICE,  // a load of another device register, issued at once
+  TB_FL_PLAIN    // a load of a line in the cache
+} tb_fl_next_e;
 
 class tb_tests_flush extends tb_tests_fig;
 
@@ -64,10 +64,10 @@ class tb_tests_flush extends tb_tests_fig;
     return $sformatf("F%s%0d", (offset < 0) ? "-" : "+", (offset < 0) ? -offset : offset);
   endfunction
 
-  static function string next_name(tb_fd_next_e next);
+  static function string next_name(tb_fl_next_e next);
     case (next)
-      TB_FD_SAME:   return "same load";
-      TB_FD_DEVICE: return "device load";
+      TB_FL_SAME:   return "same load";
+      TB_FL_DEVICE: return "device load";
       default:      return "plain load";
     endcase
   endfunction
@@ -77,10 +77,10 @@ class tb_tests_flush extends tb_tests_fig;
   // at it either EARLY cycles after its issue, before its read is on the
   // bus, or, with EARLY negative, so that the R beat of its read comes
   // DELTA cycles after the flush cycle F. The device answers every read
-  // TB_FD_READ_LAT cycles after AR. The program restarts at NEXT, so that
+  // TB_FL_READ_LAT cycles after AR. The program restarts at NEXT, so that
   // the new op takes the removed load's ROB tag and LQ index in F+2. From
   // F+2 on the core model fails any result that names the removed load.
-  task flush_device_round(string name, int early, int delta, tb_fd_next_e next, output bit built);
+  task flush_device_round(string name, int early, int delta, tb_fl_next_e next, output bit built);
     tb_uop           first;
     longint          issue_at;
     longint          flush_at;
@@ -102,7 +102,7 @@ class tb_tests_flush extends tb_tests_fig;
 
     // The AXI device idle, the younger loads held until the flush
     start = cycle;
-    while (axis[0].busy && cycle - start < TB_FD_WAIT) @(posedge vifs[0].clk);
+    while (axis[0].busy && cycle - start < TB_FL_WAIT) @(posedge vifs[0].clk);
     if (axis[0].busy) begin
       fail($sformatf("%s: the AXI device still busy from the last round", name));
       return;
@@ -125,20 +125,20 @@ class tb_tests_flush extends tb_tests_fig;
 
     // One loop: the issue, the read, the planned flush and the holds
     start = cycle;
-    while (!cores[0].finished() && cycle - start < TB_FD_WAIT) begin
+    while (!cores[0].finished() && cycle - start < TB_FL_WAIT) begin
       @(posedge vifs[0].clk);
       if (issue_at < 0) begin
         first = uop_at(0, 0);
         if (first != null && first.issued) begin
           issue_at = first.issue_cycle;
-          if (next == TB_FD_SAME) cores[0].hold_issue[0] = 1'b1;
+          if (next == TB_FL_SAME) cores[0].hold_issue[0] = 1'b1;
           if (early > 0) flush_at = issue_at + early;
         end
       end
       if (axis[0].reads != reads) begin
         // The model's own latency is random, so the answer is timed here.
         reads           = axis[0].reads;
-        axis[0].r_cycle = axis[0].cycle + TB_FD_READ_LAT;
+        axis[0].r_cycle = axis[0].cycle + TB_FL_READ_LAT;
         if (ar_at < 0) begin
           ar_at = axis[0].cycle;
           if (early < 0) flush_at = axis[0].r_cycle - delta;
@@ -150,7 +150,7 @@ class tb_tests_flush extends tb_tests_fig;
       if (flush_at >= 0 && cycle == flush_at) begin
         cores[0].hold_issue.delete(1);
         cores[0].hold_issue.delete(2);
-        release_at = flush_at + TB_FD_HOLD;
+        release_at = flush_at + TB_FL_HOLD;
       end
       if (cycle == release_at) cores[0].hold_issue.delete(0);
     end
@@ -158,7 +158,7 @@ class tb_tests_flush extends tb_tests_fig;
     cores[0].directed_flush_pc = TB_NONE;
     foreach (rrb_prog.code[c]) rrb_prog.code[c].delete();
     if (!cores[0].finished()) begin
-      fail($sformatf("%s: program not finished after %0d cycles", name, TB_FD_WAIT));
+      fail($sformatf("%s: program not finished after %0d cycles", name, TB_FL_WAIT));
       return;
     end
 
@@ -190,8 +190,8 @@ class tb_tests_flush extends tb_tests_fig;
     cores[0].knobs.flush_device_head = 1'b1;
     if (mode != GRF_MODE_TSO) set_mode_all(mode);
     rrb_prog  = new("flush device", ncores);
-    loc_dev   = gen.add(rrb_prog, "D", GRF_SIZE_D, TB_FD_DEVICE_VA);
-    loc_dev2  = gen.add(rrb_prog, "D2", GRF_SIZE_W, TB_FD_DEVICE_VA + 64'h44);
+    loc_dev   = gen.add(rrb_prog, "D", GRF_SIZE_D, TB_FL_DEVICE_VA);
+    loc_dev2  = gen.add(rrb_prog, "D2", GRF_SIZE_W, TB_FL_DEVICE_VA + 64'h44);
     loc_plain = line_in_set("P", 12);
     loc_end   = line_in_set("end", 13);
     rrb_prog.locs[loc_dev].device   = 1'b1;
@@ -204,8 +204,8 @@ class tb_tests_flush extends tb_tests_fig;
 
     rounds = 0;
     for (int n = 0; n < 3; n++) begin
-      tb_fd_next_e next;
-      next = tb_fd_next_e'(n);
+      tb_fl_next_e next;
+      next = tb_fl_next_e'(n);
       foreach (early_offset[k]) begin
         flush_device_round($sformatf("flush device, F at issue+%0d, then %s", early_offset[k],
                                      next_name(next)), early_offset[k], 0, next, built);
