@@ -691,6 +691,7 @@ module grf_top (
   wire [7:0] atom_ld_data_rob;
   wire [4:0] atom_ld_data_idx;
   wire [63:0] atom_ld_data;
+  wire atom_dev_st_open;
   wire atom_err_dev_valid;
   wire [43:0] atom_err_dev_addr;
 
@@ -910,6 +911,7 @@ module grf_top (
       .rrb_max_ptr(rrb_max_ptr),
       .rrb_max_ptr_valid(rrb_max_ptr_valid),
       .coh_resv_ok(coh_resv_ok),
+      .atom_dev_st_open(atom_dev_st_open),
       .sq_oldest_ssn(sq_oldest_ssn),
       .sq_oldest_any(sq_oldest_any),
       .sq_noaddr_ssn(sq_noaddr_ssn),
@@ -1604,6 +1606,7 @@ module grf_top (
       .atom_ld_data_idx(atom_ld_data_idx),
       .atom_ld_data(atom_ld_data),
       .dp_atom_ld_ready(dp_atom_ld_ready),
+      .atom_dev_st_open(atom_dev_st_open),
       .atom_err_dev_valid(atom_err_dev_valid),
       .atom_err_dev_addr(atom_err_dev_addr),
       .m_axi_awid(m_axi_awid),

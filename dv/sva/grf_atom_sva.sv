@@ -46,6 +46,7 @@ module grf_atom_sva (
     input logic [ 4:0] atom_ld_data_idx,
     input logic [63:0] atom_ld_data,
     input logic        dp_atom_ld_ready,
+    input logic        atom_dev_st_open,
     input logic        atom_err_dev_valid,
     input logic [ 3:0] m_axi_awid,
     input logic [43:0] m_axi_awaddr,
@@ -328,6 +329,39 @@ module grf_atom_sva (
   ))
   else $error("grf_atom: AR dropped or changed before ARREADY");
 
+  // Device stores taken and not yet answered on B. The open flag must cover
+  // each of them, and may stay up afterwards only while the answer
+  // reservation is short, because its fall can complete a fence.
+  logic [3:0] st_unanswered;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_unanswered <= '0;
+    end else begin
+      st_unanswered <= st_unanswered + 4'(st_take) - 4'(m_axi_bvalid && m_axi_bready);
+    end
+  end
+
+  a_st_open_covers :
+  assert property (@(posedge clk) disable iff (!rst_n) st_unanswered != '0 |-> atom_dev_st_open)
+  else $error("grf_atom: device store awaits its response with the open flag low");
+
+  a_st_open_falls_resv :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      atom_dev_st_open
+  ) |-> $past(
+      coh_resv_ok
+  ))
+  else $error("grf_atom: device open flag fell without the answer reservation");
+
+  a_st_open_falls :
+  assert property (@(posedge clk) disable iff (!rst_n) coh_resv_ok |=>
+      st_unanswered != '0 || !atom_dev_st_open)
+  else $error("grf_atom: device open flag high with every device store answered");
+
+  c_st_open_held :
+  cover property (@(posedge clk) disable iff (!rst_n) atom_dev_st_open && st_unanswered == '0);
+
   a_single_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_awlen == 8'd0 && m_axi_arlen == 8'd0 && m_axi_wlast && m_axi_awid == 4'd0 && m_axi_arid == 4'd0)
@@ -405,6 +439,7 @@ bind grf_atom grf_atom_sva u_grf_atom_sva (
     .atom_ld_data_idx   (atom_ld_data_idx),
     .atom_ld_data       (atom_ld_data),
     .dp_atom_ld_ready   (dp_atom_ld_ready),
+    .atom_dev_st_open   (atom_dev_st_open),
     .atom_err_dev_valid (atom_err_dev_valid),
     .m_axi_awid         (m_axi_awid),
     .m_axi_awaddr       (m_axi_awaddr),

@@ -34,13 +34,17 @@ module grf_sq_sva (
     rrb_max_ptr,
     rrb_max_ptr_valid,
     coh_resv_ok,
+    atom_dev_st_open,
     sq_flush_valid,
     sq_flush_ssn,
     sq_leave_valid,
     sq_empty,
     sq_oldest_any,
+    sq_oldest_ssn,
     sq_noaddr_ssn,
     sq_noaddr_any,
+    sq_atomic_ssn,
+    sq_atomic_any,
     lq_rrbq_valid,
     lq_rrbq_ptr,
     sq_rrbq_ok,
@@ -64,6 +68,7 @@ module grf_sq_sva (
     entry_done,
     entry_ssn,
     is_fence,
+    entry_pred_o,
     leave_fire,
     flush_remove
 );
@@ -102,13 +107,17 @@ module grf_sq_sva (
   input logic [GRF_SSN_W-1:0] rrb_max_ptr;
   input logic rrb_max_ptr_valid;
   input logic coh_resv_ok;
+  input logic atom_dev_st_open;
   input logic sq_flush_valid;
   input logic [GRF_SSN_W-1:0] sq_flush_ssn;
   input logic sq_leave_valid;
   input logic sq_empty;
   input logic sq_oldest_any;
+  input logic [GRF_SSN_W-1:0] sq_oldest_ssn;
   input logic [GRF_SSN_W-1:0] sq_noaddr_ssn;
   input logic sq_noaddr_any;
+  input logic [GRF_SSN_W-1:0] sq_atomic_ssn;
+  input logic sq_atomic_any;
   input logic lq_rrbq_valid;
   input logic [GRF_SSN_W-1:0] lq_rrbq_ptr;
   input logic sq_rrbq_ok;
@@ -132,6 +141,7 @@ module grf_sq_sva (
   input logic [GRF_SQ_ENTRIES-1:0] entry_done;
   input logic [GRF_SQ_ENTRIES*GRF_SSN_W-1:0] entry_ssn;
   input logic [GRF_SQ_ENTRIES-1:0] is_fence;
+  input logic [GRF_SQ_ENTRIES-1:0] entry_pred_o;
   input logic leave_fire;
   input logic [GRF_SQ_ENTRIES-1:0] flush_remove;
 
@@ -229,6 +239,35 @@ module grf_sq_sva (
   a_leave_resv :
   assert property (leave_fire && !(sq_cmt_valid && sb_cmt_ready && !sq_cmt_fence) |-> coh_resv_ok)
   else $error("grf_sq: head left without the answer reservation");
+
+  // --------------------------------------------------------------------------
+  // Fences with O in the predecessor set
+  // --------------------------------------------------------------------------
+
+  wire head_pred_o = entry_valid[head] && is_fence[head] && entry_pred_o[head];
+
+  a_fence_o_stays :
+  assert property (leave_fire && head_pred_o |-> !atom_dev_st_open)
+  else $error("grf_sq: fence with O left the head while a device store awaits its response");
+
+  a_fence_o_incomplete :
+  assert property (head_pred_o && atom_dev_st_open |->
+      sq_oldest_any && sq_oldest_ssn == entry_ssn[head*SW+:SW])
+  else $error("grf_sq: fence with O at the head reported complete while the device path is open");
+
+  a_fence_o_pred_only :
+  assert property ((entry_pred_o & ~is_fence & entry_valid) == '0)
+  else $error("grf_sq: O predecessor bit on an op that is not a fence");
+
+  for (genvar k = 0; k < N; k++) begin : g_fence_o
+    a_fence_o_with_atomics :
+    assert property (entry_valid[k] && entry_pred_o[k] |->
+        sq_atomic_any && SW'(entry_ssn[k*SW+:SW] - sq_atomic_ssn) < SW'(WINDOW))
+    else $error("grf_sq: fence with O in entry %0d not reported with the atomics", k);
+  end
+
+  c_fence_o_held :
+  cover property (head_pred_o && atom_dev_st_open);
 
   a_flush_keeps_committed :
   assert property ((flush_remove & entry_committed) == '0)
@@ -402,13 +441,17 @@ bind grf_sq grf_sq_sva u_grf_sq_sva (
     .rrb_max_ptr         (rrb_max_ptr),
     .rrb_max_ptr_valid   (rrb_max_ptr_valid),
     .coh_resv_ok         (coh_resv_ok),
+    .atom_dev_st_open    (atom_dev_st_open),
     .sq_flush_valid      (sq_flush_valid),
     .sq_flush_ssn        (sq_flush_ssn),
     .sq_leave_valid      (sq_leave_valid),
     .sq_empty            (sq_empty),
     .sq_oldest_any       (sq_oldest_any),
+    .sq_oldest_ssn       (sq_oldest_ssn),
     .sq_noaddr_ssn       (sq_noaddr_ssn),
     .sq_noaddr_any       (sq_noaddr_any),
+    .sq_atomic_ssn       (sq_atomic_ssn),
+    .sq_atomic_any       (sq_atomic_any),
     .lq_rrbq_valid       (lq_rrbq_valid),
     .lq_rrbq_ptr         (lq_rrbq_ptr),
     .sq_rrbq_ok          (sq_rrbq_ok),
@@ -432,6 +475,7 @@ bind grf_sq grf_sq_sva u_grf_sq_sva (
     .entry_done          (entry_done),
     .entry_ssn           (entry_ssn),
     .is_fence            (is_fence),
+    .entry_pred_o        (entry_pred_o),
     .leave_fire          (leave_fire),
     .flush_remove        (flush_remove)
 );

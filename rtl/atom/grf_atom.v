@@ -75,6 +75,7 @@ module grf_atom (
     atom_ld_data_idx,
     atom_ld_data,
     dp_atom_ld_ready,
+    atom_dev_st_open,
     atom_err_dev_valid,
     atom_err_dev_addr,
     m_axi_awid,
@@ -215,7 +216,8 @@ module grf_atom (
   output [XW-1:0] atom_ld_data;
   input dp_atom_ld_ready;
 
-  // device store errors
+  // device store state and errors
+  output atom_dev_st_open;
   output atom_err_dev_valid;
   output [AW-1:0] atom_err_dev_addr;
 
@@ -361,6 +363,7 @@ module grf_atom (
       .st_ready           (dev_st_ready),
       .st_done_valid      (dev_st_done_valid),
       .st_done_idx        (dev_st_done_idx),
+      .st_open            (atom_dev_st_open),
       .lq_dev_valid       (lq_dev_valid),
       .lq_dev_idx         (lq_dev_idx),
       .lq_dev_addr        (lq_dev_addr),

@@ -17,6 +17,7 @@ module grf_atom_dev (
     st_ready,
     st_done_valid,
     st_done_idx,
+    st_open,
     lq_dev_valid,
     lq_dev_idx,
     lq_dev_addr,
@@ -116,6 +117,7 @@ module grf_atom_dev (
   output st_ready;
   output reg st_done_valid;
   output reg [SQW-1:0] st_done_idx;
+  output st_open;
 
   // device loads from the LQ
   input lq_dev_valid;
@@ -368,6 +370,29 @@ module grf_atom_dev (
       endcase
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Stores awaiting their write response
+  // --------------------------------------------------------------------------
+
+  // The flag falls only while grf_coh holds the answer reservation, because
+  // its fall can complete a fence at the SQ head.
+  reg [CW-1:0] st_count_q;
+  reg st_open_q;
+  wire [CW-1:0] st_count_next = st_count_q + {{(CW - 1) {1'b0}}, st_push} -
+      {{(CW - 1) {1'b0}}, b_fire};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_count_q <= {CW{1'b0}};
+      st_open_q  <= 1'b0;
+    end else begin
+      st_count_q <= st_count_next;
+      st_open_q  <= (st_count_next != {CW{1'b0}}) | (st_open_q & ~coh_resv_ok);
+    end
+  end
+
+  assign st_open = st_open_q;
 
   // Access registers
   always @(posedge clk) begin

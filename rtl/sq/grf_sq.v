@@ -76,6 +76,7 @@ module grf_sq (
     rrb_max_ptr,
     rrb_max_ptr_valid,
     coh_resv_ok,
+    atom_dev_st_open,
     sq_oldest_ssn,
     sq_oldest_any,
     sq_noaddr_ssn,
@@ -224,6 +225,7 @@ module grf_sq (
   input [SW-1:0] rrb_max_ptr;
   input rrb_max_ptr_valid;
   input coh_resv_ok;
+  input atom_dev_st_open;
 
   // Status
   output [SW-1:0] sq_oldest_ssn;
@@ -296,6 +298,7 @@ module grf_sq (
   wire [      N-1:0] entry_aq;
   wire [      N-1:0] entry_rl;
   wire [      N-1:0] entry_marker;
+  wire [      N-1:0] entry_pred_o;
 
   wire [   N*AW-1:0] entry_addr;
   wire [    N*2-1:0] entry_size;
@@ -415,6 +418,7 @@ module grf_sq (
   wire head_atomic;
   wire head_fence;
   wire head_marker;
+  wire head_pred_o;
   wire head_device;
   wire [2:0] head_type;
   wire [RW-1:0] head_rob;
@@ -439,6 +443,7 @@ module grf_sq (
       .entry_atomic    (is_atomic),
       .entry_fence     (is_fence),
       .entry_marker    (entry_marker),
+      .entry_pred_o    (entry_pred_o),
       .entry_device    (entry_device),
       .entry_type      (entry_type),
       .entry_rob       (entry_rob),
@@ -460,6 +465,7 @@ module grf_sq (
       .head_atomic     (head_atomic),
       .head_fence      (head_fence),
       .head_marker     (head_marker),
+      .head_pred_o     (head_pred_o),
       .head_device     (head_device),
       .head_type       (head_type),
       .head_rob        (head_rob),
@@ -483,6 +489,7 @@ module grf_sq (
   wire alloc_fence = (core_st_alloc_type == GRF_SOP_FENCE);
   wire alloc_marker = alloc_fence & (core_st_alloc_fence_tso |
       (core_st_alloc_fence_pred[GRF_FENCE_W] & core_st_alloc_fence_succ[GRF_FENCE_W]));
+  wire alloc_pred_o = alloc_fence & core_st_alloc_fence_pred[GRF_FENCE_O];
   wire [N-1:0] alloc_onehot = {N{alloc_fire}} & tail_onehot;
 
   // --------------------------------------------------------------------------
@@ -607,6 +614,11 @@ module grf_sq (
   wire cmt_store = head_store & ~head_device & head_addr_valid & head_no_exc;
   wire cmt_marker = head_fence & head_marker;
 
+  // A fence with O in its predecessor set stays at the head, incomplete,
+  // until every older device store has its write response. The loads and
+  // stores it orders wait behind it as behind any incomplete fence.
+  wire head_fence_held = head_fence & head_pred_o & atom_dev_st_open;
+
   wire head_hint_hit;
   wire [WW-1:0] head_hint_way;
   wire head_hint_owned;
@@ -615,7 +627,7 @@ module grf_sq (
   // pass an op that never completes or make a fence the head. Such a leave
   // waits for the answer reservation of grf_coh, as an in-order drain does,
   // so that the answers it releases find their credits.
-  wire cmt_marker_go = cmt_marker & coh_resv_ok;
+  wire cmt_marker_go = cmt_marker & coh_resv_ok & ~head_fence_held;
 
   assign sq_cmt_valid      = head_valid & head_committed & (cmt_store | cmt_marker_go) & ~cmt_hold;
   assign sq_cmt_fence      = head_fence;
@@ -635,7 +647,7 @@ module grf_sq (
 
   wire leave_commit = sq_cmt_valid & sb_cmt_ready;
   wire leave_quiet = coh_resv_ok & head_valid & head_committed &
-      ((head_fence & ~head_marker) | (~head_fence & ~head_no_exc));
+      ((head_fence & ~head_marker & ~head_fence_held) | (~head_fence & ~head_no_exc));
   wire leave_atom = coh_resv_ok & head_valid & head_taken & head_committed &
       (head_done | done_at_head);
   assign leave_fire = leave_commit | leave_quiet | leave_atom;
@@ -669,6 +681,7 @@ module grf_sq (
       .alloc_aq        (core_st_alloc_aq),
       .alloc_rl        (core_st_alloc_rl),
       .alloc_marker    (alloc_marker),
+      .alloc_pred_o    (alloc_pred_o),
       .leave_onehot    (leave_onehot),
       .flush_remove    (flush_remove),
       .flush_orphan    (flush_orphan),
@@ -692,7 +705,8 @@ module grf_sq (
       .entry_amo_op    (entry_amo_op),
       .entry_aq        (entry_aq),
       .entry_rl        (entry_rl),
-      .entry_marker    (entry_marker)
+      .entry_marker    (entry_marker),
+      .entry_pred_o    (entry_pred_o)
   );
 
   // --------------------------------------------------------------------------
@@ -827,6 +841,7 @@ module grf_sq (
       .count            (count),
       .from_head        (from_head),
       .head_fence       (head_fence),
+      .head_fence_held  (head_fence_held),
       .head_taken       (head_taken),
       .head_done        (head_done),
       .head_device      (head_device),
@@ -836,6 +851,7 @@ module grf_sq (
       .entry_committed  (entry_committed),
       .entry_done       (entry_done),
       .entry_fence      (is_fence),
+      .entry_pred_o     (entry_pred_o),
       .entry_atomic     (is_atomic),
       .entry_plain_store(plain_store),
       .entry_ssn        (entry_ssn),

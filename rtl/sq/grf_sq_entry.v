@@ -13,6 +13,7 @@ module grf_sq_entry (
     alloc_aq,
     alloc_rl,
     alloc_marker,
+    alloc_pred_o,
     leave_onehot,
     flush_remove,
     flush_orphan,
@@ -36,7 +37,8 @@ module grf_sq_entry (
     entry_amo_op,
     entry_aq,
     entry_rl,
-    entry_marker
+    entry_marker,
+    entry_pred_o
 );
 
   `include "grf_params.vh"
@@ -58,6 +60,7 @@ module grf_sq_entry (
   input alloc_aq;
   input alloc_rl;
   input alloc_marker;
+  input alloc_pred_o;
   input [N-1:0] leave_onehot;
   input [N-1:0] flush_remove;
   input [N-1:0] flush_orphan;
@@ -83,6 +86,7 @@ module grf_sq_entry (
   output [N-1:0] entry_aq;
   output [N-1:0] entry_rl;
   output [N-1:0] entry_marker;
+  output [N-1:0] entry_pred_o;
 
   genvar entry;
   generate
@@ -103,6 +107,7 @@ module grf_sq_entry (
       reg           aq_q;
       reg           rl_q;
       reg           marker_q;
+      reg           pred_o_q;
 
       wire          done_here = atom_done_valid & (atom_done_idx == INDEX);
 
@@ -122,6 +127,7 @@ module grf_sq_entry (
           aq_q         <= 1'b0;
           rl_q         <= 1'b0;
           marker_q     <= 1'b0;
+          pred_o_q     <= 1'b0;
         end else if (alloc_onehot[entry]) begin
           valid_q      <= 1'b1;
           committed_q  <= 1'b0;
@@ -137,6 +143,7 @@ module grf_sq_entry (
           aq_q         <= alloc_aq;
           rl_q         <= alloc_rl;
           marker_q     <= alloc_marker;
+          pred_o_q     <= alloc_pred_o;
         end else begin
           if (leave_onehot[entry] | flush_remove[entry]) begin
             valid_q <= 1'b0;
@@ -172,6 +179,7 @@ module grf_sq_entry (
       assign entry_aq[entry]          = aq_q;
       assign entry_rl[entry]          = rl_q;
       assign entry_marker[entry]      = marker_q;
+      assign entry_pred_o[entry]      = pred_o_q;
     end
   endgenerate
 

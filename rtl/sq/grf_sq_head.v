@@ -14,6 +14,7 @@ module grf_sq_head (
     entry_atomic,
     entry_fence,
     entry_marker,
+    entry_pred_o,
     entry_device,
     entry_type,
     entry_rob,
@@ -35,6 +36,7 @@ module grf_sq_head (
     head_atomic,
     head_fence,
     head_marker,
+    head_pred_o,
     head_device,
     head_type,
     head_rob,
@@ -69,6 +71,7 @@ module grf_sq_head (
   input [N-1:0] entry_atomic;
   input [N-1:0] entry_fence;
   input [N-1:0] entry_marker;
+  input [N-1:0] entry_pred_o;
   input [N-1:0] entry_device;
   input [N*3-1:0] entry_type;
   input [N*RW-1:0] entry_rob;
@@ -91,6 +94,7 @@ module grf_sq_head (
   output reg head_atomic;
   output reg head_fence;
   output reg head_marker;
+  output reg head_pred_o;
   output reg head_device;
   output reg [2:0] head_type;
   output reg [RW-1:0] head_rob;
@@ -115,6 +119,7 @@ module grf_sq_head (
     head_atomic     = 1'b0;
     head_fence      = 1'b0;
     head_marker     = 1'b0;
+    head_pred_o     = 1'b0;
     head_device     = 1'b0;
     head_type       = 3'd0;
     head_rob        = {RW{1'b0}};
@@ -138,6 +143,7 @@ module grf_sq_head (
         head_atomic     = head_atomic | entry_atomic[slot];
         head_fence      = head_fence | entry_fence[slot];
         head_marker     = head_marker | entry_marker[slot];
+        head_pred_o     = head_pred_o | entry_pred_o[slot];
         head_device     = head_device | entry_device[slot];
         head_type       = head_type | entry_type[slot*3+:3];
         head_rob        = head_rob | entry_rob[slot*RW+:RW];

@@ -6,6 +6,7 @@ module grf_sq_status (
     count,
     from_head,
     head_fence,
+    head_fence_held,
     head_taken,
     head_done,
     head_device,
@@ -15,6 +16,7 @@ module grf_sq_status (
     entry_committed,
     entry_done,
     entry_fence,
+    entry_pred_o,
     entry_atomic,
     entry_plain_store,
     entry_ssn,
@@ -41,6 +43,7 @@ module grf_sq_status (
   input [CW-1:0] count;
   input [N-1:0] from_head;
   input head_fence;
+  input head_fence_held;
   input head_taken;
   input head_done;
   input head_device;
@@ -50,6 +53,7 @@ module grf_sq_status (
   input [N-1:0] entry_committed;
   input [N-1:0] entry_done;
   input [N-1:0] entry_fence;
+  input [N-1:0] entry_pred_o;
   input [N-1:0] entry_atomic;
   input [N-1:0] entry_plain_store;
   input [N*SW-1:0] entry_ssn;
@@ -69,8 +73,9 @@ module grf_sq_status (
   // Oldest incomplete op
   // --------------------------------------------------------------------------
 
-  // A fence at the head, and a head op already performed, are complete
-  wire head_complete = head_fence | (head_taken & (head_done | head_device));
+  // A fence at the head, unless held for the device path, and a head op
+  // already performed are complete
+  wire head_complete = (head_fence & ~head_fence_held) | (head_taken & (head_done | head_device));
 
   assign sq_oldest_any = head_complete ? (count > {{(CW - 1) {1'b0}}, 1'b1}) :
       (count != {CW{1'b0}});
@@ -82,7 +87,10 @@ module grf_sq_status (
   // --------------------------------------------------------------------------
 
   wire [N-1:0] noaddr_request = entry_valid & ~entry_addr_valid & ~entry_fence;
-  wire [N-1:0] atomic_request = entry_valid & entry_atomic & ~entry_done;
+  // A fence with O in its predecessor set counts with the atomics, so that
+  // no load behind it completes through the RRB while it waits for the
+  // device path
+  wire [N-1:0] atomic_request = entry_valid & ((entry_atomic & ~entry_done) | entry_pred_o);
   wire [N-1:0] noaddr_grant;
   wire [N-1:0] atomic_grant;
 

@@ -102,6 +102,7 @@ module tb_grf_atom;
   logic [ 4:0] atom_ld_data_idx;
   logic [63:0] atom_ld_data;
   logic        dp_atom_ld_ready;
+  logic        atom_dev_st_open;
   logic        atom_err_dev_valid;
   logic [43:0] atom_err_dev_addr;
   logic [ 3:0] m_axi_awid;
@@ -288,6 +289,11 @@ module tb_grf_atom;
   int stat_dev_store;
   int stat_dev_load;
   int stat_axi_error;
+  int stat_open_held;
+
+  // Device stores taken and not yet answered, and the expected open flag
+  int st_unanswered;
+  bit st_open_exp;
   int stat_amo_op[9];
 
   function automatic void fail(string message);
@@ -755,6 +761,7 @@ module tb_grf_atom;
   // --------------------------------------------------------------------------
 
   task automatic observe();
+    check_dev_open();
     check_resv();
     sample_sq();
     sample_pipe();
@@ -1139,6 +1146,23 @@ module tb_grf_atom;
     end
   endtask
 
+  // The open flag covers every device store from its take to its write
+  // response, and falls only in a cycle after one with the reservation
+  task automatic check_dev_open();
+    bit take = sq_atom_valid === 1'b1 && sq_atom_device === 1'b1 && atom_sq_ready === 1'b1;
+    bit answer = m_axi_bvalid && m_axi_bready === 1'b1;
+    if (atom_dev_st_open !== st_open_exp)
+      fail($sformatf(
+           "device store open flag %b, expected %b (%0d stores unanswered)",
+           atom_dev_st_open,
+           st_open_exp,
+           st_unanswered
+           ));
+    if (st_open_exp && st_unanswered == 0) stat_open_held++;
+    st_unanswered = st_unanswered + int'(take) - int'(answer);
+    st_open_exp   = st_unanswered != 0 || (st_open_exp && !coh_resv_ok);
+  endtask
+
   function automatic void take_device(int i);
     if (i < dev_last) fail($sformatf("device op %0d taken after the younger op %0d", i, dev_last));
     dev_last = i;
@@ -1362,6 +1386,8 @@ module tb_grf_atom;
     dev_last      = -1;
     lost_after    = -1;
     steal_state   = 0;
+    st_unanswered = 0;
+    st_open_exp   = 0;
     // Everything in flight is lost on reset, so memory is what was written
     arch          = mem;
   endfunction
@@ -1445,9 +1471,11 @@ module tb_grf_atom;
              stat_status[ST_FAULT], stat_fill_error);
     $display("SC success %0d, fail %0d; device stores %0d, loads %0d, AXI errors %0d", stat_sc_ok,
              stat_sc_fail, stat_dev_store, stat_dev_load, stat_axi_error);
+    $display("device path held open for the reservation in %0d cycles", stat_open_held);
     foreach (stat_amo_op[k])
     if (stat_amo_op[k] == 0) fail($sformatf("AMO operation %0d never performed", k));
-    if (stat_sc_ok == 0 || stat_sc_fail == 0 || stat_fill_error == 0 || stat_axi_error == 0)
+    if (stat_sc_ok == 0 || stat_sc_fail == 0 || stat_fill_error == 0 || stat_axi_error == 0 ||
+        stat_open_held == 0)
       fail("an outcome was never reached");
     for (int k = 0; k < 4; k++)
     if (stat_status[k] == 0) fail($sformatf("pipe outcome %0d never reached", k));

@@ -374,6 +374,22 @@ task automatic test_dev_load_sq_idle();
   x_idle = 1'b0;
 endtask
 
+// Write responses arrive while the answer reservation is short, so the open
+// flag of the device path must stay up until the reservation is back
+task automatic test_dev_store_open();
+  begin_test("dev_store_open");
+  mode = random_mode();
+  resv_ok_pct = 30;
+  axi_ready_pct = 50;
+  axi_lat_max = 10;
+  for (int k = 0; k < times(24); k++) begin
+    if (k % 3 == 0) plain(pool_addr(k % POOL_LINES, 4), SZ_D, range(0, 4), range(0, 20));
+    dev_store(DEV_BASE + 44'(k * 8), SZ_D, rnd64());
+    if (k % 4 == 0) dev_load(DEV_BASE + 44'(k * 8), SZ_W, 1'b0);
+  end
+  end_test();
+endtask
+
 task automatic test_dev_order();
   begin_test("dev_order");
   mode = random_mode();
@@ -491,6 +507,7 @@ task automatic run_all_tests();
   test_dev_store();
   test_dev_load();
   test_dev_load_sq_idle();
+  test_dev_store_open();
   test_dev_order();
   test_backpressure();
   test_reset();

@@ -69,6 +69,7 @@ module tb_grf_sq;
   logic [  7:0] rrb_max_ptr;
   logic         rrb_max_ptr_valid;
   logic         coh_resv_ok;
+  logic         atom_dev_st_open;
   logic [ 37:0] atom_line_q;
   logic         atom_sq_ready;
   logic         atom_done_valid;
@@ -256,6 +257,11 @@ module tb_grf_sq;
 
   logic        [43:0] pool           [POOL_LINES];
 
+  // Write responses owed for device stores taken by grf_atom
+  int                 dev_resp_due   [         $];
+  bit                 dev_hold;
+  bit                 dev_open_q;
+
   // --------------------------------------------------------------------------
   // Phase knobs
   // --------------------------------------------------------------------------
@@ -284,6 +290,7 @@ module tb_grf_sq;
     int    p_gate_off;
     int    p_rrbq;
     int    p_resv_short;
+    int    p_dev_linger;
     int    w_store;
     int    w_fence;
     int    w_amo;
@@ -338,6 +345,7 @@ module tb_grf_sq;
     C_RRBQ_FENCE,
     C_RRBQ_DONE,
     C_LEAVE_RESV,
+    C_FENCE_DEVICE,
     C_COUNT
   } cover_t;
 
@@ -381,9 +389,15 @@ module tb_grf_sq;
   // Model views of the current state
   // --------------------------------------------------------------------------
 
+  // A fence with O in its predecessor set waits at the head while a device
+  // store awaits its write response
+  function automatic bit fence_held(entry_t e);
+    return e.op == GRF_SOP_FENCE && e.pred_o && atom_dev_st_open;
+  endfunction
+
   function automatic bit entry_complete(int position);
     entry_t e = sq[position];
-    if (position == 0 && e.op == GRF_SOP_FENCE) return 1;
+    if (position == 0 && e.op == GRF_SOP_FENCE) return !fence_held(e);
     if (is_atomic(e.op) && e.done) return 1;
     if (e.op == GRF_SOP_STORE && e.device && e.taken) return 1;
     return 0;
@@ -404,7 +418,8 @@ module tb_grf_sq;
     if (sq.size() == 0) return 0;
     h = sq[0];
     if (!h.committed) return 0;
-    if (!(plain_store(h) || (h.op == GRF_SOP_FENCE && h.marker && coh_resv_ok))) return 0;
+    if (!(plain_store(h) || (h.op == GRF_SOP_FENCE && h.marker && coh_resv_ok && !fence_held(h))))
+      return 0;
     return !cmt_hold();
   endfunction
 
@@ -493,7 +508,8 @@ module tb_grf_sq;
     foreach (sq[position]) begin
       if (oldest < 0 && !entry_complete(position)) oldest = position;
       if (noaddr < 0 && !sq[position].issued && sq[position].op != GRF_SOP_FENCE) noaddr = position;
-      if (atomic < 0 && is_atomic(sq[position].op) && !sq[position].done) atomic = position;
+      if (atomic < 0 && ((is_atomic(sq[position].op) && !sq[position].done) || sq[position].pred_o))
+        atomic = position;
       if (lookup < 0 && sq[position].lkp_need) lookup = position;
       if (plain_store(
               sq[position]
@@ -515,6 +531,7 @@ module tb_grf_sq;
     if (sq_atomic_any !== (atomic >= 0) || (atomic >= 0 && sq_atomic_ssn !== sq[atomic].ssn))
       fail("atomic status wrong");
     if (sq_line_busy !== busy) fail($sformatf("line busy %0b, model %0b", sq_line_busy, busy));
+    if (count > 0 && fence_held(sq[0])) covered[C_FENCE_DEVICE]++;
     if (busy) covered[C_LINE_BUSY]++;
 
     // Store-pipe lookup request
@@ -847,6 +864,7 @@ module tb_grf_sq;
       atom_data = rnd64();
       atom_line = line_of(sq[0].addr);
       atom_cpl_wait = 0;
+      if (atom_is_device) dev_resp_due.push_back(cyc + range(2, 40));
     end
     if (atom_done_valid) begin
       int position = find_idx(int'(atom_done_idx));
@@ -867,7 +885,7 @@ module tb_grf_sq;
         s.fence = (h.op == GRF_SOP_FENCE);
         sb.push_back(s);
         leave = 1;
-      end else if (h.committed && ((h.op == GRF_SOP_FENCE && !h.marker) ||
+      end else if (h.committed && ((h.op == GRF_SOP_FENCE && !h.marker && !fence_held(h)) ||
                                    (h.op != GRF_SOP_FENCE && h.exc != GRF_EXC_NONE))) begin
         leave = coh_resv_ok;
         if (h.op == GRF_SOP_FENCE && leave) covered[C_FENCE_QUIET]++;
@@ -988,6 +1006,7 @@ module tb_grf_sq;
       e.marker = (e.op == GRF_SOP_FENCE) &&
           (core_st_alloc_fence_tso ||
            (core_st_alloc_fence_pred[GRF_FENCE_W] && core_st_alloc_fence_succ[GRF_FENCE_W]));
+      e.pred_o = (e.op == GRF_SOP_FENCE) && core_st_alloc_fence_pred[GRF_FENCE_O];
       sq.push_back(e);
       m_tail = next_idx(m_tail);
       m_ssn_next++;
@@ -1064,6 +1083,7 @@ module tb_grf_sq;
     rrb_max_ptr = '0;
     rrb_max_ptr_valid = 0;
     coh_resv_ok = 1;
+    atom_dev_st_open = 0;
     atom_line_q = '0;
     atom_sq_ready = 0;
     atom_done_valid = 0;
@@ -1121,6 +1141,9 @@ module tb_grf_sq;
     int          expect_ssn_op;
     logic [37:0] query_line;
     bit          expect_ok;
+    logic [3:0]  pred;
+    logic [3:0]  succ;
+    bit          device;
   } step_t;
 
   step_t script[$];
@@ -1144,6 +1167,9 @@ module tb_grf_sq;
     step.expect_ssn_op = -1;
     step.query_line = '0;
     step.expect_ok = 0;
+    step.pred = '0;
+    step.succ = '0;
+    step.device = 0;
     return step;
   endfunction
   int unsigned script_uid[8];
@@ -1202,8 +1228,10 @@ module tb_grf_sq;
       if (lsu_sq_free != 0 && (script.size() > 0 ? script[0].kind == S_ALLOC : chance(
               k.p_alloc
           ))) begin
-        rob_t r = '{default: '0};
-        int   weight = range(1, k.w_store + k.w_fence + k.w_amo + k.w_lr + k.w_sc);
+        rob_t  r = '{default: '0};
+        int    weight = range(1, k.w_store + k.w_fence + k.w_amo + k.w_lr + k.w_sc);
+        bit    scripted = script.size() > 0;
+        step_t step;
         r.tag = rob_tag_next++;
         r.is_store = 1;
         r.uid = uid_next++;
@@ -1212,12 +1240,13 @@ module tb_grf_sq;
         else if (weight <= k.w_store + k.w_fence + k.w_amo) r.op = GRF_SOP_AMO;
         else if (weight <= k.w_store + k.w_fence + k.w_amo + k.w_lr) r.op = GRF_SOP_LR;
         else r.op = GRF_SOP_SC;
-        if (script.size() > 0) begin
-          r.op = script[0].op;
-          script_uid[script[0].op_number] = r.uid;
-          void'(script.pop_front());
-        end
         r.device = chance(k.p_device);
+        if (scripted) begin
+          step = script.pop_front();
+          r.op = step.op;
+          r.device = step.device;
+          script_uid[step.op_number] = r.uid;
+        end
         rob.push_back(r);
         core_st_alloc_valid = 1;
         core_st_alloc_rob = r.tag;
@@ -1228,6 +1257,11 @@ module tb_grf_sq;
         core_st_alloc_fence_pred = 4'(rnd());
         core_st_alloc_fence_succ = 4'(rnd());
         core_st_alloc_fence_tso = chance(20);
+        if (scripted) begin
+          core_st_alloc_fence_pred = step.pred;
+          core_st_alloc_fence_succ = step.succ;
+          core_st_alloc_fence_tso  = 0;
+        end
       end
     end
     flushed_last = flushing;
@@ -1249,7 +1283,7 @@ module tb_grf_sq;
       core_st_issue_addr = script[0].addr;
       core_st_issue_size = script[0].size;
       core_st_issue_data = script[0].data;
-      core_st_issue_device = 0;
+      core_st_issue_device = rob[choice].device;
       rob[choice].issued = 1;
       void'(script.pop_front());
       return;
@@ -1444,6 +1478,16 @@ module tb_grf_sq;
     end
   endtask
 
+  // Write responses come back in order, none while the device holds them
+  task automatic drive_device();
+    bit linger = dev_open_q && chance(k.p_dev_linger);
+    if (!dev_hold) begin
+      while (dev_resp_due.size() > 0 && dev_resp_due[0] <= cyc) void'(dev_resp_due.pop_front());
+    end
+    atom_dev_st_open   = dev_resp_due.size() > 0 || linger;
+    dev_open_q = atom_dev_st_open;
+  endtask
+
   task automatic drive_atom();
     if (!atom_busy) begin
       atom_sq_ready = chance(k.p_atom_ready);
@@ -1483,6 +1527,9 @@ module tb_grf_sq;
     script.delete();
     sb_hold_until = 0;
     atom_busy = 0;
+    dev_resp_due.delete();
+    dev_hold = 0;
+    dev_open_q = 0;
     pending_phase = 0;
     prev_sb_any = 0;
     prev_sb_oldest = '0;
@@ -1527,6 +1574,7 @@ module tb_grf_sq;
     first_after_reset = 0;
     drive_lookups();
     drive_rrbq();
+    drive_device();
     drive_sb();
     drive_pipes();
     drive_atom();
@@ -1605,6 +1653,7 @@ module tb_grf_sq;
     b.p_gate_off = 5;
     b.p_rrbq = 30;
     b.p_resv_short = 15;
+    b.p_dev_linger = 20;
     b.w_store = 70;
     b.w_fence = 10;
     b.w_amo = 8;
@@ -1883,6 +1932,117 @@ module tb_grf_sq;
   endtask
 
   // --------------------------------------------------------------------------
+  // Directed fences behind device stores
+  // --------------------------------------------------------------------------
+
+  // Outputs are read one step after the cycle's inputs are driven
+  task automatic settle_cycle();
+    run_cycles(1);
+    #1;
+  endtask
+
+  // The fence of script op FENCE_OP must stay at the head, incomplete and
+  // reported with the atomics, while the device holds its write responses.
+  // The store of op STORE_OP behind it must not reach the SB meanwhile.
+  task automatic hold_behind_device(int fence_op, int store_op, string what);
+    int unsigned fence_uid = script_uid[fence_op];
+    int unsigned store_uid = script_uid[store_op];
+    logic [7:0] fence_ssn;
+    int guard = 0;
+
+    while (!(sq.size() > 0 && sq[0].uid == fence_uid && atom_dev_st_open) && guard < 200) begin
+      settle_cycle();
+      guard++;
+    end
+    if (guard == 200) begin
+      fail($sformatf("%s: the fence never reached the head behind a device store", what));
+      return;
+    end
+    fence_ssn = sq[0].ssn;
+    for (int cycle = 0; cycle < 30; cycle++) begin
+      if (find_uid(fence_uid) < 0) fail($sformatf("%s: fence left before the write response", what));
+      if (!sq_oldest_any || sq_oldest_ssn !== fence_ssn)
+        fail($sformatf(
+             "%s: oldest %0b/%0d, expected the held fence %0d",
+             what,
+             sq_oldest_any,
+             sq_oldest_ssn,
+             fence_ssn
+             ));
+      if (!sq_atomic_any || sq_atomic_ssn !== fence_ssn)
+        fail($sformatf("%s: the held fence is not reported with the atomics", what));
+      if (sq_cmt_valid && sq_cmt_ssn !== fence_ssn)
+        fail($sformatf("%s: SSN %0d offered to the SB past the held fence", what, sq_cmt_ssn));
+      if (find_uid(store_uid) < 0) fail($sformatf("%s: the younger store left", what));
+      settle_cycle();
+    end
+
+    // The responses come back: the fence and the store behind it go on
+    dev_hold = 0;
+    guard = 0;
+    while (find_uid(store_uid) >= 0 && guard < 200) begin
+      settle_cycle();
+      guard++;
+    end
+    if (guard == 200) fail($sformatf("%s: the younger store never left after the response", what));
+    dev_hold = 1;
+  endtask
+
+  task automatic directed_device_fence();
+    logic [43:0] dev = {12'hF00, pool[2][31:6], 6'h00};
+    step_t s;
+    knobs_t d = base_knobs("directed device fence");
+
+    drain();
+    d.p_alloc = 0;
+    d.p_issue = 0;
+    d.p_fwd = 0;
+    d.p_phantom = 0;
+    d.p_retire = 100;
+    d.p_flush = 0;
+    d.p_sb_ready = 100;
+    d.p_sb_drain = 100;
+    d.p_sb_ooo = 0;
+    d.p_atom_ready = 100;
+    d.p_fill = 0;
+    d.p_lost = 0;
+    d.p_reset = 0;
+    d.p_rrbq = 0;
+    d.p_resv_short = 0;
+    d.p_dev_linger = 0;
+    k = d;
+    dev_hold = 1;
+
+    // Ops: 0 device store, 1 FENCE O,R, 2 store, 3 device store,
+    // 4 FENCE IORW,IORW (a marker), 5 store
+    s = blank_step(S_ALLOC);
+    for (int op = 0; op < 6; op++) begin
+      s.op_number = op;
+      s.op = (op == 1 || op == 4) ? GRF_SOP_FENCE : GRF_SOP_STORE;
+      s.device = (op == 0 || op == 3);
+      s.pred = (op == 1) ? 4'b0100 : 4'b1111;
+      s.succ = (op == 1) ? 4'b0010 : 4'b1111;
+      script.push_back(s);
+    end
+    run_cycles(8);
+
+    s = blank_step(S_ISSUE);
+    s.size = GRF_SIZE_D;
+    for (int op = 0; op < 6; op++) begin
+      if (op == 1 || op == 4) continue;
+      s.op_number = op;
+      s.addr = (op == 0 || op == 3) ? dev + 44'(8 * op) : pool[op % POOL_LINES] + 44'(8 * op);
+      script.push_back(s);
+    end
+    run_cycles(5);
+
+    hold_behind_device(1, 2, "FENCE O,R");
+    hold_behind_device(4, 5, "FENCE IORW,IORW");
+    dev_hold = 0;
+    drain();
+  endtask
+
+  // --------------------------------------------------------------------------
   // Test sequence
   // --------------------------------------------------------------------------
 
@@ -1913,6 +2073,7 @@ module tb_grf_sq;
 
     directed_forwarding();
     directed_rrbq();
+    directed_device_fence();
 
     phase = base_knobs("random mix");
     run_phase(phase, 3000);

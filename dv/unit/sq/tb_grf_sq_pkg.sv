@@ -24,6 +24,7 @@ package tb_grf_sq_pkg;
     logic        aq;
     logic        rl;
     logic        marker;
+    logic        pred_o;        // fence with O in its predecessor set
     logic        issued;
     logic [43:0] addr;
     logic [1:0]  size;
