@@ -258,6 +258,85 @@ module grf_lq_sva #(
   end
 
   // --------------------------------------------------------------------------
+  // Fences with O in the predecessor set
+  // --------------------------------------------------------------------------
+
+  // A fence with O in its predecessor set and R or I in its successor set
+  // leaves the SQ only once older device stores have their write responses.
+  // A load younger than it completes after the fence's own SSN is complete,
+  // or through the RRB once the fence has left the SQ, where it counts with
+  // the atomics. The checker keeps the SSN of the latest such fence that is
+  // still incomplete, and the one each load waits for.
+  localparam int SW = GRF_SSN_W;
+
+  function automatic logic ssn_before(logic [SW-1:0] first, logic [SW-1:0] second);
+    logic [SW-1:0] distance = second - first;
+    return distance != '0 && !distance[SW-1];
+  endfunction
+
+  function automatic logic ssn_done(logic [SW-1:0] ssn);
+    return !u_alloc.sb_ssn_any || ssn_before(ssn, u_alloc.sb_ssn_oldest);
+  endfunction
+
+  function automatic logic fence_left(logic [SW-1:0] ssn);
+    return !u_cpl.sq_atomic_any || ssn_before(ssn, u_cpl.sq_atomic_ssn);
+  endfunction
+
+  wire fence_o_new = u_alloc.core_st_alloc_valid && u_alloc.is_fence &&
+      !u_alloc.core_st_alloc_fence_tso && u_alloc.core_st_alloc_fence_pred[GRF_FENCE_O] &&
+      (u_alloc.core_st_alloc_fence_succ[GRF_FENCE_R] || u_alloc.core_st_alloc_fence_succ[GRF_FENCE_I]);
+  wire slot0_after_st = u_alloc.core_st_alloc_valid && u_alloc.core_st_alloc_pos == 2'd0;
+  wire slot1_after_st = u_alloc.core_st_alloc_valid && u_alloc.core_st_alloc_pos != 2'd2;
+
+  logic fence_o_valid;
+  logic [SW-1:0] fence_o_ssn;
+  logic [N-1:0] load_held;
+  logic [SW-1:0] load_held_ssn[N];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_o_valid <= 1'b0;
+      fence_o_ssn   <= '0;
+      load_held     <= '0;
+    end else begin
+      if (fence_o_new) begin
+        fence_o_valid <= 1'b1;
+        fence_o_ssn   <= u_alloc.sq_ssn_next;
+      end else if (fence_o_valid && ssn_done(fence_o_ssn)) begin
+        fence_o_valid <= 1'b0;
+      end else if (fence_o_valid && u_alloc.sq_flush_valid && ssn_before(
+              u_alloc.sq_flush_ssn, fence_o_ssn
+          )) begin
+        fence_o_valid <= 1'b0;
+      end
+      for (int k = 0; k < N; k++) begin
+        if (entry_alloc[k]) begin
+          if (fence_o_new && (IW'(k) == u_alloc.tail_q ? slot0_after_st : slot1_after_st)) begin
+            load_held[k]     <= 1'b1;
+            load_held_ssn[k] <= u_alloc.sq_ssn_next;
+          end else begin
+            load_held[k]     <= fence_o_valid && !ssn_done(fence_o_ssn);
+            load_held_ssn[k] <= fence_o_ssn;
+          end
+        end else if (load_held[k] && ssn_done(load_held_ssn[k])) begin
+          load_held[k] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar k = 0; k < N; k++) begin : g_fence_o
+    a_fence_o_holds_load :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_set[k] && exc[k] == GRF_EXC_NONE |-> !load_held[k] || ssn_done(
+        load_held_ssn[k]
+    ) || (u_cpl.rrb_onehot[k] && fence_left(
+        load_held_ssn[k]
+    )))
+    else $error("grf_lq: entry %0d completed before the fence with O ahead of it", k);
+  end
+
+  // --------------------------------------------------------------------------
   // Pipes
   // --------------------------------------------------------------------------
 

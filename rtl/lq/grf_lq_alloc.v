@@ -231,7 +231,12 @@ module grf_lq_alloc (
   // FENCE.TSO never orders W-R, whatever its pred and succ fields hold.
   wire wr_fence = is_fence && !core_st_alloc_fence_tso && pred_write && succ_read;
   wire wr_new = core_st_alloc_valid && (wr_fence || (is_atomic && (tso_rules || core_st_alloc_aq)));
-  wire [SSN_W-1:0] wr_new_ssn = is_fence ? sq_ssn_next - 1'b1 : sq_ssn_next;
+
+  // A fence with O in its predecessor set is complete only once older device
+  // stores have their write responses, so its barrier names the fence itself
+  // rather than the op ahead of it.
+  wire pred_output = core_st_alloc_fence_pred[GRF_FENCE_O];
+  wire [SSN_W-1:0] wr_new_ssn = (is_fence && !pred_output) ? sq_ssn_next - 1'b1 : sq_ssn_next;
 
   wire rr_new = core_st_alloc_valid && is_fence &&
                 (core_st_alloc_fence_tso || (pred_read && succ_read));

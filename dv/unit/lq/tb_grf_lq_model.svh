@@ -193,6 +193,7 @@ bit mode_pending;
 bit en_rrb;
 int p_alloc, p_issue, p_st_issue, p_flush, p_snoop, p_evict, p_commit, p_write, p_rrb_grant;
 int p_group_full, p_dev_ready, p_misaligned, p_device, p_store_kind, p_amo, p_fence_wr;
+int p_dev_hold;
 bit random_traffic;
 bit allocating;
 bit force_no_grant, force_grant;
@@ -221,6 +222,7 @@ int d_lost_kind;
 bit d_flush_req;
 Op d_flush_op;
 bit hold_writes;
+bit hold_device;  // fences with O in the predecessor set stay incomplete
 int d_m1_hold;
 longint unsigned d_m1_line;
 
@@ -272,6 +274,10 @@ function automatic Op find_rob(int tag);
 endfunction
 
 // every store-type op up to this one is complete by the start of cycle c
+function automatic bit fence_o(Op s);
+  return (s.kind == K_FENCE) && s.pred[GRF_FENCE_O];
+endfunction
+
 function automatic bit ops_done_upto(int upto_seq, int c);
   foreach (ssn_q[i]) begin
     if (ssn_q[i].seq > upto_seq) break;
@@ -1148,7 +1154,7 @@ task automatic drive_store_status();
       sq_noaddr_any = 1;
       sq_noaddr_ssn = s.ssn[7:0];
     end
-    if (!atomic_done && is_atomic(s.kind)) begin
+    if (!atomic_done && (is_atomic(s.kind) || fence_o(s))) begin
       atomic_done   = 1;
       sq_atomic_any = 1;
       sq_atomic_ssn = s.ssn[7:0];
@@ -1348,6 +1354,7 @@ task automatic check_rrb(Op l);
   foreach (ssn_q[i]) begin
     Op s = ssn_q[i];
     if (s.seq > l.seq) break;
+    if (!s.removed && fence_o(s)) fail("RRB request past a fence with O waiting for the device");
     if (s.removed || (s.kind == K_FENCE)) continue;
     if (!s.has_addr) fail("RRB request with an older store without address");
     else if (is_atomic(s.kind)) fail("RRB request past an incomplete atomic");
@@ -1606,7 +1613,8 @@ task automatic apply_effects();
     bit left = (s.leave_cycle >= 0) && (s.leave_cycle < cyc);
     bit at_head = (rob_q.size() > 0) && (rob_q[0] == s);
     if ((s.kind == K_STORE) && left && !hold_writes && chance(p_write)) s.done_cycle = cyc;
-    else if (s.kind == K_FENCE) s.done_cycle = cyc;
+    else if ((s.kind == K_FENCE) && !(fence_o(s) && (hold_device || chance(p_dev_hold))))
+      s.done_cycle = cyc;
     else if (is_atomic(s.kind) && at_head && s.has_addr && !hold_writes && chance(30)) begin
       s.done_cycle = cyc;
       s.rob_cpl_cycle = cyc + 1;
@@ -1671,11 +1679,14 @@ task automatic apply_effects();
       sq_alloc_next = (sq_alloc_next + 1) % SQ_N;
       sq_resident++;
       ssn_q.push_back(o);
-      // barriers as the spec gives them: FENCE W,R orders every older store;
-      // in TSO an atomic orders the stores older than it, with aq in RVWMO the atomic itself
-      if ((o.kind == K_FENCE) && !o.ftso && o.pred[GRF_FENCE_W] && o.succ[GRF_FENCE_R]) begin
+      // barriers as the spec gives them: FENCE W,R orders every older store,
+      // and FENCE O,R the fence itself, which completes once the device has
+      // the older device stores; in TSO an atomic orders the stores older
+      // than it, with aq in RVWMO the atomic itself
+      if ((o.kind == K_FENCE) && !o.ftso && (o.pred[GRF_FENCE_W] || o.pred[GRF_FENCE_O]) &&
+          o.succ[GRF_FENCE_R]) begin
         o.makes_wr = 1;
-        o.wr_upto  = o.seq - 1;
+        o.wr_upto  = o.pred[GRF_FENCE_O] ? o.seq : o.seq - 1;
         last_wr_op = o;
       end
       if (is_atomic(o.kind) && ((mode != GRF_MODE_RVWMO) || mode_pending)) begin

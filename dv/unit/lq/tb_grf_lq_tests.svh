@@ -93,6 +93,8 @@ task automatic quiet(int m);
   allocating = 1;
   strict_wait = 1;
   hold_writes = 0;
+  hold_device = 0;
+  p_dev_hold = 0;
   force_grant = 0;
   force_no_grant = 0;
   mode = m;
@@ -410,6 +412,33 @@ task automatic t_fences();
   drain(300);
 endtask
 
+// A fence with O in its predecessor set stays incomplete while the device
+// has not answered an older device store. The load behind it must wait for
+// the fence itself, not only for the stores ahead of the fence, and must not
+// pass it through the RRB.
+task automatic t_device_fence(int m, bit [3:0] pred, bit [3:0] succ, string what);
+  Op s, ld;
+  restart(m);
+  force_grant = 1;
+  hold_device = 1;
+  d_alloc(0, K_STORE);
+  s = d_last[0];
+  d_store(s, at(2, 0));
+  d_alloc(0, K_FENCE, 0, pred, succ);
+  d_alloc(1);
+  ld = d_last[0];
+  ld.forced = '{done()};
+  d_issue(ld, at(3, 1));
+  wait_perf(ld, 30, what);
+  steps(30);
+  if (s.done_cycle < 0) fail($sformatf("%s: the store ahead of the fence was not written", what));
+  if (ld.cpl) fail($sformatf("%s: load completed while the fence waits for the device", what));
+  hold_device = 0;
+  wait_cpl(ld, 100, what);
+  if (ld.rrb_cpl) fail($sformatf("%s: load completed through the RRB", what));
+  drain(300);
+endtask
+
 task automatic t_special();
   Op m, d1, d2, l0;
   restart(GRF_MODE_TSO);
@@ -496,6 +525,8 @@ task automatic random_knobs();
   p_store_kind = 62;
   p_amo = 5;
   p_fence_wr = 0;
+  p_dev_hold = 60;
+  hold_device = 0;
 endtask
 
 task automatic random_phase(int m, int cycles, int flush_rate, string name);
@@ -549,6 +580,9 @@ initial begin
   t_snoop(GRF_MODE_RVWMO, 1, 1, 1, "RVWMO snoop, same line");
   t_rrb();
   t_fences();
+  t_device_fence(GRF_MODE_TSO, 4'b0100, 4'b0010, "FENCE O,R, TSO");
+  t_device_fence(GRF_MODE_TSO_RRB, 4'b1111, 4'b1111, "FENCE IORW,IORW, TSO with RRB");
+  t_device_fence(GRF_MODE_RVWMO, 4'b0100, 4'b0010, "FENCE O,R, RVWMO");
   t_special();
   t_reset_mid_traffic();
 
