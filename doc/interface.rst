@@ -137,10 +137,22 @@ SC complete when performed. A load completes when:
 * in TSO, every older load has performed; in RVWMO, every older load to the
   same line has performed and every older FENCE R,R is satisfied;
 * every older store-type op has issued its address;
-* no older fence with W in its predecessor set and R in its successor set, and
-  in TSO no older AMO, LR or SC, has older stores still incomplete; in TSO with
-  the RRB the load may instead complete past older incomplete plain stores
-  (memory model, section 3), which makes an RRB entry.
+* no older fence with W or O in its predecessor set and R or I in its
+  successor set, and in TSO no older AMO, LR or SC, has older stores still
+  incomplete; in TSO with the RRB the load may instead complete past older
+  incomplete plain stores (memory model, section 3), which makes an RRB entry;
+* no older fence with O in its predecessor set and R or I in its successor
+  set is still waiting for the write response of an older device store.
+
+The fence sets name device loads I and device stores O. A fence with O in its
+predecessor set stays incomplete inside the unit until every older device
+store has its write response on the B channel, although it completes on the
+port at once. Until then no younger store-type op is performed or written
+into the cache. A fence with I in its predecessor set holds the younger loads
+in its successor set until every older load, device loads included, has
+returned its data. Device accesses themselves are performed only after every
+older load has completed and every older store-type op is complete
+(section 6), so R and W in a predecessor set order them without more.
 
 3.4 Retire, flush and squash
 ----------------------------

@@ -34,6 +34,17 @@ FENCE.TSO         orders R-RW and W-W              no effect                no e
 AMO, LR, SC       aq and rl as specified           full fence               full fence
 ================  ===============================  =======================  =========================
 
+In the fence sets a device load is in I and a device store in O, in every
+mode. Device accesses are performed one at a time in program order, and only
+once every older store-type op is complete and every older load has completed,
+so R and W in a predecessor set need no more for a device successor. A fence
+with I in its predecessor set holds the younger loads in its successor set
+until every older load, a device load included, has returned its data. A fence
+with O in its predecessor set is complete only once every older device store
+has its write response. Until then it stays at the head of the SQ, so no
+younger store-type op is performed or written into the cache, and a younger
+load in its successor set (R or I) does not complete.
+
 A line is lost when an invalidating snoop or an eviction is applied to the
 cache in the maintenance pipe, not when a snoop is parked. A load held by a
 fence that performed early is squashed when its line is lost. A downgrade does
@@ -51,12 +62,14 @@ offered to the maintenance pipe and must be held until taken.
 2 Store sequence numbers
 ========================
 
-Every store-type op takes a store sequence number (SSN) at allocation. An
-SSN is incomplete from allocation until its op is written into the cache
-(store), dropped after a fill error (store), performed (AMO, LR, SC, device
-store accepted by the device queue) or reaches the oldest position (fence). The SB reports the oldest incomplete SSN
-every cycle. A pointer p is satisfied when every SSN up to and including p is
-complete.
+Every store-type op takes a store sequence number (SSN) at allocation. An SSN
+is incomplete from allocation until its op is written into the cache (store),
+dropped after a fill error (store), performed (AMO, LR, SC, device store
+accepted by the device queue) or reaches the oldest position (fence). A fence
+with O in its predecessor set completes only once, in addition, no older
+device store awaits its write response. The SB reports the oldest incomplete
+SSN every cycle. A pointer p is satisfied when every SSN up to and including p
+is complete.
 
 On a flush, numbers of removed ops are reused. In the flush cycle the SQ
 reports the youngest surviving SSN and the RRB moves every pointer that names
@@ -80,8 +93,9 @@ pending, and only for a line present in the cache:
    incomplete; or
 2. when a load that a fence would hold behind older stores completes while
    they are incomplete. This needs every older store-type op to have its
-   address, no older AMO, LR or SC to be incomplete, every older load to have
-   performed, and the load's line not to have been lost since it performed.
+   address, no older AMO, LR or SC to be incomplete, no older fence with O in
+   its predecessor set to be in the SQ, every older load to have performed,
+   and the load's line not to have been lost since it performed.
 
 A second operation to a line that has an entry moves the pointer to the
 younger of the two and upgrades the type to store, unless the entry holds a
@@ -198,7 +212,10 @@ pipe. The unit reserves both before the store that releases it is written:
 The events that complete an SSN, and where each waits for ``coh_resv_ok``,
 are listed below. A fence completes when it becomes the oldest op, by the
 drain in order or the leave of the SQ head that makes it so, and waits with
-that event.
+that event. A fence with O in its predecessor set may instead complete at
+the SQ head when the last older device store has its write response.
+grf_atom withdraws its report of a device store awaiting its response only
+while ``coh_resv_ok`` is high, so this completion waits as well.
 
 ==========================================  ========  ==========================================
 Event                                       Unit      Held
@@ -208,9 +225,16 @@ Store dropped after a fill error            grf_sb    drop, the entry kept until
 AMO, LR or SC performed                     grf_atom  offer to the maintenance pipe
 SC failed before the pipe                   grf_atom  order check
 Device store taken by the device queue      grf_atom  taking it
+Fence with O at the SQ head, when the last  grf_atom  withdrawal of the report of a device
+older device store has its write response             store awaiting its write response
 Fence, performed op or op with an           grf_sq    leave of the op ahead of it from the SQ
 exception at the SQ head                              head, except a store's commit into the SB
 ==========================================  ========  ==========================================
+
+No RRB pointer names a fence with O in its predecessor set, or a younger op,
+while that fence is in the SQ. No load behind it makes an entry, and no
+younger store leaves the SQ before it. Its wait for the device therefore
+holds back no parked request, and the bound of section 3.4 holds.
 
 Rule 1 counts every snoop that may park, the snoop on offer included, so a
 snoop that parks between the releasing drain and its write is covered as

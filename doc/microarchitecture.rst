@@ -646,7 +646,8 @@ sq_oldest_ssn           SSN_W             oldest incomplete store-type op in the
 sq_oldest_any           1                 the SQ holds one
 sq_noaddr_ssn           SSN_W             oldest store-type op without an address
 sq_noaddr_any           1                 one exists
-sq_atomic_ssn           SSN_W             oldest incomplete AMO, LR or SC
+sq_atomic_ssn           SSN_W             oldest incomplete AMO, LR or SC, or fence with O
+                                          in its predecessor set
 sq_atomic_any           1                 one exists
 sq_flush_valid          1                 a flush removed SQ entries this cycle
 sq_flush_ssn            SSN_W             SSN of the youngest surviving store-type op
@@ -669,8 +670,10 @@ sq_line_busy            1                 an older committed SQ store holds atom
 SSNs are compared modulo 2^SSN_W within a window of GRF_SSN_WINDOW. Every
 store-type op (store, AMO, LR, SC, fence) takes an SSN. An SSN is complete
 once its op is written into the cache, dropped, performed, or (fence)
-reaches the oldest position. A pointer p is satisfied once ``sb_ssn_any`` is
-low or p is before ``sb_ssn_oldest``.
+reaches the oldest position. A fence with O in its predecessor set neither
+leaves the SQ head nor counts as complete there while ``atom_dev_st_open`` is
+high, and the W-R barrier it sets in the LQ names its own SSN. A pointer p is
+satisfied once ``sb_ssn_any`` is low or p is before ``sb_ssn_oldest``.
 
 Every event that completes an SSN takes place only while ``coh_resv_ok`` is
 high, so that the answers it may release find their credits (memory model
@@ -688,8 +691,9 @@ grf_sb       the offer of a drain in order, and the drop of a store whose fill
              names the line of the lowest entry dropped.
 grf_atom     the entry of an AMO, LR or SC into S_ISSUE, from which it is
              offered to the maintenance pipe, with state S_RESV to wait in,
-             the completion of an SC that fails before the pipe, and
-             ``atom_sq_ready`` for a device store
+             the completion of an SC that fails before the pipe,
+             ``atom_sq_ready`` for a device store, and the fall of
+             ``atom_dev_st_open``
 grf_sq       every leave of the head except a store's commit into the SB:
              a fence, a fence marker's commit, a performed AMO, LR, SC or
              device store, and an op with an exception. Such a leave can make
@@ -1100,6 +1104,8 @@ atom_ld_data_rob        ROB_TAG_W         ROB tag
 atom_ld_data_idx        LQ_IDX_W          LQ entry
 atom_ld_data            64                data
 dp_atom_ld_ready        1                 load port 1 free this cycle
+atom_dev_st_open        1                 a device store is queued or awaits its write
+                                          response (registered)
 ======================  ================  ==================================================
 
 The old value of an AMO leaves the data banks in m3 and is registered in
