@@ -426,6 +426,9 @@ class tb_tests_rrb extends tb_tests_rrb_base;
     loc_t = line_in_set("T", 5);
     drain = line_in_set("drain0", 3);
     rrb_prog.locs[loc_m].init = 64'h3300_0001;
+    // T is given a value of its own in each run, because st C writes what it
+    // holds and the trace check must tell that store from C's initial zero.
+    rrb_prog.locs[loc_t].init = 64'h5400_0001 + run;
     line_a = line_of_loc(loc_a);
     line_c = line_of_loc(loc_c);
     line_m = line_of_loc(loc_m);
