@@ -1037,6 +1037,10 @@ class tb_l2_lsu;
     serve_marked_at_once();
     foreach (entries[i]) begin
       if (ent_pending && ent_idx == i) continue;
+
+      // An entry whose grant arrived this cycle is changed in the next one,
+      // so it is not released in between
+      if (i inside {make_idx}) continue;
       if (entries[i].valid && board.cycle >= entries[i].release_at) begin
         if (entries[i].parked == null) release_now(i);
         else if (release_gate()) release_now(i);
