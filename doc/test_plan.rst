@@ -112,7 +112,11 @@ Load data extension, exceptions        Core model at each result and completion
 Completion order after a squash        Core model: no completion at or after the squashed load
 No result for a removed op             Core model: from the second cycle after a flush on, no
                                        data, completion or squash names an op that the flush
-                                       removed
+                                       removed, also through a reused ROB tag and LQ index.
+                                       Each AXI read is given to the device load that made it.
+                                       A device load removed after its issue may still be read
+                                       but gets no data, and a device load's data and
+                                       completion follow a read of its own
 AMO and SC at the ROB head             Core model at each AMO or SC completion
 Free counts, tails and SSNs            Core model each cycle against its own allocations; two
                                        cycles after a flush the next SSN is that of the oldest
@@ -123,18 +127,21 @@ Single writable copy                   Home: E or M granted only with no other h
 Snoop answered exactly once            Home: one response, data beats as the response says
 WriteBack and read rules               Home: no read of a line while its WriteBack waits for
                                        WbAck, txn encodings, no txn reuse before its end
+Snoop answered I_WB                    Home: a WriteBack REQ of the line has left the port after
+                                       the line was last granted and no later than the answer,
+                                       and its WbAck was not sent before the snoop
 CompAck timing                         Home: within GRF_COMPACK_BOUND cycles of the second
-                                       beat, counting cycles in which the unit holds a DAT-out
-                                       credit and an RSP-out credit above the reservation read
-                                       from ``tb_rrb_probe``, error fills included; a read still
-                                       without CompAck past the bound fails at once
-Snoop answer timing                    Home: a snoop that does not park is answered on RSP out
-                                       within GRF_COMPACK_BOUND cycles of being sent, counted as
-                                       for CompAck; parks are taken from ``tb_rrb_probe``
+                                       beat, counted in cycles with credits (below). Error fills
+                                       are included, and a read still without CompAck past the
+                                       bound fails at once
+Snoop answer timing                    Home: a snoop that could not park (below) is answered on
+                                       RSP out within GRF_COMPACK_BOUND cycles of being sent,
+                                       counted as for CompAck
 SNP credit return                      Home: while snoops wait for an SNP credit, the unit returns
                                        one within GRF_COMPACK_BOUND cycles, counted as for CompAck
-Device order and payload               AXI model: one access at a time, loads at the ROB head,
-                                       stores after commit in program order, WSTRB and data
+Device order and payload               AXI model: one access at a time, loads at the ROB head
+                                       or removed by a flush after their issue, stores after
+                                       commit in program order, WSTRB and data
 Port rules                             ``tb_grf_port_check``: quiet in reset, known outputs,
                                        AXI valid and payload held, single beats, no APB wait
 Error status and interrupt             Register reads against dropped stores and device errors
@@ -145,6 +152,23 @@ Parked-answer bound                    End of every test: PARK_WORST of every un
                                        before every clear of the counters
 =====================================  ===========================================================
 
+A cycle with credits is one in which the unit holds a DAT-out credit and more
+RSP-out credits than the largest reservation allowed by the interface
+specification, section 5.3. The home takes that reservation from the
+channels. The open snoops (sent and not yet answered) that could park reserve
+one credit each, up to GRF_RRB_GROUP, and the other open snoops one credit
+each, also up to GRF_RRB_GROUP.
+
+A snoop could park only while the three conditions below hold. The home
+applies the rule from the send of the snoop to its answer.
+
+* The unit has been written TSO with the RRB on its APB port and has not
+  since read back another mode with no change pending.
+* The unit has issued a load or store to the line in that spell. If the LQ
+  or SQ held ops at the write, every earlier issue counts as well.
+* The directory records the unit as owner (SnpShared), or as owner or sharer
+  (SnpUnique).
+
 A reset of every unit in mid-traffic loses dirty data, so the trace is checked
 from that reset on. A reset of one unit alone is made while that unit touches
 only its own lines, and the checker is given neither that unit's operations
@@ -154,8 +178,12 @@ before the reset nor any record of its lines.
 =======
 
 Each test is a make target (``make test-NAME``) that runs the testbench with a
-fixed seed and then the reference model on its trace. The tests are listed
-below.
+fixed seed and then the reference model on its trace. The trace is checked
+whether the simulation passed or not, and the test fails if either fails. A
+test in ``KNOWN_FAILING`` counts as known only when every alternative of
+``KNOWN_REASON_NAME`` matches an error line of its log and every error line
+matches the reason. A known-failing test that fails in any other way, has no
+reason, or passes fails ``make test``. The tests are listed below.
 
 ========================  =====  ================================================================
 Target                    Units  Test
@@ -248,6 +276,51 @@ top-release-amo           2      Loads behind an AMO that waits for an older sto
                                  entry, and SnpUniques of their dirty lines are answered at
                                  once (section 5.11)
 top-release-sc            2      The same behind LR and SC (section 5.11)
+top-fence-device-r        2      Device store, FENCE O,R or IORW,IORW, load of y, TSO, 16
+                                 iterations (seed 91). The device takes the store only once
+                                 another unit's store of y is at the home, and the load must
+                                 return that value and complete after the AW and W handshakes
+top-fence-device-r-rrb    2      The same in TSO with the RRB (seed 92)
+top-fence-device-r-wmo    2      The same in RVWMO (seed 93)
+top-fence-device-w        2      Device store, FENCE O,W or IORW,IORW, store to y, TSO, 16
+                                 iterations (seed 94). The other unit loads y while the device
+                                 holds the store, and a load that completes before the device
+                                 takes it must return the old value
+top-fence-device-w-rrb    2      The same in TSO with the RRB (seed 95)
+top-fence-device-w-wmo    2      The same in RVWMO (seed 96)
+top-fence-device-i        2      Device load held on AR, FENCE I,R or IORW,IORW, load of y, as
+                                 top-fence-device-r, TSO (seed 97)
+top-fence-device-i-rrb    2      The same in TSO with the RRB (seed 98)
+top-fence-device-i-wmo    2      The same in RVWMO (seed 99)
+top-wb-snoop-late-credit  2      Unit 0 loads and stores fourteen lines of one set and unit 1
+                                 loads them, while the home returns REQ credits 1 to 40 cycles
+                                 late and every 2 to 16 cycles recalls a line that its
+                                 directory gives to unit 0. Memory must end with the last value
+                                 stored to each location. TSO, 1,500 ops (seed 91).
+                                 top-wb-snoop-late-credit-rrb is the same in TSO with the RRB
+                                 (seed 92), and top-wb-snoop-late-credit-wmo in RVWMO with
+                                 4,000 ops (seed 93)
+top-flush-device          2      A device load flushed 1 to 4 cycles after its issue, before
+                                 its read is on the bus, and with its R beat from F-1 to F+3
+                                 of the flush cycle F.
+                                 Each flush is followed by the same load held 20 cycles,
+                                 another device load or a load of a cached line, which takes
+                                 the removed ROB tag and LQ index. TSO, 27 rounds (seed 91)
+top-flush-device-wmo      2      The same in RVWMO (seed 92)
+top-flush-device-rrb      2      The same in TSO with the RRB (seed 93)
+top-flush-device-random   2      Random run with device accesses, flushes at issued device
+                                 loads at the ROB head (10 % of their cycles there), random
+                                 flushes and home snoops, with at least 100 device-load
+                                 flushes (seed 94). top-flush-device-random-rrb is the same in
+                                 TSO with the RRB (seed 95)
+top-release-groups        2      Stores to every way of one set and to three boundary lines
+                                 behind a store to A, whose fill the home holds, a SnpShared
+                                 of every line of the set, and A's fill let go after 5 to 7
+                                 parks. Each parked answer must leave within 8 cycles of its
+                                 last older store. Four warm and four cold rounds, unit 0
+                                 reset between rounds (seed 85)
+top-release-groups-slow   2      The same with RSP-out and DAT-out credits returned 20 to 80
+                                 cycles after each flit (seed 86)
 ========================  =====  ================================================================
 
 Every test above also runs in the Verilator build as ``top-NAME-vlt``, with
@@ -315,6 +388,35 @@ P-5     top-rrb-p5, which sweeps the entry's release across a park four
         unless a snoop parks in the joining drain's d1
 P-6     top-rrb-p6, released snoop and in-order drains of its line
 ======  ==========================================================================
+
+3.1 Unit tests of the LSU
+-------------------------
+
+Each unit of the LSU (grf_lq, grf_sq, grf_sb, grf_rrb, grf_dpipe, grf_mshr,
+grf_coh, grf_atom, grf_pf and grf_regs) has a self-checking testbench in
+``dv/unit/NAME``, where NAME is the unit's name without ``grf_``. ``make
+test-NAME`` runs it in the simulator and ``make test-NAME_vlt`` in Verilator,
+each on seeds 1 and 2, with the unit's bound checker. ``make test-mshr`` also
+runs seeds 6 and 8. The cases of these testbenches that check device loads,
+fences with O and WriteBacks that wait for a REQ credit are listed below.
+
+=========  =================================================================================
+Target     Cases and checks
+=========  =================================================================================
+lq         ``lq_dev_kill`` is checked in every cycle against the model. It must be high
+           from the apply cycle of a flush that removes the device load in flight (or from
+           its acceptance, if that flush is applied then) until the cycle in which its
+           read finishes, and low otherwise. The cases ``t_device_fence`` run TSO and
+           RVWMO with FENCE O,R, and TSO with the RRB with FENCE IORW,IORW.
+sq         A directed case holds FENCE O,R and FENCE IORW,IORW behind device stores.
+atom       Write responses of device stores arrive while the answer reservation is short.
+mshr       A directed case sends a snoop to a WriteBack that waits for a REQ credit, in
+           ``make test-mshr`` (seeds 1, 2, 6 and 8) and ``make test-mshr_vlt`` (seeds 1
+           and 2). With the credit in the cancel cycle, the snoop must find the WriteBack
+           QUEUED with its data, and the flit must not leave. With the credit in the check
+           cycle, the flit leaves and the snoop finds it sent. The model counts a WriteBack
+           as sent only when its REQ flit is taken.
+=========  =================================================================================
 
 4 Cover points
 ==============
@@ -815,19 +917,18 @@ waited at most 24 cycles with credits.
 5.10 RSP-out credits kept back while a group waits
 --------------------------------------------------
 
-top-parked-rsp-hold parks the group of section 5.9 in each of two rounds.
-With the group parked, the home keeps RSP-out credits back for three times
+top-parked-rsp-hold parks the group of section 5.9 in each of two rounds. With
+the group parked, the home keeps RSP-out credits back for three times
 GRF_COMPACK_BOUND cycles and returns DAT-out credits as usual. It snoops the
 three E lines and the three S lines and lets all six L fills go. The six
 CompAcks and six answers need more RSP-out credits than the unit holds, so
 some of them wait for the end of the hold. The home counts their wait over the
 cycles in which the unit holds a DAT-out credit and more RSP-out credits than
-it reserves for released answers (interface specification, section 5.3), and
-fails a CompAck or a snoop that did not park once the count passes
-GRF_COMPACK_BOUND (section 2). A's fill goes once all of them have left, and each released
-answer must then leave RSP out within GRF_PARK_ANSWER_BOUND cycles of the
-write of A. The test fails unless a CompAck or an answer was still waiting two
-thirds into the hold.
+the largest reservation allowed (section 2), and fails a CompAck or a snoop
+that could not park once the count passes GRF_COMPACK_BOUND (section 2). A's
+fill goes once all of them have left, and each released answer must then leave
+RSP out within GRF_PARK_ANSWER_BOUND cycles of the write of A. The test fails
+unless a CompAck or an answer was still waiting two thirds into the hold.
 
 With the answer reservation the unit keeps two RSP-out credits for the
 parked group through the hold. In the earlier count, which took every cycle
@@ -1058,14 +1159,33 @@ which its entry's pointer is satisfied. The SB reports a write in the cycle
 after it, so this is the bound of 8 cycles from the releasing write.
 
 ``a_release_reserved`` (``grf_rrb_resv_sva``, bound to ``grf_top`` in every
-top-level test) checks the answer reservation at each release of an entry
-that holds a parked snoop. In the cycle in which a completion first
-satisfies the entry's pointer, ``coh_resv_ok`` must be high. A release after
-a flush that moved the pointer back to a complete store has no completion
-and is counted by the cover point ``rrb_release_parked_by_flush`` instead.
+top-level test) checks the answer reservation of each release of an entry
+that holds a parked snoop. Every event that can complete the oldest
+incomplete op marks the SSN it completes with ``coh_resv_ok`` of the cycle in
+which the event was allowed. For the offer to the maintenance pipe that is
+the flag of the cycle before the offer. The events and the SSNs they mark
+are listed below.
+
+=====================================================  ===============================
+Event                                                  SSN marked
+=====================================================  ===============================
+In-order drain offer in d0                             oldest SSN of the SB entry
+Drop of an SB entry after a fill error                 oldest SSN of the SB entry
+Offer of an AMO, LR or SC to the maintenance pipe      SSN of the op
+Early failure of an SC                                 SSN of the SC
+Device queue taking a device store                     SSN of the store
+Leave of the SQ head other than a store's commit       SSN of the head and the next one
+=====================================================  ===============================
+
+A mark is cleared when its SSN is allocated again. When a completion first
+satisfies an entry's pointer, the SSN named by the report of the cycle before
+must carry a mark taken with the flag high. A release after a flush that
+moved the pointer back to a complete store has no completion and is counted
+by the cover point ``rrb_release_parked_by_flush``. ``rrb_release_resv_short``
+counts releases in a cycle in which ``coh_resv_ok`` is low, which is legal.
 Each unit checks its own events against the flag: ``a_release_drain_resv``
-and ``a_drop_resv`` in grf_sb, ``a_mp_resv`` and ``a_device_store_resv`` in
-grf_atom, and ``a_leave_resv`` in grf_sq.
+and ``a_drop_resv`` in grf_sb, ``a_mp_resv``, ``a_device_store_resv`` and
+``a_st_open_falls_resv`` in grf_atom, and ``a_leave_resv`` in grf_sq.
 
 7.1.4 Snoops answered once and the load address rule
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1088,7 +1208,52 @@ stores still in the SQ are not covered by this check. ``a_drain_not_cancelled``
 checks that every drain reported in d2 was written, which is the property of
 section 7.2.4 for the whole unit.
 
-7.1.5 Checkers against planted bugs
+7.1.5 Load data of removed loads
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``a_ld_data_live`` (``grf_top_sva``) keeps for each LQ index the ROB tag given
+at allocation and whether its load has issued since. The apply cycle of a
+flush clears the issued mark of every index whose tag is at or after the flush
+tag, so load data that names such an index from the second cycle after the
+flush fails until the index is allocated and issued again (interface
+specification, section 3.4). Data for a removed load that arrives after its LQ
+index has been allocated and issued again is not told apart by this check.
+
+7.1.6 WriteBacks waiting for a REQ credit
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``grf_mshr_sva`` and ``grf_l2_mshr_sva`` check that a snoop check answers
+queued exactly until the WriteBack's REQ flit is taken. They also check that
+no WriteBack is taken after the check that found it queued, and in the L2
+that none is loaded during that check. An offered WriteBack flit must belong
+to a LOADED tracker of its line, and no cancel may hit a WriteBack whose flit
+has left. The REQ flit stays unchanged until taken, except for the one-cycle
+hold or the withdrawal of a WriteBack flit. The cover points
+``c_wb_withdrawn`` and ``c_wb_sent_at_check`` of the LSU and ``c_withdraw``
+and ``c_sent_at_check`` of the L2 count the withdrawal of a WriteBack flit
+and a WriteBack sent in the cycle of its check.
+
+7.1.7 Fences with O in the predecessor set
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``grf_atom_sva`` checks that ``atom_dev_st_open`` is high from the take of
+every device store until its write response (``a_st_open_covers``), and
+falls only in a cycle after one with ``coh_resv_ok`` high
+(``a_st_open_falls_resv``). It also checks that the flag is low once every
+device store is answered and the reservation held (``a_st_open_falls``).
+
+``grf_sq_sva`` checks three rules of a fence with O in its predecessor set.
+Such a fence leaves the SQ head only while the flag is low
+(``a_fence_o_stays``). It is reported as the oldest incomplete op while held
+(``a_fence_o_incomplete``). It is reported with the atomics while it is in the
+SQ (``a_fence_o_with_atomics``).
+
+``grf_lq_sva`` follows each such fence with R or I in its successor set. It
+fails a load behind the fence that completes before the fence's SSN is
+complete, unless the load completes through the RRB after the fence has left
+the SQ (``a_fence_o_holds_load``).
+
+7.1.8 Checkers against planted bugs
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Each invariant was shown to fire on a planted bug, applied to a copy by
@@ -1118,7 +1283,7 @@ units in 9 min 30 s with two jobs, and every row was killed. The once task of th
 snoop proof fails at step 6, in 12 s, when the m34 change is applied to its
 copy of ``grf_dpipe_mp``.
 
-7.1.6 Drawn faults
+7.1.9 Drawn faults
 ^^^^^^^^^^^^^^^^^^
 
 The other rows of ``dv/mutants/mutants.tsv`` are one-line faults on lines drawn
@@ -1155,8 +1320,8 @@ control logic. The draw prints the rows and writes them, under a ``# draw seed N
 ``MUTANT_WRITE=1``. ``make mutants`` reports a row whose line is gone as
 retired, neither killed nor survived, and such a row does not fail the target.
 
-7.1.7 Drawn faults of the L2 units
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+7.1.10 Drawn faults of the L2 units
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The seven L2 units share ``rtl/l2/`` and are named by their files in
 ``dv/mutants/table.py``. ``grf_l2_arb`` serves both grf_l2_up and grf_l2_coh
@@ -1997,13 +2162,17 @@ l2_data    Pipe model with one op in t1 and one in t2 each cycle: reads, writes 
 l2_mshr    Pipe, home, LSU and data models around the unit. Misses with every victim kind,
            recall passes and eviction passes that are held at random, fills that are
            held, recall answers I, I_D and I_WB with their data before or after the flit,
-           error fills, snoop checks in t1 that cancel queued WriteBacks, reads of lines
-           whose WriteBack waits for its WbAck, dirty victims on the lines of reads that
-           wait at a slow REQ port, and early WbAcks. The home starves REQ,
-           DAT out and CompAck in turn, and the pipe starves the offers. A model of the
-           misses and trackers checks every offer, every flit and beat, the t2 answers,
-           the room flag and the events, and a drain after each phase checks that every
-           miss completes. A reset lands in the middle of traffic.
+           error fills, snoop checks in t1 that cancel queued WriteBacks, WriteBacks held
+           in the REQ flop for credits (REQ ready 5 %) while ops check and cancel their
+           lines, reads of lines whose WriteBack waits for its WbAck, dirty victims on the
+           lines of reads that wait at a slow REQ port, and early WbAcks. The home starves
+           REQ, DAT out and CompAck in turn, and the pipe starves the offers. A model of
+           the misses and trackers checks every offer, every flit and beat, the t2
+           answers, the room flag and the events, and a drain after each phase checks that
+           every miss completes. A reset lands in the middle of traffic. The model counts
+           a WriteBack as sent only when its REQ flit is taken, and checks that no
+           WriteBack is taken in t2 of a check that found it unsent. The run fails unless
+           a loaded WriteBack is withdrawn and one is sent in the t1 cycle of its check.
 l2_regs    APB master with random gaps and back-to-back transfers. Reset values against
            the specification, unmapped and unaligned addresses, writes to read-only
            registers, W1C with errors in the same cycle, the first error's line, the
@@ -2091,6 +2260,9 @@ Agent rules at the home                legal flits, read txns reused only after 
                                        WriteBack txns only after WbAck, no read of a line whose
                                        WriteBack waits for WbAck, CompAck within
                                        GRF_L2_COMPACK_BOUND cycles with credits
+Answer I_WB                            a WriteBack REQ of the line has left ``l2_req_*`` after
+                                       the line was last granted and no later than the answer,
+                                       and its WbAck was not sent before the snoop
 Credits                                no flit without a credit and no credit returned that was
                                        not used, on all twelve counters; every credit back at the
                                        end of each test
@@ -2112,48 +2284,51 @@ Each test is a make target, ``make test-l2-NAME`` in the simulator and
 ``make test-l2-NAME-vlt`` in a shared Verilator build, on a fixed seed. The
 tests are listed below.
 
-=====================  ===========================================================================
-Target                 Test
-=====================  ===========================================================================
-l2-read                Hits and misses under each grant of the home, an upgrade from S, a read
-                       after another core's write, eight reads in flight
-l2-writeback           WriteBack absorbed with WbAck, an entry request then refused and a snoop
-                       answered by the L2 alone; hits on written-back lines; eight WriteBacks in
-                       flight
-l2-snoop               Snoops answered with the LSU's data, with the L2's data and without data;
-                       queued and sent WriteBacks; a line never held; an LSU read and a home
-                       snoop of one line from 4 cycles apart in one order to 4 in the other
-l2-recall              Recalls answered I, I_D and I_WB; a victim whose LSU fill waits for its
-                       CompAck
-l2-ent-order           Entry answer 4 cycles after a request at an idle L2; free and request of
-                       one index in one cycle; request and snoop of one line from 8 cycles apart
-                       in one order to 8 in the other, for SnpUnique and SnpShared on load and
-                       store entries
-l2-park                Each row of the answer table of section 5.3 of the specification; a
-                       downgrade on a load entry; the free of an entry against its snoop; an
-                       entry index reused while its marked snoop waits for a SNP credit
-l2-dr32                Downgrade parked in the cycle the store of its entry is written, with the
-                       L2 copy clean and dirty (DR-32)
-l2-dr33                Parked invalidation while lines of its L1 and L2 sets are read, stored
-                       and evicted (DR-33)
-l2-dr34-credits        Releases while the home holds RSP-out credits back, with two and three
-                       marked snoops (DR-34)
-l2-dr35                Seven pins in one L2 set: an eighth request refused (one that the LSU's
-                       own pin cap keeps a correct LSU from sending), a store entry on a pinned
-                       way granted, a miss into the set recalling the unpinned line (DR-35)
-l2-fig-hit             First beat of a hit at an idle L2, and eight hits requested in
-                       consecutive cycles (DR-36)
-l2-reset               Random traffic with three resets, inputs toggling in reset and one
-                       transfer of each kind in the first cycle after
-l2-fill-err            Fill errors on a miss, an upgrade and a miss with a recalled victim;
-                       ERR_STATUS, ERR_ADDR and ``l2_irq``
-l2-regs                Reset values, access types, PSLVERR, ENABLE.GRANT, UP_PROTO from a
-                       CompAck and an answer that match nothing, counters stopped and cleared
-l2-random              30,000 cycles on 60 lines in six L2 sets, 3 % of fills failing
-l2-random-set          The same on 16 lines of one L2 set
-l2-backpressure        As l2-random without fill errors, with every credit return of the home
-                       and of the LSU starved in windows, and slow answers and CompAcks
-=====================  ===========================================================================
+=======================  ===========================================================================
+Target                   Test
+=======================  ===========================================================================
+l2-read                  Hits and misses under each grant of the home, an upgrade from S, a read
+                         after another core's write, eight reads in flight
+l2-writeback             WriteBack absorbed with WbAck, an entry request then refused and a snoop
+                         answered by the L2 alone; hits on written-back lines; eight WriteBacks in
+                         flight
+l2-snoop                 Snoops answered with the LSU's data, with the L2's data and without data;
+                         queued and sent WriteBacks; a line never held; an LSU read and a home
+                         snoop of one line from 4 cycles apart in one order to 4 in the other
+l2-recall                Recalls answered I, I_D and I_WB; a victim whose LSU fill waits for its
+                         CompAck
+l2-ent-order             Entry answer 4 cycles after a request at an idle L2; free and request of
+                         one index in one cycle; request and snoop of one line from 8 cycles apart
+                         in one order to 8 in the other, for SnpUnique and SnpShared on load and
+                         store entries
+l2-park                  Each row of the answer table of section 5.3 of the specification; a
+                         downgrade on a load entry; the free of an entry against its snoop; an
+                         entry index reused while its marked snoop waits for a SNP credit
+l2-dr32                  Downgrade parked in the cycle the store of its entry is written, with the
+                         L2 copy clean and dirty (DR-32)
+l2-dr33                  Parked invalidation while lines of its L1 and L2 sets are read, stored
+                         and evicted (DR-33)
+l2-dr34-credits          Releases while the home holds RSP-out credits back, with two and three
+                         marked snoops (DR-34)
+l2-dr35                  Seven pins in one L2 set: an eighth request refused (one that the LSU's
+                         own pin cap keeps a correct LSU from sending), a store entry on a pinned
+                         way granted, a miss into the set recalling the unpinned line (DR-35)
+l2-fig-hit               First beat of a hit at an idle L2, and eight hits requested in
+                         consecutive cycles (DR-36)
+l2-reset                 Random traffic with three resets, inputs toggling in reset and one
+                         transfer of each kind in the first cycle after
+l2-fill-err              Fill errors on a miss, an upgrade and a miss with a recalled victim;
+                         ERR_STATUS, ERR_ADDR and ``l2_irq``
+l2-regs                  Reset values, access types, PSLVERR, ENABLE.GRANT, UP_PROTO from a
+                         CompAck and an answer that match nothing, counters stopped and cleared
+l2-random                30,000 cycles on 60 lines in six L2 sets, 3 % of fills failing
+l2-random-set            The same on 16 lines of one L2 set
+l2-backpressure          As l2-random without fill errors, with every credit return of the home
+                         and of the LSU starved in windows, and slow answers and CompAcks
+l2-wb-snoop-late-credit  30,000 cycles on 14 lines of one L2 set, REQ credits returned 1 to 40
+                         cycles late, and a snoop every 2 to 16 cycles of a line the directory
+                         gives to the L2 (seed 141)
+=======================  ===========================================================================
 
 Every test of ``L2TB_TESTS`` is in TESTS. Its Verilator twin is named in
 ``L2TB_VLT_IN_TEST``, which puts it in TESTS as well, and every twin is in
@@ -2164,27 +2339,30 @@ l2tb-lint`` compiles the testbench with slang.
 The results against ``grf_l2_top`` of the tree are listed below. The last
 column counts the released answers whose forward was checked.
 
-=====================  =========  =========  ========  ========
-Target                 Simulator  Verilator  Cycles    Forwards
-=====================  =========  =========  ========  ========
-l2-read                pass       pass       758       0
-l2-writeback           pass       pass       736       0
-l2-snoop               pass       pass       1,968     0
-l2-recall              pass       pass       2,128     0
-l2-ent-order           pass       pass       8,560     30
-l2-park                pass       pass       2,140     10
-l2-dr32                pass       pass       923       8
-l2-dr33                pass       pass       2,595     4
-l2-dr34-credits        pass       pass       1,513     5
-l2-dr35                pass       pass       684       0
-l2-fig-hit             pass       pass       804       0
-l2-reset               pass       pass       9,936     39
-l2-fill-err            pass       pass       996       0
-l2-regs                pass       pass       623       0
-l2-random              pass       pass       31,085    123
-l2-random-set          pass       pass       30,334    98
-l2-backpressure        pass       pass       32,190    83
-=====================  =========  =========  ========  ========
+=======================  =========  =========  ========  ========
+Target                   Simulator  Verilator  Cycles    Forwards
+=======================  =========  =========  ========  ========
+l2-read                  pass       pass       758       0
+l2-writeback             pass       pass       736       0
+l2-snoop                 pass       pass       1,968     0
+l2-recall                pass       pass       2,128     0
+l2-ent-order             pass       pass       8,560     30
+l2-park                  pass       pass       2,140     10
+l2-dr32                  pass       pass       923       8
+l2-dr33                  pass       pass       2,595     4
+l2-dr34-credits          pass       pass       1,513     5
+l2-dr35                  pass       pass       684       0
+l2-fig-hit               pass       pass       804       0
+l2-reset                 pass       pass       9,936     39
+l2-fill-err              pass       pass       996       0
+l2-regs                  pass       pass       623       0
+l2-random                pass       pass       31,085    123
+l2-random-set            pass       pass       30,334    98
+l2-backpressure          pass       pass       32,190    83
+l2-wb-snoop-late-credit  pass       (1)        (1)       (1)
+=======================  =========  =========  ========  ========
+
+(1) Not recorded here (known issues, section 1.4).
 
 The figures measured are listed below. Both builds gave the same figures.
 
