@@ -7,8 +7,9 @@ Griffin-LSU Known Issues
 
 This is the one list of failing tests, missed targets, weaknesses and
 features not yet built. Each line gives the reason. Every failing test below
-is in the suite and in ``KNOWN_FAILING`` of the Makefile, so that it runs but
-does not fail ``make test``.
+is in the suite and in ``KNOWN_FAILING``, with its reason in
+``KNOWN_REASON_NAME`` of the Makefile. It fails ``make test`` if it fails in
+any other way, or passes.
 
 1.1 Failing tests
 -----------------
@@ -25,14 +26,16 @@ The failing tests are listed below.
      - Misses the snoop-squash target (section 1.2). Every squash of the
        lock hand-off is of the spin loop's test load, and every one is a
        load-load squash, which the RRB's rules do not cover (test plan,
-       section 5.2). The trace check of this test never runs, because the
-       test stops on the missed target first.
+       section 5.2). Its trace is checked after the missed target and is
+       legal under TSO (seed 42, 119,510 events). The run counts as known
+       only while the missed target is its one error.
    * - top-fig-lock-vlt
      - The same program in the Verilator build. Its 640 rounds a mode take
        about 11 minutes of CPU (about 1 s a round), and it ends in $fatal on
        the missed target, which writes no coverage data. make coverage leaves
        it out, and make coverage-lock runs it with 40 rounds (test plan,
-       section 6.1).
+       section 6.1). The figure reads 0.923 (24 snoop squashes with the RRB
+       against 26 in plain TSO), and the trace is legal (117,131 events).
    * - top-rrb-p3, top-rrb-p3-vlt
      - The case of rule P-3 (a drain cancelled in d1 while a snoop of its
        line is in m1) is never reached, so the test fails as built. The case
@@ -111,12 +114,6 @@ The weaknesses below are known and not fixed.
 
    * - Item
      - Reason
-   * - Reservation checker
-     - ``a_release_reserved`` may fire where no answer waits: two parked
-       entries of one group released by in-order drains about three cycles
-       apart, with a third snoop parked in the next group, can see
-       ``coh_resv_ok`` fall between the second drain's d0 and d2 while both
-       answers already hold their credits. No run has hit it.
    * - CI time
      - ``bash .ci/run`` took 34 minutes on eight cores against the aim of
        half an hour, at a load average of 10 to 28 from other work, and
@@ -129,14 +126,42 @@ The weaknesses below are known and not fixed.
        released with no store written. The flush is not held for the answer
        reservation, so a parked snoop released this way waits for the home
        when the reservation is short (memory model specification, section
-       3.6). No test builds this case, and ``a_release_reserved`` does not
-       check it.
+       3.6). No test builds this case. Such a release has no completion, so
+       ``a_release_reserved`` does not judge it, and the cover point
+       ``rrb_release_parked_by_flush`` counts it.
    * - CompAcks while requests are parked
      - The CompAck and plain-answer bounds count only the cycles in which
-       the unit holds an RSP-out credit above the reservation (interface
-       specification, section 5.3). A home that returns the unreserved
-       credits slowly while requests are parked therefore delays CompAcks
-       for as long as it keeps them (design review, DR-31).
+       the unit holds more RSP-out credits than the largest reservation
+       allowed by the interface specification, section 5.3, which the home
+       takes from the channels. With four RSP-out credits and groups of two,
+       that allowance is every credit once two snoops that could park and
+       two others are open. A home that returns the unreserved credits
+       slowly while requests are parked therefore delays CompAcks for as
+       long as it keeps them (design review, DR-31).
+   * - Parked snoops seen from the home
+     - The channels do not show a park. Every snoop that could park by the
+       memory model specification, sections 3.1 and 3.3, is exempt from the
+       plain-answer bound and is held only by the watchdog and PARK_WORST
+       (2,022 and 2,067 snoops in top-random-set). The specification gives
+       no channel-level sign of a park and no bound on a parked answer
+       counted from the channels. The plain snoop-answer bound is stated in
+       the test plan only, not in the interface specification.
+   * - Fences and the trace checker
+     - The trace checker skips device accesses, so fences between device
+       and memory accesses are checked only by the fence tests' own value
+       and order checks.
+   * - Fences with only I or O successors
+     - A fence with I or O as its only successors (for example FENCE W,I)
+       also holds younger memory loads, because the LQ treats I as R. This
+       is stricter than the fence needs.
+   * - Cancelled WriteBacks
+     - Nothing at the ports shows a cancelled WriteBack, so no test
+       measures how often a snoop meets a WriteBack that still waits for
+       its credit.
+   * - WriteBack flit of the L2 held by ops of its line
+     - In the L2, any t1 op on the line of a WriteBack loaded in the REQ
+       register holds the flit off the port for a cycle, so an op on that
+       line every cycle could keep it off the port.
    * - Reservation rule in the pipe model
      - The pipe model needed two rules beyond the reservation as first
        stated (R-1 and R-2, protocol models document, section 5.1): an entry
@@ -230,6 +255,9 @@ The runs below were not made.
 
    * - Item
      - Reason
+   * - Verilator run of l2-wb-snoop-late-credit
+     - No result of it, and no cycle or forward count of the test, is
+       recorded in the test plan, section 9.7. The simulator run passes.
    * - Message model after the answer reservation
      - make model ran the pipe model with the reservation and the
        credit-withholding home. The message model models no release groups
