@@ -44,7 +44,8 @@ The failing tests are listed below.
        state check (test plan, section 7.2.4). The proof assumes that the
        SQ's commit hint names a held line and way, which is not proved, and
        the maintenance pipe's share is checked in simulation by
-       ``a_drain_line_kept``.
+       ``a_drain_line_kept``. The trace of the run is checked and is legal
+       under TSO.
 
 1.2 Targets
 -----------
