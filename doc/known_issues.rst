@@ -116,11 +116,8 @@ The weaknesses below are known and not fixed.
    * - Item
      - Reason
    * - CI time
-     - ``bash .ci/run`` took 34 minutes on eight cores against the aim of
-       half an hour, at a load average of 10 to 28 from other work, and
-       64 minutes held to two cores on the tree before the L2 tests joined
-       ``make test``. Neither was measured on an idle machine (README,
-       section 5).
+     - ``bash .ci/run`` took 641 s on eight cores (README, section 5). It
+       was not measured held to two cores on the current tree.
    * - Releases after a flush
      - A flush that removes every incomplete store older than an entry's
        pointer moves the pointer back to a complete store, and the entry is
@@ -130,6 +127,14 @@ The weaknesses below are known and not fixed.
        3.6). No test builds this case. Such a release has no completion, so
        ``a_release_reserved`` does not judge it, and the cover point
        ``rrb_release_parked_by_flush`` counts it.
+   * - Reservation checker
+     - ``a_release_reserved`` judges a release by the completion events that
+       it lists (test plan, section 7.1.3), so a legal completion missing
+       from that list would make it fire. No run has released a parked
+       entry while ``coh_resv_ok`` is low (cover point
+       ``rrb_release_resv_short``). top-release-groups, with several release
+       groups of one set and five to seven parked snoops, does not reach
+       such a release either, so that part of the checker is not exercised.
    * - CompAcks while requests are parked
      - The CompAck and plain-answer bounds count only the cycles in which
        the unit holds more RSP-out credits than the largest reservation
@@ -256,9 +261,6 @@ The runs below were not made.
 
    * - Item
      - Reason
-   * - Verilator run of l2-wb-snoop-late-credit
-     - No result of it, and no cycle or forward count of the test, is
-       recorded in the test plan, section 9.7. The simulator run passes.
    * - Message model after the answer reservation
      - make model ran the pipe model with the reservation and the
        credit-withholding home. The message model models no release groups

@@ -787,41 +787,21 @@ figures are listed below.
 Figure                    Target  make test-top-       make test-top-
                                   compack8             compack8-starved
 ========================  ======  ===================  ===========================
-compack8_compack_worst    <= 128  49                   23
-PARK_WORST of unit 0      <= 8    8                    32 (missed)
+compack8_compack_worst    <= 128  8                    8
+PARK_WORST of unit 0      <= 8    7                    7
 ========================  ======  ===================  ===========================
 
-Credits returned 8 to 24 cycles after each flit leave most cycles without a
-credit. Those cycles do not count towards the CompAck bound, so the figure is
-lower, but the parked answers of the group wait for them, and PARK_WORST
-exceeds the bound (known issues).
+The CompAck figure counts only the cycles in which the unit holds a DAT-out
+credit and more RSP-out credits than the largest reservation the home allows
+from the channels (section 2). While both snoops could park, that allowance
+is every RSP-out credit, so few cycles of these tests count.
 
 Both tests also run at seeds 1 to 10 as top-compack8-sN and
-top-compack8-starved-sN, with their Verilator twins. PARK_WORST of unit 0 in
-those runs is listed below. Each simulator run took 25 to 46 s on a loaded
-machine (14 s unloaded) and each Verilator run 7 to 15 s.
-
-====  ===========  ===========  ===================  ===================
-Seed  compack8     compack8     compack8-starved     compack8-starved
-      simulator    Verilator    simulator            Verilator
-====  ===========  ===========  ===================  ===================
-1     7            7            27                   27
-2     7            8 (1)        34                   34
-3     7            7            34                   34
-4     7            7            32                   32
-5     8            8            31                   31
-6     9            9            38                   38
-7     7            7            32                   22
-8     11           7            32                   29
-9     15           11           29                   24
-10    10           10           33                   33
-====  ===========  ===========  ===================  ===================
-
-(1) PARK_WORST reads 8, but ``a_parked_answer`` fires on a snoop not answered
-8 cycles after its pointer was satisfied, so the run fails.
-
-The CompAck figure of these runs lies between 44 and 53 in top-compack8 and
-between 21 and 35 in top-compack8-starved, within the bound of 128.
+top-compack8-starved-sN, with their Verilator twins. PARK_WORST of unit 0 read
+7 in every one of these 40 runs, and in the Verilator twins of the two tests
+above. The CompAck figure read 8 in 36 of them, 9 in three (seed 8) and 10 in
+one (seed 7, top-compack8-s7-vlt), within the bound of 128. The figures are
+those of the ``bash .ci/run`` of the final tree (README, section 5).
 
 5.7 RRB entries alive
 ---------------------
@@ -1733,25 +1713,24 @@ option for it needs a hook in the tool make include.
 
 Release 1.0 was checked by ``bash .ci/run`` on a clean clone of the final
 tree, which runs ``make lint test elab mutants coverage formal``. In that run
-``make test`` passed 73 tests, with top-fig-lock, top-rrb-p3 and
-top-compack8-starved failing as listed in the known issues. ``make mutants``
-killed 33 rows and left the two waived survivors m23 and m30. The protocol
-models (``make model``), synthesis (``make synth-top``) and the layout,
-equivalence and gate-level runs are outside CI. Synthesis was run on the final
-RTL and the models with the release-group rule. The layout, equivalence and
-gate-level runs were made on the RTL before the release's timing,
-reorder-buffer and CompAck changes.
+``make test`` passed 259 tests, with top-fig-lock, top-rrb-p3 and
+top-rrb-p3-vlt failing for their listed reasons alone (known issues, section
+1.1). ``make mutants`` killed 47 rows and left the two waived survivors m23
+and m30, and every proof task passed. The protocol models (``make model``),
+synthesis (``make synth-top``) and the layout, equivalence and gate-level runs
+are outside CI. Synthesis, layout, equivalence and the gate-level runs were
+made on the RTL that ships. The protocol models were not run on it.
 
 The coverage measured by ``make coverage`` in that run is listed below. It
-covered every unit test in Verilator and every top-level test of section 3 in
-the Verilator build except top-fig-lock-vlt (section 6.1). top-rrb-p3-vlt and
-top-compack8-starved-vlt failed as known and left no data.
+covered every unit test in Verilator and every top-level test of sections 3
+and 9.7 in the Verilator builds except top-fig-lock-vlt (section 6.1).
+top-rrb-p3-vlt failed as known and left no data.
 
 ============================  ===========  =======================
 Figure                        Goal         Measured
 ============================  ===========  =======================
-Line points of ``rtl/``       >= 90 %      99.9 % (728 of 729)
-Branch points of ``rtl/``     >= 90 %      99.5 % (1258 of 1264)
+Line points of ``rtl/``       >= 90 %      99.5 % (1156 of 1162)
+Branch points of ``rtl/``     >= 90 %      99.3 % (2022 of 2036)
 Cover points of section 4     all hit      46 of 46 hit
 ============================  ===========  =======================
 
@@ -2353,16 +2332,15 @@ l2-dr33                  pass       pass       2,595     4
 l2-dr34-credits          pass       pass       1,513     5
 l2-dr35                  pass       pass       684       0
 l2-fig-hit               pass       pass       804       0
-l2-reset                 pass       pass       9,936     39
+l2-reset                 pass       pass       9,825     39
 l2-fill-err              pass       pass       996       0
 l2-regs                  pass       pass       623       0
-l2-random                pass       pass       31,085    123
-l2-random-set            pass       pass       30,334    98
-l2-backpressure          pass       pass       32,190    83
-l2-wb-snoop-late-credit  pass       (1)        (1)       (1)
+l2-random                pass       pass       31,111    123
+l2-random-set            pass       pass       30,339    99
+l2-backpressure          pass       pass       32,418    89
+l2-wb-snoop-late-credit  pass       pass       30,326    128
 =======================  =========  =========  ========  ========
 
-(1) Not recorded here (known issues, section 1.4).
 
 The figures measured are listed below. Both builds gave the same figures.
 
