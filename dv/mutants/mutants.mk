@@ -41,7 +41,6 @@ mutants:
 	  --units "$(MUTANT_UNITS)" --work $(MUTANT_DIR) $(if $(MUTANT_IDS),--ids "$(MUTANT_IDS)") \
 	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
 	  --make "$(MAKE)" --check '$(MUTANT_CHECK_RTL)' --check '$(MUTANT_CHECK_SIM)')
-	  --make "$(MAKE)" --check '$(MUTANT_CHECK_RTL)' --check '$(MUTANT_CHECK_SIM)')
 
 mutants-draw:
 	python3 -B dv/mutants/draw.py --table $(MUTANT_TABLE) $(if $(MUTANT_SEED),--seed $(MUTANT_SEED)) \
