@@ -550,8 +550,10 @@ test-top-flush-device-random-rrb:
 
 # Stores to every way of one set and to three boundary lines behind a store
 # whose fill the home holds, a SnpShared of every line of the set, eight
-# timings. The slow run returns RSP and DAT credits 20 to 80 cycles after
-# each flit.
+# timings. Three more rounds load a ninth line of the set, which must
+# complete before the held fill is let go, the last with stores below the
+# held line. Three short rounds split the release of one group. The slow run
+# returns RSP and DAT credits 20 to 80 cycles after each flit.
 test-top-release-groups:
 	$(call tb_run,release-groups,$(TB_SOURCES),85,tso,+test=release_groups)
 

@@ -12,7 +12,12 @@ localparam int              TB_FR_FLUSHES   = 100;   // device-load flushes a ra
 localparam int              TB_RG_S_LINES   = 8;     // one store to every way of the set
 localparam int              TB_RG_X_LINES   = 3;
 localparam int              TB_RG_ROUNDS    = 8;
+localparam int              TB_RG_NINTH     = 3;     // rounds with a load of a ninth line
 localparam int              TB_RG_MIN_PARKS = 3;     // a round with fewer is not built
+localparam int              TB_RG_S8_PARKS  = 4;     // the same for a ninth-line round
+localparam int              TB_RG_S8_WAIT   = 1000;  // for the ninth-line load, A held
+localparam int              TB_RG_S8_LAT    = 4;     // read to fill in the ninth-line rounds
+localparam int              TB_RG_SPLIT     = 3;     // rounds that split the release of a group
 
 // What takes the removed load's ROB tag and LQ index; the value is the
 // restart pc
@@ -35,6 +40,15 @@ class tb_tests_flush extends tb_tests_fig;
   int rg_gap    [TB_RG_ROUNDS] = '{1, 1, 2, 3, 1, 4, 2, 1};
   int rg_parks  [TB_RG_ROUNDS] = '{7, 5, 6, 5, 6, 5, 7, 5};
   int rg_release[TB_RG_ROUNDS] = '{0, 0, 0, 2, 3, 0, 10, 1};
+
+  // Ninth-line rounds: wait from the load's completion to A's fill, whether
+  // unit 0 keeps its state from the round before, and stores below A
+  int rg_s8_release[TB_RG_NINTH] = '{0, 3, 0};
+  bit rg_s8_keep   [TB_RG_NINTH] = '{1, 0, 0};
+  int rg_s8_low    [TB_RG_NINTH] = '{0, 0, 3};
+
+  // Split rounds: stores below A that wait in order behind it
+  int rg_split_low[TB_RG_SPLIT] = '{3, 2, 4};
 
   int loc_dev;
   int loc_dev2;
@@ -267,11 +281,24 @@ class tb_tests_flush extends tb_tests_fig;
   // line, GAP cycles apart, and lets A's fill go RELEASE_WAIT cycles after
   // PARKS of them have parked. Every parked answer must leave RSP out
   // within GRF_PARK_ANSWER_BOUND cycles of the write of its last older store.
+  //
+  // In a ninth-line round (NINTH) the round is warm and the snoops go in
+  // program order. Once they have parked or been answered, unit 0 loads S8,
+  // a ninth line of the set. Its fill must wait for a way of the pinned set
+  // and the load must complete while A's fill is still held. A is let go
+  // RELEASE_WAIT cycles after that. With KEEP the unit is not reset, and the
+  // open group keeps its count from the round before. When that count is
+  // odd, S1, S3 and S5 become boundaries and only S0, S2, S4 and S6 park.
+  // LOW stores to lines below A follow S0. They cannot pass A, so they are
+  // written in order right behind it, and S1's entry, in S0's group, is
+  // released by the last of them a few cycles after S0's entry.
   task release_groups_round(int round, bit cold, int gap, int parks, int release_wait,
-                            output int worst, output bit ok);
+                            bit ninth, bit keep, int low, output int worst, output bit ok);
+    int       loc_low  [$];
     int       loc_a;
     int       loc_s    [TB_RG_S_LINES];
     int       loc_x    [TB_RG_X_LINES];
+    int       loc_s8;
     int       drain;
     int       stores   [$];
     int       snooped  [$];
@@ -285,26 +312,34 @@ class tb_tests_flush extends tb_tests_fig;
     int       sent;
     int       parks_seen;
     int       waited;
+    tb_uop    s8_load;
+    longint   issued_at;
+    longint   loaded_at;
+    longint   repl_parks;
+    bit       a_written;
     string    name;
 
     worst    = 0;
     ok       = 1'b0;
     name     = $sformatf("release groups round %0d", round);
     rrb_prog = new("release groups", ncores);
+    for (int k = 0; k < low; k++)
+      loc_low.push_back(line_in_set($sformatf("L%0d_%0d", round, k), 12 + k, TB_PLACE_LOW));
     loc_a    = line_in_set($sformatf("A%0d", round), 9, TB_PLACE_LOW);
     for (int k = 0; k < TB_RG_S_LINES; k++) begin
       loc_s[k] = line_in_set($sformatf("S%0d_%0d", round, k), 20 + round, TB_PLACE_HIGH);
       if (k % 2 == 1 && k / 2 < TB_RG_X_LINES)
         loc_x[k/2] = line_in_set($sformatf("X%0d_%0d", round, k / 2), 40 + k / 2, TB_PLACE_HIGH);
     end
+    loc_s8 = line_in_set($sformatf("S%0d_%0d", round, TB_RG_S_LINES), 20 + round, TB_PLACE_HIGH);
     drain  = line_in_set($sformatf("drain%0d", round), 3);
     line_a = line_of_loc(loc_a);
     place(rrb_prog);
 
-    // Warm-up in plain TSO from reset, so that the first S store starts an
-    // empty group. A group keeps its count after its entries are freed, and
-    // the fills of the warm-up would otherwise make entries.
-    if (round > 0) begin
+    // Warm-up in plain TSO, from reset unless KEEP, so that the first S store
+    // starts an empty group. A group keeps its count after its entries are
+    // freed, and the fills of the warm-up would otherwise make entries.
+    if (round > 0 && !keep) begin
       note_park_worst(0);
       reset_units(8'b01, 8);
       wait_ready(8'b01);
@@ -314,6 +349,7 @@ class tb_tests_flush extends tb_tests_fig;
     if (!cold) begin
       foreach (loc_s[k]) rrb_prog.code[0].push_back(store_to(loc_s[k]));
       foreach (loc_x[k]) rrb_prog.code[0].push_back(store_to(loc_x[k]));
+      foreach (loc_low[k]) rrb_prog.code[0].push_back(store_to(loc_low[k]));
     end
     add_end(0, drain);
     run_code({name, " warm-up"});
@@ -321,8 +357,10 @@ class tb_tests_flush extends tb_tests_fig;
     set_mode_all(GRF_MODE_TSO_RRB);
 
     // Stores, A first
-    stores = '{loc_a, loc_s[0], loc_s[1], loc_x[0], loc_s[2], loc_s[3], loc_x[1], loc_s[4],
-               loc_s[5], loc_x[2], loc_s[6], loc_s[7]};
+    stores = '{loc_a, loc_s[0]};
+    foreach (loc_low[k]) stores.push_back(loc_low[k]);
+    stores = {stores, loc_s[1], loc_x[0], loc_s[2], loc_s[3], loc_x[1], loc_s[4], loc_s[5],
+              loc_x[2], loc_s[6], loc_s[7]};
     home.held_reads[line_a] = 8'b01;
     tb_rrb_probe_pkg::clear_logs(0);
     base = probe(0, "entries");
@@ -341,10 +379,10 @@ class tb_tests_flush extends tb_tests_fig;
     end
     ok = 1'b1;
 
-    // SnpShared of every S line in a random order, A let go once PARKS of
-    // them have parked
+    // SnpShared of every S line, in program order in a ninth-line round and
+    // otherwise in a random order with A let go once PARKS of them have parked
     foreach (loc_s[k]) snooped.push_back(loc_s[k]);
-    snooped.shuffle();
+    if (!ninth) snooped.shuffle();
     parked  = probe(0, "snoop_parks");
     sent    = 0;
     let_go  = -1;
@@ -354,20 +392,64 @@ class tb_tests_flush extends tb_tests_fig;
         home.recall(line_of_loc(snooped[sent]), 1'b0);
         sent++;
       end
-      if (let_go < 0 && (probe(0, "snoop_parks") - parked >= parks || cycle - start > 400)) begin
+      if (!ninth && let_go < 0 &&
+          (probe(0, "snoop_parks") - parked >= parks || cycle - start > 400)) begin
         let_go     = cycle + release_wait;
         parks_seen = int'(probe(0, "snoop_parks") - parked);
       end
       if (cycle == let_go) home.held_reads.delete(line_a);
       @(posedge vifs[0].clk);
-    end while (sent < snooped.size() || let_go < 0 || cycle <= let_go);
+    end while (sent < snooped.size() || (!ninth && (let_go < 0 || cycle <= let_go)));
+
+    // Ninth line of the set, A held until the load completes
+    if (ninth) begin
+      wait_cycles(100);
+      parks_seen = int'(probe(0, "snoop_parks") - parked);
+      repl_parks = probe(0, "repl_parks");
+      rrb_prog.code[0].push_back(checked_load(1, loc_s8, rrb_prog.locs[loc_s8].init));
+      cores[0].load(rrb_prog, 0);
+      s8_load   = null;
+      issued_at = -1;
+      loaded_at = -1;
+      start     = cycle;
+      while (loaded_at < 0 && cycle - start < TB_RG_S8_WAIT) begin
+        @(posedge vifs[0].clk);
+        if (s8_load == null) s8_load = uop_at(0, 0);
+        if (s8_load != null && s8_load.issued && issued_at < 0) issued_at = unit_cycle(0);
+        if (s8_load != null && s8_load.done) loaded_at = unit_cycle(0);
+      end
+      a_written = tb_rrb_probe_pkg::write_of(0, line_a) >= 0;
+      repl_parks = probe(0, "repl_parks") - repl_parks;
+      repeat (release_wait) @(posedge vifs[0].clk);
+      home.held_reads.delete(line_a);
+      let_go = unit_cycle(0);
+      wait_finished({name, " load of S8"}, TB_RRB_WAIT);
+      foreach (rrb_prog.code[c]) rrb_prog.code[c].delete();
+
+      // Cycles of unit 0, as in the answer lines below
+      $display("tb: %s: %0d entries, %0d parks, load of S8 issued at %0d, %0d replacement parks, completed at %0d, A let go at %0d",
+               name, probe(0, "entries") - base, parks_seen, issued_at, repl_parks, loaded_at,
+               let_go);
+      if (loaded_at < 0 || a_written || repl_parks == 0) begin
+        fail($sformatf("%s not built: load of S8 %s", name,
+                       loaded_at < 0 ? "not completed while A's fill was held" :
+                       a_written ? "completed after the store to A was written" :
+                       "did not wait for a way of the pinned set"));
+        ok = 1'b0;
+        return;
+      end
+    end
     wait_cycles(100);
-    $display("tb: %s%s: %0d entries, %0d snoops %0d apart, A let go %0d cycles after %0d parks, %0d parks in all",
-             name, cold ? " (cold)" : "", probe(0, "entries") - base, snooped.size(), gap,
-             release_wait, parks_seen, probe(0, "snoop_parks") - parked);
-    if (probe(0, "snoop_parks") - parked < TB_RG_MIN_PARKS) begin
+    if (ninth)
+      $display("tb: %s: A let go %0d cycles after the load of S8, %0d parks in all", name,
+               release_wait, probe(0, "snoop_parks") - parked);
+    else
+      $display("tb: %s%s: %0d entries, %0d snoops %0d apart, A let go %0d cycles after %0d parks, %0d parks in all",
+               name, cold ? " (cold)" : "", probe(0, "entries") - base, snooped.size(), gap,
+               release_wait, parks_seen, probe(0, "snoop_parks") - parked);
+    if (probe(0, "snoop_parks") - parked < (ninth ? TB_RG_S8_PARKS : TB_RG_MIN_PARKS)) begin
       fail($sformatf("%s not built: %0d snoops parked, at least %0d needed", name,
-                     probe(0, "snoop_parks") - parked, TB_RG_MIN_PARKS));
+                     probe(0, "snoop_parks") - parked, ninth ? TB_RG_S8_PARKS : TB_RG_MIN_PARKS));
       ok = 1'b0;
       return;
     end
@@ -378,6 +460,15 @@ class tb_tests_flush extends tb_tests_fig;
         fail($sformatf("%s: snoop of S%0d not answered", name, k));
     end
     wait_written(line_of_loc(loc_s[TB_RG_S_LINES-1]), {name, " store S7"});
+    if (low > 0) begin
+      longint write_s1;
+      longint write_low;
+      write_s1  = tb_rrb_probe_pkg::write_of(0, line_of_loc(loc_s[1]));
+      write_low = tb_rrb_probe_pkg::write_of(0, line_of_loc(loc_low[0]));
+      if (write_s1 < 0 || write_low < 0 || write_s1 > write_low)
+        fail($sformatf("%s not built: S1 written at %0d, the first store below A at %0d", name,
+                       write_s1, write_low));
+    end
     check_answers(name, order, older, worst);
     foreach (rrb_prog.code[c]) rrb_prog.code[c].delete();
     add_end(0, drain);
@@ -385,10 +476,134 @@ class tb_tests_flush extends tb_tests_fig;
     settle(name);
   endtask
 
+  // Split release of one group. A is held, L1 drains past it into entry E1
+  // (pointer A), IN_ORDER stores Q to lines below A wait behind it, W drains
+  // past them into E2 (pointer the last Q), B closes the group and V opens
+  // the next one. SnpShared of L1, W and V park. When A's fill is let go, E1
+  // is released by A and E2 by the last Q a few cycles later, while E1's
+  // answer is handed out and V's snoop is still parked. With three Q stores
+  // the second release falls in a cycle in which coh_resv_ok is low.
+  task release_split_round(int round, int in_order, output int worst, output bit ok);
+    int       loc_a;
+    int       loc_q   [$];
+    int       loc_l1;
+    int       loc_w;
+    int       loc_b;
+    int       loc_v;
+    int       drain;
+    int       stores  [$];
+    int       snooped [$];
+    int       waited;
+    tb_line_t line_a;
+    tb_line_t order   [$];
+    int       older   [tb_line_t];
+    longint   base;
+    longint   parked;
+    longint   write_w;
+    longint   write_q;
+    string    name;
+
+    worst    = 0;
+    ok       = 1'b0;
+    name     = $sformatf("split release round %0d", round);
+    rrb_prog = new("split release", ncores);
+    for (int k = 0; k < in_order; k++)
+      loc_q.push_back(line_in_set($sformatf("Q%0d_%0d", round, k), 12 + k, TB_PLACE_LOW));
+    loc_a  = line_in_set($sformatf("A%0d", round), 9, TB_PLACE_LOW);
+    loc_l1 = line_in_set($sformatf("L%0d", round), 30, TB_PLACE_HIGH);
+    loc_w  = line_in_set($sformatf("W%0d", round), 31, TB_PLACE_HIGH);
+    loc_b  = line_in_set($sformatf("B%0d", round), 32, TB_PLACE_HIGH);
+    loc_v  = line_in_set($sformatf("V%0d", round), 33, TB_PLACE_HIGH);
+    drain  = line_in_set($sformatf("drain%0d", round), 3);
+    line_a = line_of_loc(loc_a);
+    place(rrb_prog);
+
+    // Warm-up in plain TSO from reset, every line but A dirty
+    note_park_worst(0);
+    reset_units(8'b01, 8);
+    wait_ready(8'b01);
+    apbs[0].write(GRF_REG_ENABLE, 32'hE);
+    set_mode_all(GRF_MODE_TSO);
+    foreach (loc_q[k]) rrb_prog.code[0].push_back(store_to(loc_q[k]));
+    rrb_prog.code[0].push_back(store_to(loc_l1));
+    rrb_prog.code[0].push_back(store_to(loc_w));
+    rrb_prog.code[0].push_back(store_to(loc_b));
+    rrb_prog.code[0].push_back(store_to(loc_v));
+    add_end(0, drain);
+    run_code({name, " warm-up"});
+    wait_home_idle({name, " warm-up"});
+    set_mode_all(GRF_MODE_TSO_RRB);
+
+    // st A; st L1; st Q...; st W; st B; st V
+    home.held_reads[line_a] = 8'b01;
+    tb_rrb_probe_pkg::clear_logs(0);
+    base = probe(0, "entries");
+    stores.push_back(loc_a);
+    stores.push_back(loc_l1);
+    foreach (loc_q[k]) stores.push_back(loc_q[k]);
+    stores.push_back(loc_w);
+    stores.push_back(loc_b);
+    stores.push_back(loc_v);
+    foreach (stores[k]) begin
+      older[line_of_loc(stores[k])] = k;
+      order.push_back(line_of_loc(stores[k]));
+      rrb_prog.code[0].push_back(store_to(stores[k]));
+    end
+    run_code(name);
+    wait_probe(0, "entries", base + 3, {name, ": entries of L1, W and V"}, ok);
+    if (!ok) return;
+    wait_cycles(100);
+
+    // SnpShared of L1, W and V one cycle apart, then A's fill
+    snooped = '{loc_l1, loc_w, loc_v};
+    parked  = probe(0, "snoop_parks");
+    foreach (snooped[k]) begin
+      home.recall(line_of_loc(snooped[k]), 1'b0);
+      @(posedge vifs[0].clk);
+    end
+    wait_cycles(50);
+    $display("tb: %s: %0d entries, %0d parks, %0d low stores, A let go at %0d", name,
+             probe(0, "entries") - base, probe(0, "snoop_parks") - parked, in_order,
+             unit_cycle(0));
+    if (probe(0, "snoop_parks") - parked < snooped.size()) begin
+      fail($sformatf("%s not built: %0d of %0d snoops parked", name,
+                     probe(0, "snoop_parks") - parked, snooped.size()));
+      ok = 1'b0;
+      return;
+    end
+    home.held_reads.delete(line_a);
+
+    foreach (snooped[k]) begin
+      wait_line_free(line_of_loc(snooped[k]), TB_RRB_WAIT, waited);
+      if (line_busy(line_of_loc(snooped[k])))
+        fail($sformatf("%s: snoop %0d not answered", name, k));
+    end
+    wait_written(line_of_loc(loc_v), {name, " store V"});
+
+    // W must have drained past every Q store, so that its pointer lies
+    // beyond the pointer of L1
+    write_w = tb_rrb_probe_pkg::write_of(0, line_of_loc(loc_w));
+    write_q = tb_rrb_probe_pkg::write_of(0, line_of_loc(loc_q[0]));
+    if (write_w < 0 || write_q < 0 || write_w > write_q)
+      fail($sformatf("%s not built: W written at %0d, the first low store at %0d", name, write_w,
+                     write_q));
+    check_answers(name, order, older, worst);
+    foreach (rrb_prog.code[c]) rrb_prog.code[c].delete();
+    add_end(0, drain);
+    run_code({name, " end"});
+    settle(name);
+  endtask
+
+  function longint unit_cycle(int core);
+    return tb_rrb_probe_pkg::view[core].cycles;
+  endfunction
+
   task test_release_groups();
-    int worst;
-    int round_worst;
-    bit ok;
+    tb_home_knobs saved;
+    bit           slow;
+    int           worst;
+    int           round_worst;
+    bit           ok;
     if (ncores != 2) begin
       fail("release_groups runs on two units");
       return;
@@ -402,7 +617,39 @@ class tb_tests_flush extends tb_tests_fig;
     worst = 0;
     for (int round = 0; round < TB_RG_ROUNDS; round++) begin
       release_groups_round(round, round >= TB_RG_ROUNDS / 2, rg_gap[round], rg_parks[round],
-                           rg_release[round], round_worst, ok);
+                           rg_release[round], 1'b0, 1'b0, 0, round_worst, ok);
+      if (!ok) return;
+      if (round_worst > worst) worst = round_worst;
+    end
+
+    // Ninth-line rounds: reads answered TB_RG_S8_LAT cycles after the
+    // request and granted E, credits 1 to 4 cycles late. The slow run keeps
+    // its RSP and DAT credit delays and resets the unit before each round,
+    // because with those delays the kept state leaves the load of S8 a way
+    // and the round is not built.
+    slow                      = home.knobs.slow_lat_max > 0;
+    saved                     = home.knobs;
+    home.knobs                = new saved;
+    home.knobs.fixed_latency  = TB_RG_S8_LAT;
+    home.knobs.grant_m        = 0;
+    home.knobs.grant_s_alone  = 0;
+    home.knobs.req_lat_min    = 1;
+    home.knobs.req_lat_max    = 4;
+    if (!slow) begin
+      home.knobs.slow_lat_min = 1;
+      home.knobs.slow_lat_max = 4;
+    end
+    for (int k = 0; k < TB_RG_NINTH; k++) begin
+      release_groups_round(TB_RG_ROUNDS + k, 1'b0, 1, 0, rg_s8_release[k], 1'b1,
+                           rg_s8_keep[k] && !slow, rg_s8_low[k], round_worst, ok);
+      if (!ok) return;
+      if (round_worst > worst) worst = round_worst;
+    end
+    home.knobs = saved;
+
+    // Split releases of one group
+    for (int k = 0; k < TB_RG_SPLIT; k++) begin
+      release_split_round(TB_RG_ROUNDS + TB_RG_NINTH + k, rg_split_low[k], round_worst, ok);
       if (!ok) return;
       if (round_worst > worst) worst = round_worst;
     end
