@@ -130,11 +130,15 @@ The weaknesses below are known and not fixed.
    * - Reservation checker
      - ``a_release_reserved`` judges a release by the completion events that
        it lists (test plan, section 7.1.3), so a legal completion missing
-       from that list would make it fire. No run has released a parked
-       entry while ``coh_resv_ok`` is low (cover point
-       ``rrb_release_resv_short``). top-release-groups, with several release
-       groups of one set and five to seven parked snoops, does not reach
-       such a release either, so that part of the checker is not exercised.
+       from that list would make it fire. The runs made so far release a
+       parked entry while ``coh_resv_ok`` is low only where stores to lines
+       below the held line are written in order between two pointers of one
+       release group. In top-release-groups this happens in the last
+       ninth-line round and in the split round with three such stores (cover
+       point ``rrb_release_resv_short``), and the earlier form of the check,
+       which required the flag in the release cycle, fails both. The load of
+       a ninth line of the pinned set while the fill is held plays no part in
+       it: the ninth-line rounds without such stores pass with either form.
    * - CompAcks while requests are parked
      - The CompAck and plain-answer bounds count only the cycles in which
        the unit holds more RSP-out credits than the largest reservation

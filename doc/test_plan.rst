@@ -316,11 +316,19 @@ top-flush-device-random   2      Random run with device accesses, flushes at iss
 top-release-groups        2      Stores to every way of one set and to three boundary lines
                                  behind a store to A, whose fill the home holds, a SnpShared
                                  of every line of the set, and A's fill let go after 5 to 7
-                                 parks. Each parked answer must leave within 8 cycles of its
-                                 last older store. Four warm and four cold rounds, unit 0
-                                 reset between rounds (seed 85)
+                                 parks. Four warm and four cold rounds, unit 0 reset between
+                                 rounds. In three more warm rounds, with reads answered after
+                                 4 cycles and credits 1 to 4 cycles late, unit 0 loads a ninth
+                                 line of the set, which waits for a way of the pinned set and
+                                 completes before A's fill is let go. The last of them puts
+                                 three stores to lines below A after S0, so the release of
+                                 S0's group is split. Three short rounds split a group with
+                                 2, 3 and 4 stores below A between two pointers, a third
+                                 snoop parked in the next group. Each parked answer must
+                                 leave within 8 cycles of its last older store (seed 85)
 top-release-groups-slow   2      The same with RSP-out and DAT-out credits returned 20 to 80
-                                 cycles after each flit (seed 86)
+                                 cycles after each flit, and unit 0 reset before every
+                                 ninth-line round (seed 86)
 ========================  =====  ================================================================
 
 Every test above also runs in the Verilator build as ``top-NAME-vlt``, with
@@ -461,6 +469,8 @@ grf_rrb_sva.rrb_boundary_group_alive    A boundary marked while an entry of an e
                                         still alive
 grf_sb_sva.sb_bound_older_held          An owned SB entry older than the open boundary, behind an
                                         older store, held to in-order drain
+rrb_release_resv_short                  A parked entry released by a completion in a cycle in which
+                                        ``coh_resv_ok`` is low, which is legal
 ======================================  =============================================================
 
 5 Targets
@@ -1161,8 +1171,7 @@ A mark is cleared when its SSN is allocated again. When a completion first
 satisfies an entry's pointer, the SSN named by the report of the cycle before
 must carry a mark taken with the flag high. A release after a flush that
 moved the pointer back to a complete store has no completion and is counted
-by the cover point ``rrb_release_parked_by_flush``. ``rrb_release_resv_short``
-counts releases in a cycle in which ``coh_resv_ok`` is low, which is legal.
+by the cover point ``rrb_release_parked_by_flush``.
 Each unit checks its own events against the flag: ``a_release_drain_resv``
 and ``a_drop_resv`` in grf_sb, ``a_mp_resv``, ``a_device_store_resv`` and
 ``a_st_open_falls_resv`` in grf_atom, and ``a_leave_resv`` in grf_sq.
