@@ -1740,7 +1740,7 @@ Figure                        Goal         Measured
 ============================  ===========  =======================
 Line points of ``rtl/``       >= 90 %      99.5 % (1156 of 1162)
 Branch points of ``rtl/``     >= 90 %      99.3 % (2022 of 2036)
-Cover points of section 4     all hit      46 of 46 hit
+Cover points of section 4     all hit      47 of 47 hit
 ============================  ===========  =======================
 
 Verilator places line points only in procedural blocks, so continuous
