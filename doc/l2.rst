@@ -331,14 +331,28 @@ L1 record S or E/M and no such match              plain snoop sent to the LSU; t
                                                   pass
 ================================================  ================================================
 
-The completion pass applies the snoop to the L2 state and the L1 record. A
-SnpShared leaves the L2 in S and the record at S or I, and a SnpUnique
-leaves both at I. When the LSU answers with data, that data goes to the home,
-and for a SnpShared it is also written into the L2 line, which stays in S.
-When the LSU answers without data and the L2 line is dirty, the L2's data
-goes to the home. When the LSU answers GRF_SNPRESP_I_WB, the completion pass
-waits for the write-back pass of that line and then answers with the L2's
-data. The L2 never answers GRF_SNPRESP_I_WB for an LSU WriteBack.
+The completion pass applies the snoop to the L2 state and the L1 record, and
+answers the home from the LSU's answer and the L2's line as they are in that
+pass. The outcomes are listed below. L2 data means the L2's line when it is
+dirty, and no data when it is clean.
+
+=====================  ===========================================  =======================  ===========
+Snoop, LSU answer      Answer to the home                           L2 state                 L1 record
+=====================  ===========================================  =======================  ===========
+SnpShared, I           GRF_SNPRESP_S, or _S_D with the L2 data      S                        I
+SnpShared, S           GRF_SNPRESP_S, or _S_D with the L2 data      S                        S
+SnpShared, S_D         GRF_SNPRESP_S_D with the LSU's data, which   S                        S
+                       is also written into the L2 line
+SnpShared, I_D         GRF_SNPRESP_I_D with the LSU's data          I                        I
+SnpUnique, I           GRF_SNPRESP_I, or _I_D with the L2 data      I                        I
+SnpUnique, I_D         GRF_SNPRESP_I_D with the LSU's data          I                        I
+GRF_SNPRESP_I_WB       after the write-back pass of the line, as    as for I                 I
+                       for I
+=====================  ===========================================  =======================  ===========
+
+The L2 never answers GRF_SNPRESP_I_WB for an LSU WriteBack, because the
+completion pass waits for every WriteBack of its line that is not yet
+written.
 
 A snoop queue entry is freed, and its SNP credit returned, when its answer
 leaves for the home or when its snoop parks. The queue therefore keeps
@@ -439,27 +453,41 @@ finds the entry made when it reaches the LSU's maintenance pipe.
 5.3 Answers to marked snoops
 ----------------------------
 
-When the entry is released, the LSU answers the marked snoop as in release
-1.0, with the L1 way kept in the entry. The L2 forwards the answer to the
-home in the cycle after it arrives, with the home's snoop id and the
-response listed below.
+The answer to a marked snoop is released when the snoop was parked in its
+entry, and served at once when the LSU found the entry freed or holding
+another line (interface specification, section 9.3, rule 4). The L2 tells
+the two apart by the free of the entry. The LSU reports the free of an entry
+with a parked snoop no earlier than the cycle in which the answer leaves
+(rule 3), so an answer that arrives after the free of its entry was served
+at once. The L2 records for each marked snoop whether that free has arrived
+since its first pass read the mirror.
 
-==========================  ========================  ================================================
-LSU answer                  L2 copy                   Answer to the home
-==========================  ========================  ================================================
-GRF_SNPRESP_I_D or _S_D     any                       the same, with the LSU's two beats
-GRF_SNPRESP_I               dirty (M) at park         GRF_SNPRESP_I_D, with the park buffer's data
-GRF_SNPRESP_S               dirty (M) at park         GRF_SNPRESP_S_D, with the park buffer's data
-GRF_SNPRESP_I or _S         clean at park             the same, without data
-GRF_SNPRESP_I_WB            any                       the LSU's WriteBack is absorbed first, then the
-                                                      L2 answers with data from its line
-==========================  ========================  ================================================
+A released answer is forwarded to the home in the cycle after it arrives,
+with the home's snoop id and the response listed below. While the entry is
+valid the LSU keeps the line and never writes it back, and the L2's way is
+pinned, so the L2's copy is still as it was at park.
 
-The last row can only occur for a marked snoop served at once, after its
-entry was released. The L2's line is pinned while the snoop is parked, so
-its data cannot change between park and answer. A completion pass then
-applies the snoop to the L2 state and the record, as for a plain snoop, and
-keeps the line busy until it is done.
+==========  ==========================  =====================  ===========================================
+Snoop       LSU answer                  L2 copy at park        Answer to the home
+==========  ==========================  =====================  ===========================================
+any         GRF_SNPRESP_I_D or _S_D     any                    the same, with the LSU's two beats
+SnpShared   GRF_SNPRESP_I or _S         clean                  GRF_SNPRESP_S
+SnpShared   GRF_SNPRESP_I or _S         dirty (M)              GRF_SNPRESP_S_D, with the park buffer's data
+SnpUnique   GRF_SNPRESP_I               clean                  GRF_SNPRESP_I
+SnpUnique   GRF_SNPRESP_I               dirty (M)              GRF_SNPRESP_I_D, with the park buffer's data
+==========  ==========================  =====================  ===========================================
+
+The forward gives the answer of the completion pass of section 4.4 ahead of
+that pass. The completion pass then applies the snoop to the L2 state and
+the record as listed there, and keeps the line busy until it is done.
+
+An answer served at once is not forwarded. Between the park and such an
+answer the LSU may have written the line back and the L2 may have absorbed
+it, so the park buffer can hold older data. The answer is kept with its park
+entry, and the completion pass answers the home as for a plain snoop
+(section 4.4), from the LSU's answer and the L2's line in that pass. A
+GRF_SNPRESP_I_WB answer, which only a snoop served at once can get, is
+handled the same way.
 
 5.4 Entry frees and the answer reservation
 ------------------------------------------
@@ -474,12 +502,16 @@ and the free of an entry with a parked snoop no earlier than the cycle in
 which the answer flit leaves.
 
 The L2 reserves min(P, GRF_RRB_GROUP) RSP-out credits toward the home, where
-P is the number of marked snoops not yet answered. CompAcks and other
-answers use only the credits above the reservation. ``l2_resv_ok`` is high,
+P is the number of marked snoops not yet answered to the home. CompAcks and
+the answers of plain snoops use only the credits above the reservation. The
+answer of a marked snoop served at once uses only the credits above the
+reservation of the other marked snoops. ``l2_resv_ok`` is high,
 from a flop, while the L2 holds at least the reserved number of credits. In
 configuration 1 the LSU issues an in-order SB drain only while both its own
 reservation and ``l2_resv_ok`` hold (memory model specification, section
 3.6, rule 4), so a released answer always finds an RSP-out credit at the L2.
+An answer served at once is not released by a drain and is not covered by
+that rule.
 
 6 Operations that meet on one line
 ==================================
@@ -511,7 +543,13 @@ Entry request                      LSU write-back of the line         cannot mee
                                                                       finds the record at I is refused
 Entry free                         entry request of the same index    the free is applied first, also in one cycle
 Entry free                         home snoop matching the entry      a snoop decided before the free is applied is
-                                                                      marked, and the LSU serves it at once
+                                                                      marked, the LSU serves it at once, and the L2
+                                                                      answers the home in the completion pass
+                                                                      (section 5.3)
+Marked snoop served at once        LSU write-back of the line         the write-back pass may come before the
+                                                                      LSU's answer. The completion pass waits for
+                                                                      the write-back pass and answers with the L2's
+                                                                      data
 Home snoop                         LSU read of the line               snoop first: the read is held until the snoop
                                                                       has completed. Read first: a hit is served and
                                                                       the snoop waits for the LSU's CompAck; a miss
