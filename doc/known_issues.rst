@@ -130,15 +130,11 @@ The weaknesses below are known and not fixed.
    * - Reservation checker
      - ``a_release_reserved`` judges a release by the completion events that
        it lists (test plan, section 7.1.3), so a legal completion missing
-       from that list would make it fire. The runs made so far release a
-       parked entry while ``coh_resv_ok`` is low only where stores to lines
-       below the held line are written in order between two pointers of one
-       release group. In top-release-groups this happens in the last
-       ninth-line round and in the split round with three such stores (cover
-       point ``rrb_release_resv_short``), and the earlier form of the check,
-       which required the flag in the release cycle, fails both. The load of
-       a ninth line of the pinned set while the fill is held plays no part in
-       it: the ninth-line rounds without such stores pass with either form.
+       from that list would make it fire. Releases of a parked entry while
+       ``coh_resv_ok`` is low are reached where stores to lines below the
+       held line are written in order between two pointers of one release
+       group, in top-release-groups (cover point
+       ``rrb_release_resv_short``).
    * - CompAcks while requests are parked
      - The CompAck and plain-answer bounds count only the cycles in which
        the unit holds more RSP-out credits than the largest reservation
@@ -269,17 +265,12 @@ The runs below were not made.
      - make model ran the pipe model with the reservation and the
        credit-withholding home. The message model models no release groups
        and no reservation, and was not run again.
-   * - Tests of grf_l2_top (test plan, section 9.5)
-     - grf_l2_top is not in the tree yet. The tests compile against its port
-       list of the Griffin-L2 specification, section 3, and have not run
-       against the block. They are kept out of TESTS until they compile
-       against it.
    * - Cluster tests (test plan, section 9.2)
-     - grf_cluster, grf_l2_top and the GRF_L2 parameter of grf_top are not in
-       the tree. The tests compile against the port lists of the Griffin-L2
-       specification, section 3, and the interface specification, section
-       9, and have not run, so none of their figures is measured. They are
-       in CL_TESTS and are kept out of TESTS until they run.
+     - grf_cluster and the GRF_L2 parameter of grf_top are not in the
+       tree, so the cluster testbench does not build (``rtl/cluster.f`` is
+       missing). Its tests have not run, and none of their figures is
+       measured. They are in CL_TESTS and are kept out of TESTS until they
+       run.
 
 1.5 Not built
 -------------
