@@ -613,14 +613,19 @@ side is given in the Griffin-L2 specification, section 5.
    flit leaves.
 4. A marked snoop is put into the home slot of its entry, without a match of
    its own, when the entry is valid and holds the snoop's line. Otherwise it
-   is served at once. An unmarked snoop is always served at once.
+   is served at once, and its answer leaves in a later cycle than the free
+   of the entry that it names. An unmarked snoop is always served at once.
 5. The answer flit of a parked snoop leaves RSP out at most
    GRF_L2_LSU_PARK_SHARE (7) cycles after the cycle in which the last older
    store of its entry is written. PARK_WORST measures this share.
-6. An unmarked snoop is answered within GRF_L2_LSU_ANSWER_BOUND (128)
-   cycles of its SNP flit, counted as the CompAck bound of section 5.3.
+6. An unmarked snoop, and a marked snoop served at once, is answered within
+   GRF_L2_LSU_ANSWER_BOUND (128) cycles of its SNP flit, counted as the
+   CompAck bound of section 5.3.
 7. An in-order SB drain is issued only while ``l2_resv_ok`` is high, in
    addition to the unit's own reservation (memory model, section 3.6).
+   ``l2_resv_ok`` counts an answer from the cycle after the answer is at
+   ``lsu_rsp_*``, so the drain is also issued only in a cycle after every
+   answer released by earlier drains has left.
 
 Where operations of one core meet on one line in configuration 1, the
 outcomes of section 4 hold, with the cases below added.

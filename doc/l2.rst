@@ -279,7 +279,8 @@ LSU write-backs, LSU reads, entry requests, home snoops and victim passes
 the tags and the state record, compares, checks the mirror and the busy
 lines, and decides in its third stage. An operation that finds its line busy
 (section 6) is held in its tracker and offered again, and holds no other
-operation.
+operation. A write-back pass is never held, because completion passes of
+snoops on its line wait for it.
 
 4.2 LSU reads
 -------------
@@ -458,9 +459,15 @@ entry, and served at once when the LSU found the entry freed or holding
 another line (interface specification, section 9.3, rule 4). The L2 tells
 the two apart by the free of the entry. The LSU reports the free of an entry
 with a parked snoop no earlier than the cycle in which the answer leaves
-(rule 3), so an answer that arrives after the free of its entry was served
-at once. The L2 records for each marked snoop whether that free has arrived
-since its first pass read the mirror.
+(rule 3), and answers a snoop served at once in a later cycle than the free
+of the entry that the snoop names (rule 4). An answer that arrives after a
+free of its entry was therefore served at once, and any other answer was
+released. For each marked snoop the L2 records every free of its entry that
+arrives at ``lsu_ent_free_*`` from the cycle in which the pass that marked
+the snoop is in t1 up to the cycle before the LSU's answer arrives. A free
+in an earlier cycle is applied to the mirror before that pass compares, so
+the snoop would not have been marked. A free in the answer's own cycle is
+that of a released answer.
 
 A released answer is forwarded to the home in the cycle after it arrives,
 with the home's snoop id and the response listed below. While the entry is
@@ -501,17 +508,27 @@ reports the free of an index before it sends a new request with that index,
 and the free of an entry with a parked snoop no earlier than the cycle in
 which the answer flit leaves.
 
-The L2 reserves min(P, GRF_RRB_GROUP) RSP-out credits toward the home, where
-P is the number of marked snoops not yet answered to the home. CompAcks and
-the answers of plain snoops use only the credits above the reservation. The
-answer of a marked snoop served at once uses only the credits above the
-reservation of the other marked snoops. ``l2_resv_ok`` is high,
-from a flop, while the L2 holds at least the reserved number of credits. In
-configuration 1 the LSU issues an in-order SB drain only while both its own
-reservation and ``l2_resv_ok`` hold (memory model specification, section
-3.6, rule 4), so a released answer always finds an RSP-out credit at the L2.
-An answer served at once is not released by a drain and is not covered by
-that rule.
+The L2 reserves min(P, GRF_RRB_GROUP) RSP-out credits toward the home. P
+counts the marked snoops not yet answered to the home and the home snoops
+whose first pass is under way, because such a snoop may still park. A first
+pass is offered only while the credits would cover the reservation with that
+snoop counted. Released answers use the reserved credits. The answer of a
+marked snoop served at once uses only the credits above the reservation of
+the other marked snoops, and every other RSP-out flit uses only the credits
+above the reservation. RSP out takes released answers first, then the
+answers of marked snoops that the L2 completes itself, and then CompAcks and
+the other answers in turn.
+
+``l2_resv_ok`` is a flop loaded from the counts of the next cycle. It is set
+when the credits held, with a credit returned in this cycle, cover the
+reservation with the snoops that park or are offered a first pass in this
+cycle counted, and with one credit taken for an RSP-out flit sent in this
+cycle or an LSU answer of a marked snoop at the port. In configuration 1 the
+LSU issues an in-order SB drain only while both its own reservation and
+``l2_resv_ok`` hold (memory model specification, section 3.6, rule 4, and
+interface specification, section 9.3, rule 7), so a released answer always
+finds an RSP-out credit at the L2. An answer served at once is not released
+by a drain and is not covered by that rule.
 
 6 Operations that meet on one line
 ==================================
