@@ -38,6 +38,8 @@ module grf_l2_coh (
     home_dat_data,
     l2_datin_credit,
     l2_resv_ok,
+    lsu_ent_free_valid,
+    lsu_ent_free_idx,
     l2c_snp_valid,
     l2c_snp_slot,
     l2c_snp_entry,
@@ -48,6 +50,7 @@ module grf_l2_coh (
     l2c_snp_lsu_resp,
     l2c_snp_ans_valid,
     l2c_snp_ans_idx,
+    l2c_snp_released,
     l2c_t2_busy,
     l2c_park_used,
     l2c_ans_room,
@@ -170,6 +173,10 @@ module grf_l2_coh (
   output reg l2_datin_credit;
   output l2_resv_ok;
 
+  // LSU side
+  input lsu_ent_free_valid;
+  input [ENTRY_W-1:0] lsu_ent_free_idx;
+
   // to the other units
   output reg l2c_snp_valid;
   output reg [SLOT_W-1:0] l2c_snp_slot;
@@ -181,6 +188,7 @@ module grf_l2_coh (
   output reg [GRF_SNPRESP_W-1:0] l2c_snp_lsu_resp;
   output reg l2c_snp_ans_valid;
   output reg [UANS_W-1:0] l2c_snp_ans_idx;
+  output reg l2c_snp_released;
   output l2c_t2_busy;
   output [GRF_L2_MIRROR-1:0] l2c_park_used;
   output l2c_ans_room;
@@ -362,6 +370,7 @@ module grf_l2_coh (
   wire [GRF_SNPRESP_W-1:0] park_pass_lsu_resp;
   wire park_pass_ans_valid;
   wire [UANS_W-1:0] park_pass_ans_idx;
+  wire park_pass_released;
 
   wire [GRF_SNP_ID_W-1:0] t2_slot_id;
   wire [GRF_LINE_ADDR_W-1:0] t2_slot_line;
@@ -433,6 +442,7 @@ module grf_l2_coh (
       l2c_snp_lsu_resp  <= GRF_SNPRESP_I;
       l2c_snp_ans_valid <= 1'b0;
       l2c_snp_ans_idx   <= {UANS_W{1'b0}};
+      l2c_snp_released  <= 1'b0;
     end else if (offer_free) begin
       l2c_snp_valid <= load_slot || load_park;
       if (load_park) begin
@@ -445,6 +455,7 @@ module grf_l2_coh (
         l2c_snp_lsu_resp  <= park_pass_lsu_resp;
         l2c_snp_ans_valid <= park_pass_ans_valid;
         l2c_snp_ans_idx   <= park_pass_ans_idx;
+        l2c_snp_released  <= park_pass_released;
       end else if (load_slot) begin
         l2c_snp_slot      <= slot_pass_slot;
         l2c_snp_entry     <= {ENTRY_W{1'b0}};
@@ -455,6 +466,7 @@ module grf_l2_coh (
         l2c_snp_lsu_resp  <= slot_first_only ? GRF_SNPRESP_I : slot_pass_lsu_resp;
         l2c_snp_ans_valid <= slot_pass_done && slot_pass_ans_valid;
         l2c_snp_ans_idx   <= slot_pass_ans_idx;
+        l2c_snp_released  <= 1'b0;
       end
     end
   end
@@ -533,6 +545,8 @@ module grf_l2_coh (
       .park_line     (t2_slot_line),
       .park_unique   (t2_slot_unique),
       .park_dirty    (l2p_t2_snp_dirty),
+      .free_valid    (lsu_ent_free_valid),
+      .free_entry    (lsu_ent_free_idx),
       .line_valid_d2 (l2d_d2_valid && (l2d_d2_dest == GRF_L2_DEST_PARK)),
       .line_entry_d2 (l2d_d2_tag[ENTRY_W-1:0]),
       .line_data_d2  (l2d_d2_data),
@@ -553,6 +567,7 @@ module grf_l2_coh (
       .pass_lsu_resp (park_pass_lsu_resp),
       .pass_ans_valid(park_pass_ans_valid),
       .pass_ans_idx  (park_pass_ans_idx),
+      .pass_released (park_pass_released),
       .pass_take     (load_park),
       .t2_valid      (t2_park_pass),
       .t2_entry      (l2p_t2_snp_entry),

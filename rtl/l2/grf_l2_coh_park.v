@@ -11,6 +11,8 @@ module grf_l2_coh_park (
     park_line,
     park_unique,
     park_dirty,
+    free_valid,
+    free_entry,
     line_valid_d2,
     line_entry_d2,
     line_data_d2,
@@ -31,6 +33,7 @@ module grf_l2_coh_park (
     pass_lsu_resp,
     pass_ans_valid,
     pass_ans_idx,
+    pass_released,
     pass_take,
     t2_valid,
     t2_entry,
@@ -77,9 +80,10 @@ module grf_l2_coh_park (
 
   localparam [STATE_W-1:0] P_FREE = 3'd0;
   localparam [STATE_W-1:0] P_PARKED = 3'd1;  // out at the LSU, answer not yet in
-  localparam [STATE_W-1:0] P_DONE = 3'd2;  // answered, completion pass to come
-  localparam [STATE_W-1:0] P_CPASS = 3'd3;  // completion pass granted
-  localparam [STATE_W-1:0] P_CLOSED = 3'd4;  // completed, answer or data still going out
+  localparam [STATE_W-1:0] P_FREED = 3'd2;  // the same, and the entry's free has arrived
+  localparam [STATE_W-1:0] P_DONE = 3'd3;  // answered, completion pass to come
+  localparam [STATE_W-1:0] P_CPASS = 3'd4;  // completion pass granted
+  localparam [STATE_W-1:0] P_CLOSED = 3'd5;  // completed, answer or data still going out
 
   input clk;
   input rst_n;
@@ -91,6 +95,8 @@ module grf_l2_coh_park (
   input [GRF_LINE_ADDR_W-1:0] park_line;
   input park_unique;
   input park_dirty;
+  input free_valid;
+  input [ENTRY_W-1:0] free_entry;
   input line_valid_d2;
   input [ENTRY_W-1:0] line_entry_d2;
   input [GRF_LINE_W-1:0] line_data_d2;
@@ -115,6 +121,7 @@ module grf_l2_coh_park (
   output [GRF_SNPRESP_W-1:0] pass_lsu_resp;
   output pass_ans_valid;
   output [UANS_W-1:0] pass_ans_idx;
+  output pass_released;
   input pass_take;
   input t2_valid;
   input [ENTRY_W-1:0] t2_entry;
@@ -173,7 +180,7 @@ module grf_l2_coh_park (
   reg  [         UANS_W-1:0] ans_idx_q                                         [0:ENTRIES-1];
   reg  [  GRF_SNPRESP_W-1:0] home_resp_q                                       [0:ENTRIES-1];
   reg  [        ENTRIES-1:0] rsp_need_q;
-  reg  [        ENTRIES-1:0] rsp_rel_q;
+  reg  [        ENTRIES-1:0] released_q;
   reg  [ GRF_L2_ADSRC_W-1:0] src_q                                             [0:ENTRIES-1];
   reg  [         CANS_W-1:0] src_idx_q                                         [0:ENTRIES-1];
   reg  [        ENTRIES-1:0] dat_need_q;
@@ -185,15 +192,19 @@ module grf_l2_coh_park (
 
   // This is the L2's share of the parked-answer bound: the LSU's answer at
   // the port is looked up by its entry and turned into the home's answer in
-  // the same cycle. Keep other logic off it.
+  // the same cycle. Keep other logic off it. The state alone tells a released
+  // answer, because an entry freed since its snoop's mirror read is P_FREED.
   wire                       fwd_parked = (state_q[l2u_fwd_entry] == P_PARKED);
   wire                       fwd_dirty = dirty_q[l2u_fwd_entry];
-  wire                       fwd_hit = l2u_fwd_valid && fwd_parked;
+  wire                       fwd_unique = unique_q[l2u_fwd_entry];
+  wire                       fwd_lsu_data = has_data(l2u_fwd_resp);
+  wire [  GRF_SNPRESP_W-1:0] fwd_l2_resp;
 
-  assign fwd_go = fwd_hit && (l2u_fwd_resp != GRF_SNPRESP_I_WB);
+  assign fwd_l2_resp = fwd_unique ? (fwd_dirty ? GRF_SNPRESP_I_D : GRF_SNPRESP_I) :
+      (fwd_dirty ? GRF_SNPRESP_S_D : GRF_SNPRESP_S);
+  assign fwd_go = l2u_fwd_valid && fwd_parked && (l2u_fwd_resp != GRF_SNPRESP_I_WB);
   assign fwd_id = id_q[l2u_fwd_entry];
-  assign fwd_resp = (l2u_fwd_resp == GRF_SNPRESP_I && fwd_dirty) ? GRF_SNPRESP_I_D :
-      (l2u_fwd_resp == GRF_SNPRESP_S && fwd_dirty) ? GRF_SNPRESP_S_D : l2u_fwd_resp;
+  assign fwd_resp = fwd_lsu_data ? l2u_fwd_resp : fwd_l2_resp;
 
   // --------------------------------------------------------------------------
   // Candidates
@@ -207,7 +218,7 @@ module grf_l2_coh_park (
   always @(*) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
       done_want[i] = (state_q[i] == P_DONE) && (!has_data(lsu_resp_q[i]) || ans_valid_q[i]);
-      rsp_want[i] = rsp_need_q[i] && (rsp_rel_q[i] || !(|(rsp_need_q & rsp_rel_q)));
+      rsp_want[i] = rsp_need_q[i] && (released_q[i] || !(|(rsp_need_q & released_q)));
       dat_want[i]  = dat_need_q[i] && !dat_busy_q[i] && !rsp_need_q[i] &&
                      (((src_q[i] == GRF_L2_ADSRC_UPANS) && ans_valid_q[i]) ||
                       ((src_q[i] == GRF_L2_ADSRC_PARK) && data_ready_q[i]) ||
@@ -233,6 +244,7 @@ module grf_l2_coh_park (
   assign pass_lsu_resp  = lsu_resp_q[pass_entry];
   assign pass_ans_valid = ans_valid_q[pass_entry];
   assign pass_ans_idx   = ans_idx_q[pass_entry];
+  assign pass_released  = released_q[pass_entry];
 
   wire [ENTRY_W-1:0] rsp_entry;
 
@@ -248,10 +260,10 @@ module grf_l2_coh_park (
       .index  (rsp_entry)
   );
 
-  // A released answer that found no credit goes first. The answer of a
-  // snoop the LSU answered with I_WB was not released, and it goes on the
-  // credits above the reservation of the other parked snoops.
-  assign rsp_released = |(rsp_need_q & rsp_rel_q);
+  // A released answer that found no credit goes first. An answer served at
+  // once was not released, and it goes on the credits above the reservation
+  // of the other marked snoops.
+  assign rsp_released = |(rsp_need_q & released_q);
   assign rsp_resp = home_resp_q[rsp_entry];
   assign rsp_id = id_q[rsp_entry];
 
@@ -307,10 +319,27 @@ module grf_l2_coh_park (
       {{(COUNT_W - 1) {1'b0}}, rsp_sent};
   wire [COUNT_W-1:0] parked_less = parked_kept - {{(COUNT_W - 1) {1'b0}}, 1'b1};
 
+  // Frees since the first pass read the mirror. The mirror applies a free in
+  // the cycle after it arrives, so the t1 read of a snoop that parks now
+  // missed the free of the cycle before as well as that of this cycle.
+  reg free_last_valid_q;
+  reg [ENTRY_W-1:0] free_last_entry_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_last_valid_q <= 1'b0;
+      free_last_entry_q <= {ENTRY_W{1'b0}};
+    end else begin
+      free_last_valid_q <= free_valid;
+      free_last_entry_q <= free_entry;
+    end
+  end
+
+  wire park_freed = (free_valid && free_entry == park_entry) ||
+                    (free_last_valid_q && free_last_entry_q == park_entry);
+
   wire t2_last = t2_valid && (t2_out != GRF_L2_SNPOUT_HELD);
-  wire t2_answers = t2_last && (lsu_resp_q[t2_entry] == GRF_SNPRESP_I_WB);
-  wire [GRF_L2_ADSRC_W-1:0] t2_src = (t2_adsrc == GRF_L2_ADSRC_UPANS) ? GRF_L2_ADSRC_NONE :
-      t2_adsrc;
+  wire t2_answers = t2_last && !released_q[t2_entry];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -319,7 +348,7 @@ module grf_l2_coh_park (
       data_ready_q <= {ENTRIES{1'b0}};
       ans_valid_q  <= {ENTRIES{1'b0}};
       rsp_need_q   <= {ENTRIES{1'b0}};
-      rsp_rel_q    <= {ENTRIES{1'b0}};
+      released_q   <= {ENTRIES{1'b0}};
       dat_need_q   <= {ENTRIES{1'b0}};
       dat_busy_q   <= {ENTRIES{1'b0}};
       parked       <= {COUNT_W{1'b0}};
@@ -340,7 +369,7 @@ module grf_l2_coh_park (
         case (state_q[i])
           P_FREE: begin
             if (park_valid && park_entry == i[ENTRY_W-1:0]) begin
-              state_q[i]      <= P_PARKED;
+              state_q[i]      <= park_freed ? P_FREED : P_PARKED;
               id_q[i]         <= park_id;
               line_q[i]       <= park_line;
               unique_q[i]     <= park_unique;
@@ -348,43 +377,50 @@ module grf_l2_coh_park (
               data_ready_q[i] <= 1'b0;
               ans_valid_q[i]  <= 1'b0;
               rsp_need_q[i]   <= 1'b0;
+              released_q[i]   <= 1'b0;
               dat_need_q[i]   <= 1'b0;
               dat_busy_q[i]   <= 1'b0;
             end
           end
-          P_PARKED: begin
-            if (fwd_hit && l2u_fwd_entry == i[ENTRY_W-1:0]) begin
+
+          // A free in the cycle of the answer is that of a released entry
+          P_PARKED, P_FREED: begin
+            if (l2u_fwd_valid && l2u_fwd_entry == i[ENTRY_W-1:0]) begin
               state_q[i]    <= P_DONE;
               lsu_resp_q[i] <= l2u_fwd_resp;
-              if (l2u_fwd_resp != GRF_SNPRESP_I_WB) begin
+              released_q[i] <= fwd_go;
+              if (fwd_go) begin
                 home_resp_q[i] <= fwd_resp;
                 rsp_need_q[i] <= !fwd_sent;
-                rsp_rel_q[i] <= 1'b1;
                 dat_need_q[i] <= has_data(fwd_resp);
-                src_q[i] <= has_data(
-                    l2u_fwd_resp
-                ) ? GRF_L2_ADSRC_UPANS : fwd_dirty ? GRF_L2_ADSRC_PARK : GRF_L2_ADSRC_NONE;
+                src_q[i] <= fwd_lsu_data ? GRF_L2_ADSRC_UPANS :
+                    fwd_dirty ? GRF_L2_ADSRC_PARK : GRF_L2_ADSRC_NONE;
               end
+            end else if (free_valid && free_entry == i[ENTRY_W-1:0]) begin
+              state_q[i] <= P_FREED;
             end
           end
+
           P_DONE: begin
             if (pass_take && pass_entry == i[ENTRY_W-1:0]) begin
               state_q[i] <= P_CPASS;
             end
           end
+
+          // An answer that was not released goes to the home from this pass
           P_CPASS: begin
             if (t2_valid && t2_entry == i[ENTRY_W-1:0]) begin
               state_q[i] <= t2_last ? P_CLOSED : P_DONE;
               if (t2_answers) begin
                 home_resp_q[i] <= t2_resp;
                 rsp_need_q[i]  <= 1'b1;
-                rsp_rel_q[i]   <= 1'b0;
-                src_q[i]       <= t2_src;
+                src_q[i]       <= t2_adsrc;
                 src_idx_q[i]   <= t2_claim_idx;
-                dat_need_q[i]  <= (t2_src != GRF_L2_ADSRC_NONE);
+                dat_need_q[i]  <= (t2_adsrc != GRF_L2_ADSRC_NONE);
               end
             end
           end
+
           default: begin
             if (closing[i]) begin
               state_q[i] <= P_FREE;
@@ -396,7 +432,7 @@ module grf_l2_coh_park (
           data_ready_q[i] <= 1'b1;
         end
         if (ansdat_valid && ansdat_entry == i[ENTRY_W-1:0] &&
-            (state_q[i] == P_PARKED || state_q[i] == P_DONE)) begin
+            (state_q[i] == P_PARKED || state_q[i] == P_FREED || state_q[i] == P_DONE)) begin
           ans_valid_q[i] <= 1'b1;
           ans_idx_q[i]   <= ansdat_line;
         end
@@ -424,8 +460,9 @@ module grf_l2_coh_park (
   always @(*) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
       used[i] = (state_q[i] != P_FREE);
-      busy_match[i] = ((state_q[i] == P_PARKED) || (state_q[i] == P_DONE) ||
-                       (state_q[i] == P_CPASS)) && (line_q[i] == l2p_t1_line);
+      busy_match[i] = ((state_q[i] == P_PARKED) || (state_q[i] == P_FREED) ||
+                       (state_q[i] == P_DONE) || (state_q[i] == P_CPASS)) &&
+                      (line_q[i] == l2p_t1_line);
     end
   end
 

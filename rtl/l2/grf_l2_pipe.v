@@ -26,6 +26,7 @@ module grf_l2_pipe (
     l2c_snp_lsu_resp,
     l2c_snp_ans_valid,
     l2c_snp_ans_idx,
+    l2c_snp_released,
     l2c_t2_busy,
     l2c_park_used,
     l2c_ans_room,
@@ -204,6 +205,7 @@ module grf_l2_pipe (
   input [GRF_SNPRESP_W-1:0] l2c_snp_lsu_resp;
   input l2c_snp_ans_valid;
   input [ANS_W-1:0] l2c_snp_ans_idx;
+  input l2c_snp_released;
   input l2c_t2_busy;
   input [ENTRIES-1:0] l2c_park_used;
   input l2c_ans_room;
@@ -392,6 +394,7 @@ module grf_l2_pipe (
   reg t0_unique;
   reg t0_store;
   reg t0_marked;
+  reg t0_released;
   reg [IDX_W-1:0] t0_entry;
   reg [GRF_SNPRESP_W-1:0] t0_resp;
   reg t0_ans_valid;
@@ -406,6 +409,7 @@ module grf_l2_pipe (
     t0_unique    = 1'b0;
     t0_store     = 1'b0;
     t0_marked    = 1'b0;
+    t0_released  = 1'b0;
     t0_entry     = l2c_snp_entry;
     t0_resp      = l2c_snp_lsu_resp;
     t0_ans_valid = 1'b0;
@@ -430,6 +434,7 @@ module grf_l2_pipe (
       t0_id        = {{(ID_W - SLOT_IDX_W) {1'b0}}, l2c_snp_slot};
       t0_unique    = l2c_snp_unique;
       t0_marked    = l2c_snp_done && l2c_snp_marked;
+      t0_released  = l2c_snp_done && l2c_snp_marked && l2c_snp_released;
       t0_ans_valid = l2c_snp_ans_valid;
     end else if (grant_vec[GRF_L2_CLASS_VICTIM]) begin
       t0_op        = l2m_vic_evict ? GRF_L2_OP_EVICT : GRF_L2_OP_RECALL;
@@ -454,6 +459,7 @@ module grf_l2_pipe (
   reg t1_unique;
   reg t1_store;
   reg t1_marked;
+  reg t1_released;
   reg [IDX_W-1:0] t1_entry;
   reg [GRF_SNPRESP_W-1:0] t1_resp;
   reg t1_ans_valid;
@@ -477,6 +483,7 @@ module grf_l2_pipe (
       t1_unique    <= t0_unique;
       t1_store     <= t0_store;
       t1_marked    <= t0_marked;
+      t1_released  <= t0_released;
       t1_entry     <= t0_entry;
       t1_resp      <= t0_resp;
       t1_ans_valid <= t0_ans_valid;
@@ -637,6 +644,7 @@ module grf_l2_pipe (
   reg t2_unique;
   reg t2_store;
   reg t2_marked;
+  reg t2_released;
   reg [IDX_W-1:0] t2_entry;
   reg [GRF_SNPRESP_W-1:0] t2_resp;
   reg t2_ans_valid;
@@ -669,6 +677,7 @@ module grf_l2_pipe (
       t2_unique    <= t1_unique;
       t2_store     <= t1_store;
       t2_marked    <= t1_marked;
+      t2_released  <= t1_released;
       t2_entry     <= t1_entry;
       t2_resp      <= t1_resp;
       t2_ans_valid <= t1_ans_valid;
@@ -755,6 +764,7 @@ module grf_l2_pipe (
       .t2_unique         (t2_unique),
       .t2_store          (t2_store),
       .t2_marked         (t2_marked),
+      .t2_released       (t2_released),
       .t2_entry          (t2_entry),
       .t2_resp           (t2_resp),
       .t2_ans_valid      (t2_ans_valid),

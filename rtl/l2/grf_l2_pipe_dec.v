@@ -12,6 +12,7 @@ module grf_l2_pipe_dec (
     t2_unique,
     t2_store,
     t2_marked,
+    t2_released,
     t2_entry,
     t2_resp,
     t2_ans_valid,
@@ -150,6 +151,7 @@ module grf_l2_pipe_dec (
   input t2_unique;
   input t2_store;
   input t2_marked;
+  input t2_released;
   input [IDX_W-1:0] t2_entry;
   input [GRF_SNPRESP_W-1:0] t2_resp;
   input t2_ans_valid;
@@ -698,15 +700,15 @@ module grf_l2_pipe_dec (
         // --------------------------------------------------------------------
         // Home snoop, completion pass
         // --------------------------------------------------------------------
-        // A marked snoop's answer was forwarded by grf_l2_coh, except for
-        // GRF_SNPRESP_I_WB, which the L2 answers here from its own line once
-        // the write-back pass is done, as for a plain snoop.
+        // A released answer was forwarded by grf_l2_coh before this pass.
+        // Every other answer goes to the home from here, taken from the LSU's
+        // answer and the line as it is now, after any write-back pass.
         GRF_L2_OP_SNPDONE: begin
           snp_valid   = 1'b1;
           set_way     = hit;
           new_state   = GRF_MESI_I;
           new_inc     = GRF_L2_INC_I;
-          use_l2_data = !lsu_data && hit_dirty && (!t2_marked || t2_resp == GRF_SNPRESP_I_WB);
+          use_l2_data = !lsu_data && hit_dirty && !t2_released;
           held        = l2u_t2_wbpend || (use_l2_data && !l2c_ans_room);
           if (t2_unique) begin
             snp_resp = (lsu_data || hit_dirty) ? GRF_SNPRESP_I_D : GRF_SNPRESP_I;

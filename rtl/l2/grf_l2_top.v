@@ -422,6 +422,7 @@ module grf_l2_top (
   wire [GRF_SNPRESP_W-1:0] l2c_snp_lsu_resp;
   wire l2c_snp_ans_valid;
   wire [UANS_W-1:0] l2c_snp_ans_idx;
+  wire l2c_snp_released;
   wire l2c_t2_busy;
   wire [ENTRIES-1:0] l2c_park_used;
   wire l2c_ans_room;
@@ -530,6 +531,7 @@ module grf_l2_top (
       .l2c_snp_lsu_resp     (l2c_snp_lsu_resp),
       .l2c_snp_ans_valid    (l2c_snp_ans_valid),
       .l2c_snp_ans_idx      (l2c_snp_ans_idx),
+      .l2c_snp_released     (l2c_snp_released),
       .l2c_t2_busy          (l2c_t2_busy),
       .l2c_park_used        (l2c_park_used),
       .l2c_ans_room         (l2c_ans_room),
@@ -815,6 +817,8 @@ module grf_l2_top (
       .home_dat_data      (home_dat_data),
       .l2_datin_credit    (l2_datin_credit),
       .l2_resv_ok         (l2_resv_ok),
+      .lsu_ent_free_valid (in_lsu_ent_free_valid),
+      .lsu_ent_free_idx   (lsu_ent_free_idx),
       .l2c_snp_valid      (l2c_snp_valid),
       .l2c_snp_slot       (l2c_snp_slot),
       .l2c_snp_entry      (l2c_snp_entry),
@@ -825,6 +829,7 @@ module grf_l2_top (
       .l2c_snp_lsu_resp   (l2c_snp_lsu_resp),
       .l2c_snp_ans_valid  (l2c_snp_ans_valid),
       .l2c_snp_ans_idx    (l2c_snp_ans_idx),
+      .l2c_snp_released   (l2c_snp_released),
       .l2c_t2_busy        (l2c_t2_busy),
       .l2c_park_used      (l2c_park_used),
       .l2c_ans_room       (l2c_ans_room),
