@@ -34,12 +34,15 @@ module grf_l2_coh_sva #(
     input logic               home_dat_valid,
     input logic               l2_datin_credit,
     input logic               l2_resv_ok,
+    input logic               lsu_ent_free_valid,
+    input logic [        3:0] lsu_ent_free_idx,
     input logic               l2c_snp_valid,
     input logic [        2:0] l2c_snp_slot,
     input logic [        3:0] l2c_snp_entry,
     input logic [       37:0] l2c_snp_line,
     input logic               l2c_snp_done,
     input logic               l2c_snp_marked,
+    input logic               l2c_snp_released,
     input logic               l2p_snp_ready,
     input logic [ENTRIES-1:0] l2c_park_used,
     input logic               l2c_ans_room,
@@ -56,12 +59,15 @@ module grf_l2_coh_sva #(
     input logic               l2p_t2_snp_marked,
     input logic [        1:0] l2p_t2_snp_out,
     input logic [        3:0] l2p_t2_snp_entry,
+    input logic               l2p_t2_snp_dirty,
     input logic [        1:0] l2p_t2_snp_adsrc,
     input logic [        2:0] l2p_t2_snp_resp,
     input logic               l2p_t2_ans_claim,
     input logic               l2d_d2_valid,
     input logic [        1:0] l2d_d2_dest,
     input logic               l2u_fwd_valid,
+    input logic [        3:0] l2u_fwd_entry,
+    input logic [        2:0] l2u_fwd_resp,
     input logic               fwd_go,
     input logic               fwd_sent,
     input logic [        5:0] fwd_id,
@@ -71,6 +77,10 @@ module grf_l2_coh_sva #(
     input logic [        3:0] first_count,
     input logic               ck_sent,
     input logic               slot_sent,
+    input logic               park_sent,
+    input logic               park_released,
+    input logic [        5:0] park_id,
+    input logic               park_unique,
     input logic               slot_free_found,
     input logic               first_offer,
     input logic               first_admit,
@@ -79,13 +89,17 @@ module grf_l2_coh_sva #(
 
   localparam logic RSP_COMPACK = 1'b1;
   localparam logic DAT_SNP = 1'b1;
+  localparam logic [1:0] OUT_ANSWER = 2'd0;
   localparam logic [1:0] OUT_PARK = 2'd2;
   localparam logic [1:0] OUT_HELD = 2'd3;
   localparam logic [1:0] SRC_NONE = 2'd0;
   localparam logic [1:0] SRC_UPANS = 2'd2;
   localparam logic [1:0] DEST_ANS = 2'd2;
+  localparam logic [2:0] R_I = 3'd0;
+  localparam logic [2:0] R_S = 3'd1;
   localparam logic [2:0] R_I_D = 3'd2;
   localparam logic [2:0] R_S_D = 3'd3;
+  localparam logic [2:0] R_I_WB = 3'd4;
 
   logic reset_applied = 1'b0;
 
@@ -173,7 +187,8 @@ module grf_l2_coh_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       l2c_snp_valid && !l2p_snp_ready |=> l2c_snp_valid && $stable(l2c_snp_slot) &&
                                           $stable(l2c_snp_entry) && $stable(l2c_snp_line) &&
-                                          $stable(l2c_snp_done) && $stable(l2c_snp_marked))
+                                          $stable(l2c_snp_done) && $stable(l2c_snp_marked) &&
+                                          $stable(l2c_snp_released))
   else $error("grf_l2_coh: snoop pass offer changed before it was taken");
 
   a_req_taken_sent :
@@ -201,13 +216,118 @@ module grf_l2_coh_sva #(
   else $error("grf_l2_coh: CompAck not taken");
 
   // --------------------------------------------------------------------------
+  // Parked snoops and their answers
+  // --------------------------------------------------------------------------
+
+  // An answer is released when no free of its entry arrived from the t1
+  // cycle of the snoop's first pass, the cycle before the park, up to the
+  // cycle before the answer. Any other answer, and every GRF_SNPRESP_I_WB,
+  // was served at once and is answered to the home by the completion pass.
+  logic [ENTRIES-1:0] ent_out;
+  logic [ENTRIES-1:0] ent_freed;
+  logic [ENTRIES-1:0] ent_shared;
+  logic [ENTRIES-1:0] ent_dirty;
+  logic [ENTRIES-1:0] ent_home_due;
+  logic [ENTRIES-1:0] ent_released;
+  logic [ENTRIES-1:0] ent_lsu_data;
+  logic [5:0] ent_home_id[ENTRIES];
+  logic free_last_valid;
+  logic [3:0] free_last_idx;
+
+  wire t2_parks = l2p_t2_snp_valid && !l2p_t2_snp_done && l2p_t2_snp_out == OUT_PARK;
+  wire t2_park_done = l2p_t2_snp_valid && l2p_t2_snp_done && l2p_t2_snp_marked && l2p_t2_snp_out != OUT_HELD;
+  wire answer_in = l2u_fwd_valid && ent_out[l2u_fwd_entry];
+  wire answer_released = answer_in && !ent_freed[l2u_fwd_entry] && l2u_fwd_resp != R_I_WB;
+  wire answer_at_once = answer_in && !answer_released;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_out         <= '0;
+      ent_freed       <= '0;
+      ent_home_due    <= '0;
+      ent_released    <= '0;
+      free_last_valid <= 1'b0;
+      free_last_idx   <= '0;
+    end else begin
+      free_last_valid <= lsu_ent_free_valid;
+      free_last_idx   <= lsu_ent_free_idx;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (t2_parks && l2p_t2_snp_entry == 4'(e)) begin
+          ent_out[e]      <= 1'b1;
+          ent_freed[e]    <= (lsu_ent_free_valid && lsu_ent_free_idx == 4'(e)) ||
+                             (free_last_valid && free_last_idx == 4'(e));
+          ent_shared[e]   <= !park_unique;
+          ent_dirty[e]    <= l2p_t2_snp_dirty;
+          ent_home_id[e]  <= park_id;
+          ent_home_due[e] <= 1'b0;
+          ent_released[e] <= 1'b0;
+        end else if (l2u_fwd_valid && l2u_fwd_entry == 4'(e) && ent_out[e]) begin
+          ent_out[e]      <= 1'b0;
+          ent_home_due[e] <= !answer_released;
+          ent_released[e] <= answer_released;
+          ent_lsu_data[e] <= l2u_fwd_resp == R_I_D || l2u_fwd_resp == R_S_D;
+        end else if (lsu_ent_free_valid && lsu_ent_free_idx == 4'(e)) begin
+          ent_freed[e] <= 1'b1;
+        end
+        if (t2_park_done && l2p_t2_snp_entry == 4'(e)) ent_home_due[e] <= 1'b0;
+      end
+    end
+  end
+
+  logic [2:0] released_resp;
+
+  always_comb begin
+    if (l2u_fwd_resp == R_I_D || l2u_fwd_resp == R_S_D) released_resp = l2u_fwd_resp;
+    else if (ent_shared[l2u_fwd_entry]) released_resp = ent_dirty[l2u_fwd_entry] ? R_S_D : R_S;
+    else released_resp = ent_dirty[l2u_fwd_entry] ? R_I_D : R_I;
+  end
+
+  a_park_entry_free :
+  assert property (@(posedge clk) disable iff (!rst_n) t2_parks |-> !l2c_park_used[l2p_t2_snp_entry])
+  else $error("grf_l2_coh: snoop parked on entry %0d in use", l2p_t2_snp_entry);
+
+  a_at_once_not_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n) answer_at_once |-> !fwd_go)
+  else $error("grf_l2_coh: answer of entry %0d served at once was forwarded", l2u_fwd_entry);
+
+  a_forward_released_only :
+  assert property (@(posedge clk) disable iff (!rst_n) fwd_go |-> answer_released)
+  else $error("grf_l2_coh: forward of entry %0d, which has no released answer", l2u_fwd_entry);
+
+  a_released_response :
+  assert property (@(posedge clk) disable iff (!rst_n) answer_released |-> fwd_resp == released_resp)
+  else $error("grf_l2_coh: released answer %0d of entry %0d forwarded as %0d, expected %0d", l2u_fwd_resp,
+              l2u_fwd_entry, fwd_resp, released_resp);
+
+  // Without the LSU's data a SnpShared leaves the L2 in S, whatever the L1 kept
+  a_released_shared_s :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer_released && ent_shared[l2u_fwd_entry] && (l2u_fwd_resp == R_I || l2u_fwd_resp == R_S) |->
+      fwd_resp == R_S || fwd_resp == R_S_D)
+  else $error("grf_l2_coh: released SnpShared of entry %0d answered %0d forwarded as %0d", l2u_fwd_entry,
+              l2u_fwd_resp, fwd_resp);
+
+  a_pass_released :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l2c_snp_valid && l2c_snp_done && l2c_snp_marked |-> l2c_snp_released == ent_released[l2c_snp_entry])
+  else $error("grf_l2_coh: completion pass of entry %0d offered with the wrong released flag", l2c_snp_entry);
+
+  a_at_once_after_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l2_rsp_valid && l2_rsp_opcode != RSP_COMPACK |->
+      !(|(ent_home_due & ent_ids_match(l2_rsp_id))))
+  else $error("grf_l2_coh: answer for snoop %0d served at once sent before its completion pass", l2_rsp_id);
+
+  function automatic logic [ENTRIES-1:0] ent_ids_match(logic [5:0] id);
+    for (int e = 0; e < ENTRIES; e++) ent_ids_match[e] = ent_home_id[e] == id;
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Pass results
   // --------------------------------------------------------------------------
 
-  a_park_entry_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      l2p_t2_snp_valid && !l2p_t2_snp_done && l2p_t2_snp_out == OUT_PARK |-> !l2c_park_used[l2p_t2_snp_entry])
-  else $error("grf_l2_coh: snoop parked on entry %0d in use", l2p_t2_snp_entry);
+  // Plain snoops and answers served at once are answered by the pass
+  wire t2_answers = !l2p_t2_snp_marked || !ent_released[l2p_t2_snp_entry];
 
   a_claim_room :
   assert property (@(posedge clk) disable iff (!rst_n) l2p_t2_ans_claim |-> l2c_ans_room)
@@ -220,16 +340,16 @@ module grf_l2_coh_sva #(
 
   a_answer_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-      l2p_t2_snp_valid && l2p_t2_snp_out != OUT_HELD && !l2p_t2_snp_marked &&
-      (l2p_t2_snp_done || l2p_t2_snp_out == 2'd0) |->
+      l2p_t2_snp_valid && l2p_t2_snp_out != OUT_HELD && t2_answers &&
+      (l2p_t2_snp_done || l2p_t2_snp_out == OUT_ANSWER) |->
       ((l2p_t2_snp_resp == R_I_D || l2p_t2_snp_resp == R_S_D) == (l2p_t2_snp_adsrc != SRC_NONE)))
   else $error("grf_l2_coh: answer with data and no data source, or the reverse");
 
-  // The LSU's line of a plain snoop is released only by the data it sends
+  // The LSU's line is released only by the data it sends
   a_lsu_data_answered :
   assert property (@(posedge clk) disable iff (!rst_n)
-      l2p_t2_snp_valid && l2p_t2_snp_done && !l2p_t2_snp_marked && l2p_t2_snp_out != OUT_HELD &&
-      slot_lsu_data |-> l2p_t2_snp_adsrc == SRC_UPANS)
+      l2p_t2_snp_valid && l2p_t2_snp_done && l2p_t2_snp_out != OUT_HELD && t2_answers &&
+      (l2p_t2_snp_marked ? ent_lsu_data[l2p_t2_snp_entry] : slot_lsu_data) |-> l2p_t2_snp_adsrc == SRC_UPANS)
   else $error("grf_l2_coh: completion after an LSU answer with data does not send that data");
 
   a_line_after_claim :
@@ -249,28 +369,39 @@ module grf_l2_coh_sva #(
   // The LSU drains in order only on l2_resv_ok, so a released answer always
   // finds a credit and leaves in the cycle after it arrives.
   a_released_has_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) fwd_go |-> rsp_credits != 0)
+  assert property (@(posedge clk) disable iff (!rst_n) answer_released |-> rsp_credits != 0)
   else $error("grf_l2_coh: released answer found no RSP-out credit");
 
   a_released_next_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fwd_sent |=> l2_rsp_valid && l2_rsp_id == $past(fwd_id) && l2_rsp_resp == $past(fwd_resp))
+      answer_released && rsp_credits != 0 |->
+      fwd_sent ##1 l2_rsp_valid && l2_rsp_id == ent_home_id[$past(l2u_fwd_entry)] &&
+                   l2_rsp_resp == $past(fwd_resp))
   else $error("grf_l2_coh: released answer not at the home port in the next cycle");
 
   a_nothing_beside_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) l2u_fwd_valid |-> !ck_sent && !slot_sent)
-  else $error("grf_l2_coh: other flit chosen in the cycle of a released answer");
+  assert property (@(posedge clk) disable iff (!rst_n) l2u_fwd_valid |-> !ck_sent && !slot_sent && !park_sent)
+  else $error("grf_l2_coh: other flit chosen in the cycle of a marked answer");
 
   logic [5:0] reserve;
+  logic [5:0] reserve_others;
 
   always_comb begin
     reserve = 6'(parked) + 6'(first_count);
+    reserve_others = reserve - 6'd1;
     if (reserve > 6'(GROUP)) reserve = 6'(GROUP);
+    if (reserve_others > 6'(GROUP)) reserve_others = 6'(GROUP);
   end
 
   a_reservation_kept :
   assert property (@(posedge clk) disable iff (!rst_n) ck_sent || slot_sent |-> 6'(rsp_credits) > reserve)
   else $error("grf_l2_coh: CompAck or plain answer took a reserved credit");
+
+  // An answer served at once is not covered by the drain rule
+  a_at_once_above_others :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      park_sent && !park_released |-> 6'(rsp_credits) > reserve_others)
+  else $error("grf_l2_coh: answer served at once took a credit reserved for other marked snoops");
 
   a_first_admitted :
   assert property (@(posedge clk) disable iff (!rst_n) first_offer |-> first_admit)
@@ -312,6 +443,14 @@ module grf_l2_coh_sva #(
   c_released :
   cover property (@(posedge clk) disable iff (!rst_n) fwd_sent);
 
+  c_at_once :
+  cover property (@(posedge clk) disable iff (!rst_n) answer_at_once && l2u_fwd_resp != R_I_WB);
+
+  c_freed_at_park :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      t2_parks && (lsu_ent_free_valid && lsu_ent_free_idx == l2p_t2_snp_entry ||
+                   free_last_valid && free_last_idx == l2p_t2_snp_entry));
+
   c_resv_low_parked :
   cover property (@(posedge clk) disable iff (!rst_n) !l2_resv_ok && parked != 0);
 
@@ -345,6 +484,10 @@ bind grf_l2_coh grf_l2_coh_sva #(
     .first_count    (first_count),
     .ck_sent        (u_rsp.ck_sent),
     .slot_sent      (u_rsp.slot_sent),
+    .park_sent      (u_rsp.park_sent),
+    .park_released  (u_rsp.park_released),
+    .park_id        (t2_slot_id),
+    .park_unique    (t2_slot_unique),
     .slot_free_found(u_slot.free_found),
     .first_offer    (first_load),
     .first_admit    (first_admit),

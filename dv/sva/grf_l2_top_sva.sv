@@ -34,6 +34,7 @@ module grf_l2_top_sva #(
     input logic         l2_dat_valid,
     input logic         home_dat_credit,
     input logic         home_snp_valid,
+    input logic         home_snp_opcode,
     input logic [  5:0] home_snp_id,
     input logic [ 37:0] home_snp_addr,
     input logic         l2_snp_credit,
@@ -67,12 +68,17 @@ module grf_l2_top_sva #(
     input logic [  3:0] lsu_ent_req_idx,
     input logic         l2_ent_rsp_valid,
     input logic [  3:0] l2_ent_rsp_idx,
-    input logic         l2_resv_ok
+    input logic         lsu_ent_free_valid,
+    input logic [  3:0] lsu_ent_free_idx,
+    input logic         l2_resv_ok,
+    input logic         l2p_t2_park_valid,
+    input logic [  3:0] l2p_t2_park_idx
 );
 
   localparam logic [1:0] REQ_WRITEBACK = 2'd2;
   localparam logic RSP_SNPRESP = 1'b0;
   localparam logic RSP_COMPACK = 1'b1;
+  localparam logic SNP_UNIQUE = 1'b1;
   localparam logic [2:0] R_I = 3'd0;
   localparam logic [2:0] R_S = 3'd1;
   localparam logic [2:0] R_I_D = 3'd2;
@@ -353,6 +359,7 @@ module grf_l2_top_sva #(
   // rests on the LSU's drain rule.
   logic [37:0] home_line[HOME_IDS];
   logic [HOME_IDS-1:0] home_out;
+  logic [HOME_IDS-1:0] home_unique;
   logic [37:0] marked_line[ENTRIES];
   logic [ENTRIES-1:0] marked_out;
 
@@ -363,8 +370,9 @@ module grf_l2_top_sva #(
     end else begin
       if (l2_rsp_valid && l2_rsp_opcode == RSP_SNPRESP) home_out[l2_rsp_id] <= 1'b0;
       if (home_snp_valid) begin
-        home_out[home_snp_id]  <= 1'b1;
-        home_line[home_snp_id] <= home_snp_addr;
+        home_out[home_snp_id]    <= 1'b1;
+        home_line[home_snp_id]   <= home_snp_addr;
+        home_unique[home_snp_id] <= home_snp_opcode == SNP_UNIQUE;
       end
       if (lsu_rsp_valid && lsu_rsp_opcode == RSP_SNPRESP && lsu_rsp_id[5:4] == USNP_MARKED) begin
         marked_out[lsu_rsp_id[3:0]] <= 1'b0;
@@ -376,7 +384,42 @@ module grf_l2_top_sva #(
     end
   end
 
+  // An answer is released when no free of its entry arrived from the cycle
+  // in which its snoop's first pass read the mirror (t1, the cycle before
+  // the park) up to the cycle before the answer. Any other answer, and
+  // every GRF_SNPRESP_I_WB, was served at once.
+  logic [ENTRIES-1:0] park_live;
+  logic [ENTRIES-1:0] park_freed;
+  logic free_last_valid;
+  logic [3:0] free_last_idx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_live       <= '0;
+      park_freed      <= '0;
+      free_last_valid <= 1'b0;
+      free_last_idx   <= '0;
+    end else begin
+      free_last_valid <= lsu_ent_free_valid;
+      free_last_idx   <= lsu_ent_free_idx;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (l2p_t2_park_valid && l2p_t2_park_idx == 4'(e)) begin
+          park_live[e]  <= 1'b1;
+          park_freed[e] <= (lsu_ent_free_valid && lsu_ent_free_idx == 4'(e)) ||
+                           (free_last_valid && free_last_idx == 4'(e));
+        end else if (lsu_rsp_valid && lsu_rsp_opcode == RSP_SNPRESP && lsu_rsp_id[5:4] == USNP_MARKED &&
+                     lsu_rsp_id[3:0] == 4'(e)) begin
+          park_live[e] <= 1'b0;
+        end else if (lsu_ent_free_valid && lsu_ent_free_idx == 4'(e)) begin
+          park_freed[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  logic marked_answer;
   logic released;
+  logic at_once;
   logic [3:0] released_entry;
   logic [2:0] released_resp;
   logic [37:0] released_line;
@@ -384,20 +427,25 @@ module grf_l2_top_sva #(
   logic forward_resp_ok;
 
   assign released_entry = lsu_rsp_id[3:0];
-  assign released = lsu_rsp_valid && lsu_rsp_opcode == RSP_SNPRESP && lsu_rsp_id[5:4] == USNP_MARKED &&
-      marked_out[released_entry] && lsu_rsp_resp != R_I_WB;
+  assign marked_answer = lsu_rsp_valid && lsu_rsp_opcode == RSP_SNPRESP && lsu_rsp_id[5:4] == USNP_MARKED &&
+      marked_out[released_entry] && park_live[released_entry];
+  assign released = marked_answer && !park_freed[released_entry] && lsu_rsp_resp != R_I_WB;
+  assign at_once = marked_answer && !released;
 
   always_ff @(posedge clk) begin
     released_resp <= lsu_rsp_resp;
     released_line <= marked_line[released_entry];
   end
 
+  // The home's answer for the released answer of the previous cycle. Without
+  // the LSU's data, a SnpShared leaves the L2 in S and is answered S or S_D.
   always_comb begin
     forward_line_ok = home_out[l2_rsp_id] && home_line[l2_rsp_id] == released_line;
     case (released_resp)
-      R_I:     forward_resp_ok = l2_rsp_resp == R_I || l2_rsp_resp == R_I_D;
-      R_S:     forward_resp_ok = l2_rsp_resp == R_S || l2_rsp_resp == R_S_D;
-      default: forward_resp_ok = l2_rsp_resp == released_resp;
+      R_I_D, R_S_D: forward_resp_ok = l2_rsp_resp == released_resp;
+      default:
+      forward_resp_ok = home_unique[l2_rsp_id] ? l2_rsp_resp == R_I || l2_rsp_resp == R_I_D :
+          l2_rsp_resp == R_S || l2_rsp_resp == R_S_D;
     endcase
   end
 
@@ -405,7 +453,15 @@ module grf_l2_top_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       released && rsp_held > 0 |=> l2_rsp_valid && l2_rsp_opcode == RSP_SNPRESP && forward_line_ok &&
                                    forward_resp_ok)
-  else $error("grf_l2_top: released answer of entry %0d not forwarded in one cycle", $past(released_entry));
+  else $error("grf_l2_top: released answer of entry %0d not forwarded in one cycle as %0d", $past(released_entry),
+              l2_rsp_resp);
+
+  // An answer served at once goes to the home only after its completion
+  // pass, which is never the cycle after the answer.
+  a_at_once_not_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      at_once |=> !(l2_rsp_valid && l2_rsp_opcode == RSP_SNPRESP && forward_line_ok))
+  else $error("grf_l2_top: answer of entry %0d served at once was forwarded", $past(released_entry));
 
   // --------------------------------------------------------------------------
   // Cover
@@ -413,6 +469,9 @@ module grf_l2_top_sva #(
 
   c_forward :
   cover property (@(posedge clk) disable iff (!rst_n) released && rsp_held > 0);
+
+  c_at_once :
+  cover property (@(posedge clk) disable iff (!rst_n) at_once && lsu_rsp_resp != R_I_WB);
 
   c_marked_snoop :
   cover property (@(posedge clk) disable iff (!rst_n) up_snp_valid && up_snp_mark);
