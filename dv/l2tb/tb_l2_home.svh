@@ -795,10 +795,13 @@ class tb_l2_home;
                        forward.line, forward.lsu_resp));
         continue;
       end
+      // Without the LSU's data the answer follows the snoop: a SnpShared
+      // leaves the L2 in S, whatever the L1 kept
       case (forward.lsu_resp)
-        GRF_SNPRESP_I:   allowed = vif.l2_rsp_resp inside {GRF_SNPRESP_I, GRF_SNPRESP_I_D};
-        GRF_SNPRESP_S:   allowed = vif.l2_rsp_resp inside {GRF_SNPRESP_S, GRF_SNPRESP_S_D};
-        default:         allowed = vif.l2_rsp_resp == forward.lsu_resp;
+        GRF_SNPRESP_I_D, GRF_SNPRESP_S_D: allowed = vif.l2_rsp_resp == forward.lsu_resp;
+        default:
+        allowed = snoop.is_unique ? vif.l2_rsp_resp inside {GRF_SNPRESP_I, GRF_SNPRESP_I_D} :
+            vif.l2_rsp_resp inside {GRF_SNPRESP_S, GRF_SNPRESP_S_D};
       endcase
       if (!allowed) begin
         fail($sformatf("released answer of line %h: LSU resp %0d forwarded as %0d", forward.line,

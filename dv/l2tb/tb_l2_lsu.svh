@@ -1275,7 +1275,7 @@ class tb_l2_lsu;
     if (flit.marked) begin
       marked_inflight--;
       marked_answer[flit.line] = board.cycle;
-      if (flit.resp != GRF_SNPRESP_I_WB) home.expect_forward(flit.line, flit.resp);
+      if (flit.snoop.parked && flit.resp != GRF_SNPRESP_I_WB) home.expect_forward(flit.line, flit.resp);
       if (flit.snoop.parked) begin
         entries[flit.snoop.entry].parked = null;
         queue_free(flit.snoop.entry, board.cycle + rng.range(0, 3));

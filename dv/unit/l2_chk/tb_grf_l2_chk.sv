@@ -78,6 +78,7 @@ module tb_grf_l2_chk;
   logic [GRF_SNPRESP_W-1:0] l2c_snp_lsu_resp;
   logic l2c_snp_ans_valid;
   logic [GRF_L2_UP_ANS_LINE_W-1:0] l2c_snp_ans_idx;
+  logic l2c_snp_released;
   logic l2c_t2_busy;
   logic [ENTRIES-1:0] l2c_park_used;
   logic l2c_ans_room;
@@ -267,6 +268,7 @@ module tb_grf_l2_chk;
       .l2c_snp_lsu_resp     (l2c_snp_lsu_resp),
       .l2c_snp_ans_valid    (l2c_snp_ans_valid),
       .l2c_snp_ans_idx      (l2c_snp_ans_idx),
+      .l2c_snp_released     (l2c_snp_released),
       .l2c_t2_busy          (l2c_t2_busy),
       .l2c_park_used        (l2c_park_used),
       .l2c_ans_room         (l2c_ans_room),

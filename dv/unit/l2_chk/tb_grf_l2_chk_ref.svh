@@ -17,6 +17,7 @@ typedef struct {
   int entry;
   int resp;
   bit ans;
+  bit released;
 } op_t;
 
 // Busy answers the neighbours registered for the op in t1
@@ -657,7 +658,7 @@ task automatic ref_t2(input op_t op, input snap_t snap);
       marked = op.entry >= 0;
       what = marked ? $sformatf("marked completion %0d", op.entry) : $sformatf("completion %0d", op.id);
       lsu_has_data = has_data(op.resp);
-      l2_answers = !marked || op.resp == GRF_SNPRESP_I_WB;
+      l2_answers = !marked || !op.released;
       use_l2_data = l2_answers && !lsu_has_data && dirty;
       held = snap.wbpend || (use_l2_data && !room_ans);
       new_state = GRF_MESI_I;
@@ -681,7 +682,8 @@ task automatic ref_t2(input op_t op, input snap_t snap);
       expect_int({what, " out"}, int'(l2p_t2_snp_out), held ? GRF_L2_SNPOUT_HELD : GRF_L2_SNPOUT_ANSWER);
       expect_bit({what, " parkdone"}, l2p_t2_parkdone_valid, marked && !held);
       if (marked) expect_int({what, " entry"}, int'(l2p_t2_snp_entry), op.entry);
-      count($sformatf("%s completion%s, lsu answer %0d", marked ? "marked" : "plain", held ? " held" : "", op.resp));
+      count($sformatf("%s completion%s, lsu answer %0d", marked ? (op.released ? "released" : "at-once") : "plain",
+                      held ? " held" : "", op.resp));
       expect_bit({what, " release"}, l2p_t2_ans_release, op.ans && !held);
       if (held) begin
         expect_quiet(what);
@@ -938,6 +940,7 @@ task automatic step();
       granted.is_unique = pk_unique[offer_snp_entry];
       granted.resp = pk_resp[offer_snp_entry];
       granted.ans = pk_ans[offer_snp_entry];
+      granted.released = pk_released(offer_snp_entry);
       pk_phase[offer_snp_entry] = PK_DONE_PIPE;
     end else begin
       granted.kind = (sn_phase[offer_snp_slot] == SN_DONE) ? OP_SNPDONE : OP_SNOOP;
@@ -1077,6 +1080,7 @@ task automatic drive_ports(input snap_t snap);
     l2c_snp_lsu_resp <= GRF_SNPRESP_W'(pk_resp[offer_snp_entry]);
     l2c_snp_ans_valid <= pk_ans[offer_snp_entry];
     l2c_snp_ans_idx <= GRF_L2_UP_ANS_LINE_W'(offer_snp_entry);
+    l2c_snp_released <= pk_released(offer_snp_entry);
   end else begin
     int slot = (offer_snp_slot >= 0) ? offer_snp_slot : 0;
     l2c_snp_slot <= GRF_L2_SNPQ_IDX_W'(slot);
@@ -1088,6 +1092,7 @@ task automatic drive_ports(input snap_t snap);
     l2c_snp_lsu_resp <= GRF_SNPRESP_W'(sn_resp[slot]);
     l2c_snp_ans_valid <= sn_phase[slot] == SN_DONE && sn_ans[slot];
     l2c_snp_ans_idx <= GRF_L2_UP_ANS_LINE_W'(slot);
+    l2c_snp_released <= 1'b0;
   end
 
   lsu_ent_req_valid <= req_port_valid;

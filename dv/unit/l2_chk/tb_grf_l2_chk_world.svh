@@ -346,6 +346,12 @@ function automatic bit has_data(input int answer);
   return answer == GRF_SNPRESP_I_D || answer == GRF_SNPRESP_S_D;
 endfunction
 
+// A parked snoop's answer is released and forwarded by grf_l2_coh. One
+// served at once is answered to the home by its completion pass.
+function automatic bit pk_released(input int entry);
+  return pk_parked[entry] == 1 && pk_resp[entry] != GRF_SNPRESP_I_WB;
+endfunction
+
 // ----------------------------------------------------------------------------
 // Reset of the world
 // ----------------------------------------------------------------------------

@@ -96,6 +96,8 @@ module tb_grf_l2_coh;
   logic [255:0] home_dat_data;
   logic         l2_datin_credit;
   logic         l2_resv_ok;
+  logic         lsu_ent_free_valid;
+  logic [  3:0] lsu_ent_free_idx;
   logic         l2c_snp_valid;
   logic [  2:0] l2c_snp_slot;
   logic [  3:0] l2c_snp_entry;
@@ -106,6 +108,7 @@ module tb_grf_l2_coh;
   logic [  2:0] l2c_snp_lsu_resp;
   logic         l2c_snp_ans_valid;
   logic [  1:0] l2c_snp_ans_idx;
+  logic         l2c_snp_released;
   logic         l2c_t2_busy;
   logic [ 15:0] l2c_park_used;
   logic         l2c_ans_room;
@@ -195,12 +198,12 @@ module tb_grf_l2_coh;
     return resp == R_I_D || resp == R_S_D;
   endfunction
 
-  // Answer to the home for a marked snoop, from the LSU's answer and the L2
-  // copy when the snoop parked
-  function automatic logic [2:0] released(logic [2:0] lsu, bit dirty);
-    if (lsu == R_I && dirty) return R_I_D;
-    if (lsu == R_S && dirty) return R_S_D;
-    return lsu;
+  // Answer to the home for a released answer, from the LSU's answer, the
+  // snoop and the L2 copy when the snoop parked
+  function automatic logic [2:0] released(logic [2:0] lsu, bit is_unique, bit dirty);
+    if (has_data(lsu)) return lsu;
+    if (is_unique) return dirty ? R_I_D : R_I;
+    return dirty ? R_S_D : R_S;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -215,6 +218,7 @@ module tb_grf_l2_coh;
   int held_rate;
   int answer_delay;
   int release_rate;
+  int free_rate;
   int req_rate;
   int home_delay;
   int credit_rate;
@@ -288,6 +292,7 @@ module tb_grf_l2_coh;
     logic [2:0]  lsu_resp;
     logic        ans_valid;
     logic [1:0]  ans_idx;
+    logic        released;
     logic        look;
   } op_t;
 
@@ -323,6 +328,8 @@ module tb_grf_l2_coh;
   logic [  2:0] park_lsu     [ENTRIES];
   int           park_line    [ENTRIES];
   int           park_wb_holds[ENTRIES];
+  bit           park_freed   [ENTRIES];  // free since the first pass read the mirror
+  bit           park_released[ENTRIES];
   int           parked_count;
 
   // Lines that are busy for the pipe: first pass done, completion not yet
@@ -344,8 +351,17 @@ module tb_grf_l2_coh;
   logic [  3:0] d2_tag;
   logic [511:0] d2_data;
 
-  // LSU answers waiting to reach the unit
+  // LSU answers waiting to reach the unit: parked snoops wait for their
+  // release, and those whose entry was freed are served at once
   int           release_wait [$];
+  int           at_once_wait [$];
+  int           at_once_at   [ENTRIES];
+
+  // Entry frees at the port, by the cycle in which they were driven
+  int           free_driven  [int];
+  int           free_queue   [$];
+  int           free_with_answer;  // entry of a released answer in this cycle, or -1
+  int           park_now;          // entry of the PARK decided in this cycle, or -1
   int           releases_left;
   int           release_gap;
   int           group_rest;
@@ -356,6 +372,10 @@ module tb_grf_l2_coh;
   int           n_forward;
   int           n_parked;
   int           n_released;
+  int           n_at_once;
+  int           n_freed_at_park;
+  int           n_freed_in_t1;
+  int           n_free_with_answer;
   int           n_late;
   int           n_iwb;
   int           n_reads;
@@ -418,7 +438,11 @@ module tb_grf_l2_coh;
       slot_stage[s] = 0;
       slot_id[s]    = -1;
     end
-    for (int e = 0; e < ENTRIES; e++) park_stage[e] = 0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      park_stage[e]    = 0;
+      park_freed[e]    = 0;
+      park_released[e] = 0;
+    end
     for (int l = 0; l < UP_LINES; l++) begin
       up_busy[l]      = 0;
       up_coh_user[l]  = 0;
@@ -426,6 +450,9 @@ module tb_grf_l2_coh;
     end
     wback_due.delete();
     release_wait.delete();
+    at_once_wait.delete();
+    free_driven.delete();
+    free_queue.delete();
     releases_left  = 0;
     release_gap    = 0;
     group_rest     = 0;
@@ -481,6 +508,8 @@ module tb_grf_l2_coh;
     l2u_fwd_valid       <= 0;
     l2u_fwd_entry       <= 0;
     l2u_fwd_resp        <= 0;
+    lsu_ent_free_valid  <= 0;
+    lsu_ent_free_idx    <= 0;
     l2m_req_valid       <= 0;
     l2m_req_opcode      <= 0;
     l2m_req_txn         <= 0;
@@ -523,6 +552,15 @@ module tb_grf_l2_coh;
     int p;
     p = parked_count;
     foreach (park_at[i]) if (park_at[i] >= cycle - 2) p--;
+    return (p > GROUP) ? GROUP : p;
+  endfunction
+
+  // The reservation of the marked snoops other than the one answered
+  function automatic int reserve_others_then();
+    int p;
+    p = parked_count - 1;
+    foreach (park_at[i]) if (park_at[i] >= cycle - 2) p--;
+    if (p < 0) p = 0;
     return (p > GROUP) ? GROUP : p;
   endfunction
 
@@ -571,6 +609,8 @@ module tb_grf_l2_coh;
         end
         if (!id_parked[k] && credits_then() <= reserve_then())
           fail("plain answer took a reserved credit");
+        if (id_parked[k] && !id_released[k] && credits_then() <= reserve_others_then())
+          fail($sformatf("answer of snoop %0d served at once took a credit reserved for other marked snoops", k));
         if (id_parked[k]) begin
           id_parked[k] = 0;
           parked_count--;
@@ -911,7 +951,15 @@ module tb_grf_l2_coh;
           park_wb_holds[e] = 0;
           pool_busy[p]     = 1;
           parked_count++;
-          release_wait.push_back(e);
+          park_released[e] = 0;
+          park_freed[e]    = free_at(cycle - 1, e) || free_at(cycle - 2, e);
+          if (free_at(cycle - 2, e)) n_freed_in_t1++;
+          if (park_freed[e]) begin
+            serve_at_once(e);
+            n_freed_at_park++;
+          end else begin
+            release_wait.push_back(e);
+          end
           if (t2_dec.dirty) begin
             park_data[e] = random_line();
             d1_valid     = 1;
@@ -947,7 +995,7 @@ module tb_grf_l2_coh;
       int k;
       e = int'(t2_op.entry);
       k = park_id[e];
-      if (park_lsu[e] == R_I_WB) begin
+      if (!park_released[e]) begin
         id_decided[k] = 1;
         id_resp[k]    = t2_dec.resp;
         if (t2_dec.claim) begin
@@ -957,7 +1005,7 @@ module tb_grf_l2_coh;
           d1_tag     = 4'(e);
           d1_data    = id_data[k];
         end
-        n_iwb++;
+        if (park_lsu[e] == R_I_WB) n_iwb++;
       end
       if (park_line[e] >= 0) up_pipe_user[park_line[e]] = 0;
       pool_busy[park_pool[e]] = 0;
@@ -982,7 +1030,8 @@ module tb_grf_l2_coh;
         d.out = OUT_FORWARD;
       end else if (r < forward_rate + park_rate) begin
         int e;
-        e = $urandom % ENTRIES;
+        // often the entry freed in the t1 cycle, whose mirror compare missed it
+        e = (free_driven.exists(cycle - 1) && chance(30)) ? free_driven[cycle-1] : $urandom % ENTRIES;
         if (park_stage[e] != 0 || l2c_park_used[e] || park_pending_entry(e)) return d;
         d.out   = OUT_PARK;
         d.entry = 4'(e);
@@ -1024,10 +1073,18 @@ module tb_grf_l2_coh;
         return d;
       end
       d.out = OUT_ANSWER;
-      if (op.lsu_resp == R_I_WB) begin
-        d.resp  = R_I_D;
-        d.src   = SRC_ANS;
-        d.claim = 1;
+      if (!op.released) begin
+        if (has_data(op.lsu_resp)) begin
+          d.resp = op.lsu_resp;
+          d.src  = SRC_UPANS;
+        end else if (op.lsu_resp == R_I_WB || chance(40)) begin
+          d.resp  = op.unique_snp ? R_I_D : R_S_D;
+          d.src   = SRC_ANS;
+          d.claim = 1;
+        end else begin
+          d.resp = op.unique_snp ? R_I : R_S;
+          d.src  = SRC_NONE;
+        end
       end
     end
     return d;
@@ -1064,6 +1121,7 @@ module tb_grf_l2_coh;
       granted.lsu_resp   = l2c_snp_lsu_resp;
       granted.ans_valid  = l2c_snp_ans_valid;
       granted.ans_idx    = l2c_snp_ans_idx;
+      granted.released   = l2c_snp_released;
       check_offer(granted);
     end else if (chance(look_rate)) begin
       granted.valid = 1;
@@ -1075,6 +1133,7 @@ module tb_grf_l2_coh;
     begin
       dec_t d;
       d = decide(t1_op);
+      park_now = (d.out == OUT_PARK) ? int'(d.entry) : -1;
       d.busy_exp = busy_before;
       t2_dec <= d;
     end
@@ -1109,10 +1168,10 @@ module tb_grf_l2_coh;
       e = int'(op.entry);
       if (park_stage[e] != 2 || op.lsu_resp != park_lsu[e] ||
           op.ans_valid != (park_line[e] >= 0) || (op.ans_valid && op.ans_idx != 2'(park_line[e])) ||
-          op.line != pool_line(park_pool[e]))
-        fail($sformatf("completion pass of entry %0d differs: stage %0d lsu %0d/%0d ans %b/%0d idx %0d line %h/%h",
+          op.line != pool_line(park_pool[e]) || op.released != park_released[e])
+        fail($sformatf("completion pass of entry %0d differs: stage %0d lsu %0d/%0d ans %b/%0d idx %0d line %h/%h released %b/%b",
                        e, park_stage[e], op.lsu_resp, park_lsu[e], op.ans_valid, park_line[e],
-                       op.ans_idx, op.line, pool_line(park_pool[e])));
+                       op.ans_idx, op.line, pool_line(park_pool[e]), op.released, park_released[e]));
     end
   endtask
 
@@ -1191,6 +1250,7 @@ module tb_grf_l2_coh;
     // released answers, only while the L2 holds its reservation, up to a
     // group at a time. The drain that releases a group is issued after every
     // answer of the group before has left, and sees l2_resv_ok a cycle later.
+    free_with_answer = -1;
     if (release_gap > 0) release_gap--;
     if (group_rest > 0) group_rest--;
     if (releases_left == 0 && group_rest == 0 && release_wait.size() > 0 && l2_resv_ok &&
@@ -1216,38 +1276,41 @@ module tb_grf_l2_coh;
         void'(release_wait.pop_front());
         releases_left--;
         if (releases_left == 0) group_rest = 2;
-        l2u_fwd_valid <= 1;
-        l2u_fwd_entry <= 4'(e);
-        l2u_fwd_resp  <= resp;
-        fwd_ans_next  = 1;
-        fwd_ans_entry = 4'(e);
-        fwd_ans_resp  = resp;
-        park_lsu[e]   = resp;
-        park_stage[e] = 2;
+        marked_answer(e, resp);
         if (resp != R_I_WB) begin
-          fwd_pending    = 1;
-          fwd_id_pending = k;
-          fwd_resp_pend  = released(resp, park_dirty[e]);
-          id_decided[k]  = 1;
-          id_released[k] = 1;
-          id_resp[k]     = fwd_resp_pend;
+          fwd_pending      = 1;
+          fwd_id_pending   = k;
+          fwd_resp_pend    = released(resp, id_unique[k], park_dirty[e]);
+          id_decided[k]    = 1;
+          id_released[k]   = 1;
+          id_resp[k]       = fwd_resp_pend;
+          park_released[e] = 1;
           if (!has_data(resp) && park_dirty[e]) id_data[k] = park_data[e];
           n_released++;
         end
-        if (has_data(resp)) begin
-          int l;
-          l = free_up_line();
-          up_busy[l]      = 1;
-          up_coh_user[l]  = 1;
-          up_pipe_user[l] = 1;
-          up_data[l]      = random_line();
-          id_data[k]      = up_data[l];
-          park_line[e]    = l;
-          // the line follows the answer by a few cycles
-          ansdat_queue.push_back({4'(e), 2'(l)});
-        end else begin
-          park_line[e] = -1;
-        end
+        // the LSU reports the free of the entry in the cycle of the answer
+        // or later
+        if (chance(40)) free_with_answer = e;
+        else if (chance(50)) free_queue.push_back(e);
+      end
+    end else if (at_once_wait.size() > 0 && cycle >= at_once_at[at_once_wait[0]]) begin
+      // served at once, as in release 1.0, on no reservation
+      int         e;
+      int         k;
+      logic [2:0] resp;
+      e = at_once_wait[0];
+      k = park_id[e];
+      case ($urandom % 5)
+        0: resp = R_I;
+        1: resp = id_unique[k] ? R_I : R_S;
+        2: resp = id_unique[k] ? R_I_D : R_S_D;
+        3: resp = R_I_D;
+        default: resp = R_I_WB;
+      endcase
+      if (!has_data(resp) || free_up_line() >= 0) begin
+        void'(at_once_wait.pop_front());
+        marked_answer(e, resp);
+        n_at_once++;
       end
     end
     if (!ansdat_driven && ansdat_queue.size() > 0 && chance(50)) begin
@@ -1268,6 +1331,79 @@ module tb_grf_l2_coh;
   logic [2:0] fwd_resp_pend;
   logic [5:0] ansdat_queue[$];
 
+  // The answer of a marked snoop at the port, with its line a few cycles
+  // later when it carries data
+  task automatic marked_answer(int e, logic [2:0] resp);
+    l2u_fwd_valid <= 1;
+    l2u_fwd_entry <= 4'(e);
+    l2u_fwd_resp  <= resp;
+    fwd_ans_next  = 1;
+    fwd_ans_entry = 4'(e);
+    fwd_ans_resp  = resp;
+    park_lsu[e]   = resp;
+    park_stage[e] = 2;
+    if (has_data(resp)) begin
+      int l;
+      l = free_up_line();
+      up_busy[l]      = 1;
+      up_coh_user[l]  = 1;
+      up_pipe_user[l] = 1;
+      up_data[l]      = random_line();
+      id_data[park_id[e]] = up_data[l];
+      park_line[e]    = l;
+      ansdat_queue.push_back({4'(e), 2'(l)});
+    end else begin
+      park_line[e] = -1;
+    end
+  endtask
+
+  // A parked snoop whose entry is freed before its release is served at once
+  task automatic serve_at_once(int e);
+    int i;
+    i = -1;
+    foreach (release_wait[j]) if (release_wait[j] == e) i = j;
+    if (i >= 0) release_wait.delete(i);
+    if (i >= 0 && i < releases_left) releases_left--;
+    at_once_wait.push_back(e);
+    at_once_at[e] = cycle + 1 + ($urandom % 4);
+  endtask
+
+  function automatic bit free_at(int c, int e);
+    return free_driven.exists(c) && free_driven[c] == e;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Entry frees
+  // --------------------------------------------------------------------------
+
+  // One free a cycle: with a released answer, one owed after it, or any
+  // entry at random. A free of a parked entry before its answer makes the
+  // LSU serve the snoop at once, and one in the cycle of the answer does not.
+  task automatic free_step();
+    int e;
+    lsu_ent_free_valid <= 0;
+    foreach (free_driven[c]) if (c < cycle - 4) free_driven.delete(c);
+    e = -1;
+    if (free_with_answer >= 0) begin
+      e = free_with_answer;
+      n_free_with_answer++;
+    end else if (free_queue.size() > 0 && chance(50)) begin
+      e = free_queue.pop_front();
+    end else if (park_now >= 0 && chance(10)) begin
+      e = park_now;
+    end else if (traffic && chance(free_rate)) begin
+      e = $urandom % ENTRIES;
+    end
+    if (e < 0) return;
+    lsu_ent_free_valid <= 1;
+    lsu_ent_free_idx   <= 4'(e);
+    free_driven[cycle] = e;
+    if (park_stage[e] == 1 && !park_freed[e]) begin
+      park_freed[e] = 1;
+      serve_at_once(e);
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Cycle
   // --------------------------------------------------------------------------
@@ -1279,6 +1415,8 @@ module tb_grf_l2_coh;
       fwd_due               = 0;
       fwd_pending           = 0;
       fwd_ans_next          = 0;
+      free_with_answer      = -1;
+      park_now              = -1;
       ansdat_queue.delete();
       for (int t = 0; t < MISSES; t++) begin
         rd_pending[t] = 0;
@@ -1301,6 +1439,7 @@ module tb_grf_l2_coh;
       pipe_step();
       mshr_step();
       lsu_step();
+      free_step();
       home_send();
       for (int e = 0; e < ENTRIES; e++) begin
         if (park_stage[e] == 3 && !l2c_park_used[e]) park_stage[e] = 0;
@@ -1355,7 +1494,8 @@ module tb_grf_l2_coh;
     for (int t = 0; t < MISSES; t++) if (rd_open[t] || rd_pending[t]) return 0;
     for (int t = 0; t < WBTS; t++) if (wb_open[t] || wb_pending[t]) return 0;
     for (int e = 0; e < ENTRIES; e++) if (park_stage[e] != 0) return 0;
-    return release_wait.size() == 0 && ansdat_queue.size() == 0;
+    return release_wait.size() == 0 && at_once_wait.size() == 0 && free_queue.size() == 0 &&
+        ansdat_queue.size() == 0;
   endfunction
 
   task automatic drain();
@@ -1386,6 +1526,7 @@ module tb_grf_l2_coh;
     held_rate        = 10;
     answer_delay     = 30;
     release_rate     = 20;
+    free_rate        = 4;
     req_rate         = 20;
     home_delay       = 30;
     credit_rate      = 50;
@@ -1458,8 +1599,12 @@ module tb_grf_l2_coh;
 
     $display("checks %0d, snoops %0d, answered %0d, forwarded %0d, parked %0d, released %0d", checks,
              n_snoops, n_answered, n_forward, n_parked, n_released);
+    $display("served at once %0d, freed by the park %0d (%0d in t1), frees with a released answer %0d",
+             n_at_once, n_freed_at_park, n_freed_in_t1, n_free_with_answer);
     $display("I_WB completions %0d, reads %0d, write-backs %0d, CompAcks %0d", n_iwb, n_reads,
              n_wbs, n_compacks);
+    if (n_at_once == 0 || n_freed_in_t1 == 0 || n_freed_at_park == n_freed_in_t1 || n_free_with_answer == 0)
+      fail("no answer served at once, no free in t1 or t2 of a park, or no free with a released answer");
     $display("busy found %0d, cycles with the reservation short and snoops parked %0d", n_busy,
              n_resv_low);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
