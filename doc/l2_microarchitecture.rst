@@ -103,13 +103,15 @@ SNOOP       first pass: outcome ANSWER, FORWARD, PARK or HELD (specification,
             A mirror match decides ahead of the record, so a matching snoop parks
             even when the record is I. PARK reads the L2 data into the park line
             when the L2 copy is M.
-SNPDONE     Completion pass. State and record are changed, a plain snoop is
-            answered to the home with data from its source, and an LSU line
-            answered S_D is written into the array. A SnpShared answered I_D
-            leaves the L2 line invalid, because the LSU's data is newer than
-            the L2 copy and is not written. A marked snoop is answered here only
-            for GRF_SNPRESP_I_WB. ``l2p_t2_snp_out`` is HELD or ANSWER. A pass
-            that is not held releases the LSU answer line it was offered with.
+SNPDONE     Completion pass. State and record are changed, the snoop is answered
+            to the home with data from its source, and an LSU line answered S_D
+            is written into the array. A SnpShared answered I_D leaves the L2
+            line invalid, because the LSU's data is newer than the L2 copy and
+            is not written. A marked snoop whose answer was released
+            (``l2c_snp_released``) was answered by grf_l2_coh before the pass,
+            which then reads no L2 data for the home. ``l2p_t2_snp_out`` is HELD
+            or ANSWER. A pass that is not held releases the LSU answer line it
+            was offered with.
 RECALL      the victim is still valid: send a SnpUnique recall to the LSU if the
             record is not I, else behave as EVICT. Held while the victim line has
             an unacknowledged LSU fill or another snoop out at the LSU.
@@ -164,7 +166,7 @@ ENTRY      ``l2c_t2_busy``, ``l2m_t2_victim``, ``l2u_t2_unacked`` (refused)
 SNOOP      ``l2c_t2_busy``, ``l2m_t2_recall_out``, ``l2m_t2_victim`` while the
            record is not I; before it goes to the LSU also ``l2u_t2_unacked``;
            before it parks also ``l2c_park_used`` of its entry
-SNPDONE    ``l2u_t2_wbpend`` (the LSU answered GRF_SNPRESP_I_WB)
+SNPDONE    ``l2u_t2_wbpend`` (an LSU WriteBack of the line not yet written)
 RECALL     ``l2c_t2_busy``, ``l2u_t2_unacked``
 EVICT      ``l2u_t2_wbpend``
 =========  =====================================================================
@@ -291,8 +293,11 @@ RSP-in to the LSU          grf_l2_up   GRF_L2_UP_RSPIN_CREDITS at reset
 DAT-in to the LSU          grf_l2_up   GRF_L2_UP_DATIN_CREDITS at reset
 =========================  ==========  ==================================================
 
-RSP out takes, in order, a forwarded released answer, then CompAcks and
-other answers in turn on the credits above the reservation. DAT out takes
+RSP out takes, in order, a forwarded released answer, then the answers of
+park entries, then CompAcks and plain answers in turn on the credits above
+the reservation. Of the park entries, a released answer that found no
+credit goes first, and an answer served at once takes only the credits
+above the reservation of the other marked snoops. DAT out takes
 released-answer beats first, then WriteBack beats and other answer beats in
 turn. ``l2_resv_ok`` is registered from the credit count and the reservation.
 
@@ -366,7 +371,8 @@ l2p_t2_snp_marked         1                 coh          t2     completion pass 
 l2p_t2_snp_out            L2_SNPOUT_W       coh          t2     GRF_L2_SNPOUT_* of a first pass
 l2p_t2_snp_entry          MIRROR_IDX_W      coh          t2     entry of a PARK or of a marked completion
 l2p_t2_snp_dirty          1                 coh          t2     PARK: L2 copy was M, park line filled in d2
-l2p_t2_snp_resp           SNPRESP_W         coh          t2     answer to the home (ANSWER, plain completion)
+l2p_t2_snp_resp           SNPRESP_W         coh          t2     answer to the home (ANSWER, completion not
+                                                                released)
 l2p_t2_snp_adsrc          L2_ADSRC_W        coh          t2     GRF_L2_ADSRC_* of that answer
 l2p_t2_snp_adidx          L2_TAG_IDX_W      coh          t2     answer line of that source (UPANS), or the
                                                                 slot or entry that names the coh line (ANS)
@@ -542,6 +548,8 @@ l2c_snp_marked            1                 pipe         reg    completion pass 
 l2c_snp_lsu_resp          SNPRESP_W         pipe         reg    the LSU's answer (completion pass)
 l2c_snp_ans_valid         1                 pipe         reg    the LSU's data is in an up answer line
 l2c_snp_ans_idx           L2_UP_ANS_LINE_W  pipe         reg    that line
+l2c_snp_released          1                 pipe         reg    the marked snoop's answer was released and
+                                                                forwarded, so the pass does not answer
 l2c_t2_busy               1                 pipe         t2     a snoop of the t1 line has had its first pass
                                                                 and not yet its completion pass (slot or park
                                                                 entry)
@@ -566,17 +574,51 @@ l2c_wback_txn             TXN_W             mshr         reg    WriteBack txn
 l2c_ev_snoop              1                 regs         reg    event SNOOPS
 ========================  ================  ===========  =====  ===============================================
 
-Its inputs are ``l2p_snp_ready``, ``l2p_t1_*``, ``l2p_t2_snp_*``,
-``l2p_t2_ans_claim``, ``l2d_d2_*`` with destination ANS or PARK,
-``l2u_ans*``, ``l2u_fwd_*``, ``l2u_ansbuf_data``, ``l2m_req_*``,
-``l2m_wbdat_*``, ``l2m_compack_*`` and ``l2m_fill_beat_ready``.
+Its inputs are ``lsu_ent_free_*`` of the LSU side, ``l2p_snp_ready``,
+``l2p_t1_*``, ``l2p_t2_snp_*``, ``l2p_t2_ans_claim``, ``l2d_d2_*`` with
+destination ANS or PARK, ``l2u_ans*``, ``l2u_fwd_*``, ``l2u_ansbuf_data``,
+``l2m_req_*``, ``l2m_wbdat_*``, ``l2m_compack_*`` and
+``l2m_fill_beat_ready``.
+
+Each RRB entry has a park entry, whose states are listed below.
+
+========  ========================================================================
+State     Meaning
+========  ========================================================================
+FREE      no marked snoop
+PARKED    marked snoop out at the LSU, and no free of its entry has counted
+FREED     marked snoop out at the LSU, and a free of its entry has counted, so its
+          answer is served at once
+DONE      answer in, completion pass to be offered
+CPASS     completion pass in the pipe
+CLOSED    completion pass done, answer or data to the home still to leave
+========  ========================================================================
+
+A free counts unless the mirror compare of the snoop's first pass saw it.
+That pass compares the mirror in t1, and grf_l2_chk applies a free to the
+compare from the cycle after the free is at ``lsu_ent_free_*``. A PARK
+decided in t2 of cycle T therefore enters FREED when a free of its entry is
+at the port in cycle T-1 or T, and a PARKED entry moves to FREED on a free
+at the port in any later cycle before its answer. A free in the cycle in
+which the answer is at ``lsu_rsp_*`` does not count, because the LSU reports
+the free of an entry with a parked snoop no earlier than that cycle. An
+answer other than GRF_SNPRESP_I_WB that finds its entry PARKED is released.
+Every other answer was served at once.
 
 The forward of a released answer runs from ``lsu_rsp_*`` through
-``l2u_fwd_*``, the park entry (home snoop id, L2 copy dirty) and the
-response table of the specification, section 5.3, into the ``l2_rsp_*``
-flops in one cycle. The path starts at an input port with 0.5 T of input
-delay, so it may hold at most 1.2 ns of logic, and nothing else may be
-placed on it.
+``l2u_fwd_*``, the park entry (state, home snoop id, snoop type, L2 copy
+dirty) and the response table of the specification, section 5.3, into the
+``l2_rsp_*`` flops in one cycle. The path starts at an input port with
+0.5 T of input delay, so it may hold at most 1.2 ns of logic, and nothing
+else may be placed on it. The state alone tells a released answer, so the
+frees add no logic to the path.
+
+An answer served at once is not forwarded. The park entry keeps the LSU's
+answer and offers its completion pass with ``l2c_snp_released`` low. That
+pass answers the home as for a plain snoop, from the LSU's answer and the
+L2's line as they are in the pass, and waits for the write-back pass of any
+LSU WriteBack of the line. The park entry then sends the answer and its
+data.
 
 In the cycle in which a marked answer is at ``lsu_rsp_*`` no other RSP-out
 flit is chosen, so the other senders see only a decode of the port. A park
@@ -586,16 +628,15 @@ again while the first marked snoop is still out, so a second PARK on the
 entry must wait (``l2c_park_used``); this also keeps the LSU's snoop id of
 the entry from being reused before its answer.
 
-P of the reservation counts the marked snoops not yet answered and the
-snoops whose first pass is under way, since each of these may still be
-released. A first pass is offered only while the RSP-out credits cover the
-reservation with it counted. Without this, a snoop that parks after the LSU
-has seen ``l2_resv_ok`` could be released in that drain's group and find its
-credit spent on a CompAck. The answer of a marked snoop that the LSU
-answered GRF_SNPRESP_I_WB is not released and is sent on the credits above
-the reservation of the other parked snoops. A released answer that finds no
-credit, which the LSU's drain rule excludes, is sent first when one comes
-back.
+P of the reservation counts the marked snoops not yet answered to the home
+and the snoops whose first pass is under way, since each of these may still
+be released. A first pass is offered only while the RSP-out credits cover
+the reservation with it counted. Without this, a snoop that parks after the
+LSU has seen ``l2_resv_ok`` could be released in that drain's group and find
+its credit spent on a CompAck. An answer served at once is sent on the
+credits above the reservation of the other marked snoops, because no drain
+rule covers it. A released answer that finds no credit, which the LSU's
+drain rule excludes, is sent first when one comes back.
 
 The further rules of the unit are listed below.
 
@@ -604,9 +645,9 @@ Case                           Rule
 =============================  ==============================================================
 Held completion pass           ``l2p_t2_snp_out`` is GRF_L2_SNPOUT_HELD; any other value
                                completes the pass
-Marked completion pass         after GRF_SNPRESP_I_WB from the LSU, ``l2p_t2_snp_resp`` and
-                               ``_adsrc`` give the answer to the home; after any other answer
-                               they are not read
+Marked completion pass         after an answer served at once, ``l2p_t2_snp_resp`` and
+                               ``_adsrc`` give the answer to the home; after a released
+                               answer they are not read
 Answer line of the unit        taken lowest free on ``l2p_t2_ans_claim`` and filled by the
                                ANS line of d2 two cycles later, whose tag is not read; the
                                tag of a PARK line is the RRB entry
@@ -791,17 +832,17 @@ below.
 ===========================================  ==========================================================
 Figure                                       Value (make synth-l2)
 ===========================================  ==========================================================
-Cells                                        139,381, of them 34,829 registers, 76 macros and 6 clock
+Cells                                        139,386, of them 34,838 registers, 76 macros and 6 clock
                                              gates
-Area                                         210,566.0 um2, of it 177,862.6 um2 in grf_l2_data
-Worst slack before buffering, register to    -221.5 ps, from the t2 record row through the t2
-register                                     decision to the record row of the next op
-Worst slack before buffering, from an input  +42.6 ps, ``lsu_req_txn`` to the WriteBack tracker state
+Area                                         210,571.3 um2, of it 177,858.0 um2 in grf_l2_data
+Worst slack before buffering, register to    -183.1 ps, from the t2 pin mask through the t2 decision
+register                                     to the record row of the next op
+Worst slack before buffering, from an input  +46.3 ps, ``lsu_req_txn`` to the WriteBack tracker state
                                              of grf_l2_up
-Released-answer forward before buffering     +66.2 ps, ``lsu_rsp_*`` to the ``l2_rsp_*`` registers
-Worst slack to an output                     +871.1 ps (every output leaves a register)
-Layout estimate                              +11.6 ps, ``lsu_rsp_id`` to the home responses of the
-                                             park entries of grf_l2_coh
+Released-answer forward before buffering     +145.0 ps, ``lsu_rsp_*`` to the ``l2_rsp_*`` registers
+Worst slack to an output                     +870.7 ps (every output leaves a register)
+Layout estimate                              +2.5 ps, ``lsu_rsp_id`` to the answer flags of the park
+                                             entries of grf_l2_coh
 ===========================================  ==========================================================
 
 The t2 decision is the longest logic of the block. Its inputs all come from
