@@ -42,6 +42,7 @@ class tb_l2_home_knobs;
   bit [2:0] starve         = '0;   // REQ, RSP and DAT credit returns held in windows
   int       starve_on      = 150;
   int       starve_off     = 300;
+  bit       check_kept_copy;       // answers to snoops checked against the copy the L2 keeps
 endclass
 
 // ----------------------------------------------------------------------------
@@ -210,6 +211,7 @@ class tb_l2_home;
     this.board = board;
     knobs      = new();
     rng        = new(seed, 64'h401E);
+    knobs.check_kept_copy = $test$plusargs("check_kept_copy");
     reset_view();
   endfunction
 
@@ -658,6 +660,20 @@ class tb_l2_home;
     end
   endfunction
 
+  // A SnpShared that the LSU answered I or S leaves the L2 in S, and the
+  // answer to the home must say so. An answer I would let another agent
+  // write while the L2 still serves its copy.
+  function void check_kept_copy(tb_l2_home_snoop snoop);
+    int lsu_resp;
+    if (snoop.is_unique) return;
+    lsu_resp = lsu.answer_since(snoop.line, snoop.sent_cycle);
+    if (lsu_resp != TB_L2_NONE) board.hit($sformatf("kept_shared_%0d_as_%0d", lsu_resp, snoop.resp));
+    if (lsu_resp inside {GRF_SNPRESP_I, GRF_SNPRESP_S} && !(snoop.resp inside {GRF_SNPRESP_S, GRF_SNPRESP_S_D})) begin
+      fail($sformatf("SnpShared id %0d of line %h answered %0d after the LSU answered %0d, and the L2 keeps the line",
+                     snoop.id, snoop.line, snoop.resp, lsu_resp));
+    end
+  endfunction
+
   function void take_snoop_rsp(int id, int resp);
     tb_l2_home_snoop snoop;
     if (!snoops.exists(id) || !snoops[id].sent) begin
@@ -676,6 +692,7 @@ class tb_l2_home;
     snoop.rsp_cycle = board.cycle;
     snoop.resp      = resp;
     if (resp == GRF_SNPRESP_I_WB) check_wb_answer(snoop);
+    if (knobs.check_kept_copy) check_kept_copy(snoop);
     board.hit($sformatf("l2_answer_%0d", resp));
     lsu.check_after_snoop(snoop.line, snoop.is_unique);
     if (!(resp inside {GRF_SNPRESP_I_D, GRF_SNPRESP_S_D}) && (snoop.beat_seen[0] || snoop.beat_seen[1])) begin

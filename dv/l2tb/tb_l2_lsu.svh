@@ -48,6 +48,8 @@ class tb_l2_lsu_knobs;
   int starve_off        = 300;
   bit manual_release;           // entries wait for the test to release them
   bit release_on_park;          // an entry is released in the cycle a snoop parks in it
+  bit release_unwritten;        // a store entry is released without writing its store
+  bit drop_marked_shared;       // a marked SnpShared of a clean line is answered I
 endclass
 
 // ----------------------------------------------------------------------------
@@ -221,6 +223,8 @@ class tb_l2_lsu;
   longint              last_fill         [tb_l2_line_t];
   bit                  may_hold          [tb_l2_line_t];
   longint              marked_answer     [tb_l2_line_t];
+  int                  snoop_answer      [tb_l2_line_t];  // last answer to a home snoop, marked or not
+  longint              snoop_answer_cycle[tb_l2_line_t];
   bit                  resv_ok;
 
   // Measurements
@@ -308,6 +312,8 @@ class tb_l2_lsu;
     last_fill.delete();
     may_hold.delete();
     marked_answer.delete();
+    snoop_answer.delete();
+    snoop_answer_cycle.delete();
     resv_ok         = 1'b0;
     grant_enabled   = 1'b1;
     grant_off_cycle = -1;
@@ -369,6 +375,13 @@ class tb_l2_lsu;
 
   function bit marked_answered(tb_l2_line_t line, longint since);
     return marked_answer.exists(line) && marked_answer[line] >= since;
+  endfunction
+
+  // The LSU's answer to the home snoop of LINE sent to the L2 in cycle SINCE
+  // or later, TB_L2_NONE when it has not answered one
+  function int answer_since(tb_l2_line_t line, longint since);
+    if (!snoop_answer_cycle.exists(line) || snoop_answer_cycle[line] < since) return TB_L2_NONE;
+    return snoop_answer[line];
   endfunction
 
   function bit idle();
@@ -585,7 +598,7 @@ class tb_l2_lsu;
       snoop.has_data       = 1'b1;
       data                 = l1_data[snoop.line];
       l1_state[snoop.line] = GRF_MESI_S;
-    end else if (state == GRF_MESI_I ||
+    end else if (state == GRF_MESI_I || snoop.mark && knobs.drop_marked_shared ||
                  rng.chance(knobs.drop_on_shared, 100) && entry_of(snoop.line) == TB_L2_NONE) begin
       snoop.resp           = GRF_SNPRESP_I;
       l1_state[snoop.line] = GRF_MESI_I;
@@ -637,7 +650,7 @@ class tb_l2_lsu;
   function void release_now(int idx);
     tb_l2_lsu_entry entry;
     entry = entries[idx];
-    if (entry.store) begin
+    if (entry.store && !knobs.release_unwritten) begin
       if (!store(entry.line)) begin
         fail($sformatf("store entry %0d of line %h: the line is not owned at its release (state %0d)", idx,
                        entry.line, state_of(entry.line)));
@@ -1272,6 +1285,10 @@ class tb_l2_lsu;
       return;
     end
     flit.snoop.rsp_sent = 1'b1;
+    if (flit.snoop.kind != GRF_L2_USNP_RECALL) begin
+      snoop_answer[flit.line]       = flit.resp;
+      snoop_answer_cycle[flit.line] = board.cycle;
+    end
     if (flit.marked) begin
       marked_inflight--;
       marked_answer[flit.line] = board.cycle;
