@@ -13,6 +13,7 @@ L2TB_TESTS := l2-read l2-writeback l2-snoop l2-recall l2-ent-order l2-park \
               l2-dr32 l2-dr33 l2-dr34-credits l2-dr35 l2-fig-hit \
               l2-reset l2-fill-err l2-regs l2-random l2-random-set l2-backpressure \
               l2-wb-snoop-late-credit
+L2TB_TESTS += l2-marked-shared-i
 
 L2TB_VLT_TESTS := $(addsuffix -vlt,$(L2TB_TESTS))
 
@@ -33,11 +34,13 @@ L2TB_VLT ?=
 l2tb_sim = $(if $(L2TB_VLT),$(call vlt_exec,tb_grf_l2_top,$(L2TB_VLT_DIR),$(1),$(L2TB_VLT)) \
              +verilator+error+limit+$(TB_VLT_ERROR_LIMIT),$(call sim_run,tb_grf_l2_top,$(L2TB_SOURCES),$(1)))
 
-# $(call l2tb_run,TEST,SEED[,PLUSARGS])
+# $(call l2tb_run,TEST,SEED[,PLUSARGS]), with L2TB_PLUSARGS added to every run
+# (+check_kept_copy turns on the home model's check of SnpShared answers)
+L2TB_PLUSARGS ?=
 define l2tb_run
 	@test -f $(L2TB_RTL) || { echo "l2tb: $(L2TB_RTL) not found, grf_l2_top cannot be built"; exit 1; }
 	@mkdir -p $(L2TB_BUILD)
-	$(call l2tb_sim,$(2)) +test=$(1) $(3)
+	$(call l2tb_sim,$(2)) +test=$(1) $(3) $(L2TB_PLUSARGS)
 endef
 
 # Compiles the testbench and its checkers against L2TB_RTL
@@ -117,6 +120,12 @@ test-l2-backpressure:
 # WriteBack waits for a credit
 test-l2-wb-snoop-late-credit:
 	$(call l2tb_run,wb_snoop_late_credit,141,+cycles=30000)
+
+# Marked SnpShared answered I by the LSU: released with the L2's copy clean
+# and dirty at park, and served at once after the entry's free. Each answer is
+# followed by another agent's write and a read of the line.
+test-l2-marked-shared-i:
+	$(call l2tb_run,marked_shared_i,151)
 
 # ----------------------------------------------------------------------------
 # Verilator build, shared by every run
