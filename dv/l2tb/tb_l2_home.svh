@@ -32,6 +32,8 @@ class tb_l2_home_knobs;
   int       credit_lat_max = 3;    // flit taken to its credit returned
   int       req_lat_min    = 0;    // REQ credits instead, when req_lat_max is set
   int       req_lat_max    = 0;
+  int       rsp_lat_min    = 0;    // RSP-out credits instead, when rsp_lat_max is set
+  int       rsp_lat_max    = 0;
   int       grant_s_alone  = 20;   // percent of ReadShared granted S with no other holder
   int       grant_m        = 50;   // percent of ReadUnique granted M
   int       flaky_rate     = 0;    // percent of fills that fail
@@ -873,6 +875,8 @@ class tb_l2_home;
   function longint credit_due(int channel);
     if (knobs.req_lat_max > 0 && channel == TB_L2_CH_REQ)
       return board.cycle + rng.range(knobs.req_lat_min, knobs.req_lat_max);
+    if (knobs.rsp_lat_max > 0 && channel == TB_L2_CH_RSP)
+      return board.cycle + rng.range(knobs.rsp_lat_min, knobs.rsp_lat_max);
     return board.cycle + rng.range(1, knobs.credit_lat_max);
   endfunction
 

@@ -48,6 +48,8 @@ class tb_l2_lsu_knobs;
   int starve_off        = 300;
   bit manual_release;           // entries wait for the test to release them
   bit release_on_park;          // an entry is released in the cycle a snoop parks in it
+  bit plain_at_once;            // a marked snoop served at once is answered after its entry's free, on
+                                // the plain answer's credits, and is not expected as a forward
 endclass
 
 // ----------------------------------------------------------------------------
@@ -564,8 +566,10 @@ class tb_l2_lsu;
     tb_l2_data_t  data;
     int           state;
     tb_l2_up_flit flit;
-    wb    = wb_of(snoop.line);
-    state = state_of(snoop.line);
+    bit           released;
+    wb       = wb_of(snoop.line);
+    state    = state_of(snoop.line);
+    released = snoop.mark && !(snoop.at_once && knobs.plain_at_once);
     snoop.has_data = 1'b0;
     if (wb != null && wb.state == WB_QUEUED) begin
       snoop.resp     = GRF_SNPRESP_I_D;
@@ -598,7 +602,7 @@ class tb_l2_lsu;
                         tb_l2_board::choose(snoop.kind == GRF_L2_USNP_RECALL, "recall", "plain"), snoop.resp));
 
     flit        = new_flit(TB_L2_UP_RSP, ready_at);
-    flit.marked = snoop.mark;
+    flit.marked = released;
     flit.opcode = GRF_RSP_SNPRESP;
     flit.resp   = snoop.resp;
     flit.id     = snoop.id;
@@ -608,7 +612,7 @@ class tb_l2_lsu;
     if (snoop.has_data) begin
       for (int beat = 0; beat < 2; beat++) begin
         flit        = new_flit(TB_L2_UP_DAT, ready_at);
-        flit.marked = snoop.mark;
+        flit.marked = released;
         flit.opcode = GRF_DAT_SNP;
         flit.id     = snoop.id;
         flit.beat   = beat;
@@ -655,6 +659,15 @@ class tb_l2_lsu;
   endfunction
 
   function void serve_marked_at_once();
+    if (knobs.plain_at_once) begin
+      tb_l2_lsu_snoop kept[$];
+      foreach (waiting_marked[i]) begin
+        if (free_pending(waiting_marked[i].entry)) kept.push_back(waiting_marked[i]);
+        else answer(waiting_marked[i], board.cycle + rng.range(1, knobs.release_max));
+      end
+      waiting_marked = kept;
+      return;
+    end
     while (waiting_marked.size() > 0 && release_gate()) begin
       tb_l2_lsu_snoop snoop;
       snoop = waiting_marked.pop_front();
