@@ -12,7 +12,7 @@ L2TB_SOURCES  = $(MACRO_MODELS) +incdir+rtl/include -f $(L2TB_RTL) $(L2TB_SVA) -
 L2TB_TESTS := l2-read l2-writeback l2-snoop l2-recall l2-ent-order l2-park \
               l2-dr32 l2-dr33 l2-dr34-credits l2-dr35 l2-fig-hit \
               l2-reset l2-fill-err l2-regs l2-random l2-random-set l2-backpressure \
-              l2-wb-snoop-late-credit
+              l2-wb-snoop-late-credit l2-marked-atonce-credit
 
 L2TB_VLT_TESTS := $(addsuffix -vlt,$(L2TB_TESTS))
 
@@ -117,6 +117,12 @@ test-l2-backpressure:
 # WriteBack waits for a credit
 test-l2-wb-snoop-late-credit:
 	$(call l2tb_run,wb_snoop_late_credit,141,+cycles=30000)
+
+# Marked snoops swept against the free of their entry, some served at once,
+# beside parked snoops released in the same window, with RSP-out credits
+# returned 10 to 60 cycles late
+test-l2-marked-atonce-credit:
+	$(call l2tb_run,marked_atonce_credit,151)
 
 # ----------------------------------------------------------------------------
 # Verilator build, shared by every run
