@@ -577,8 +577,10 @@ class tb_l2_lsu;
     tb_l2_data_t  data;
     int           state;
     tb_l2_up_flit flit;
-    wb    = wb_of(snoop.line);
-    state = state_of(snoop.line);
+    bit           released;
+    wb       = wb_of(snoop.line);
+    state    = state_of(snoop.line);
+    released = snoop.mark && !snoop.at_once;
     snoop.has_data = 1'b0;
     if (wb != null && wb.state == WB_QUEUED) begin
       snoop.resp     = GRF_SNPRESP_I_D;
@@ -611,7 +613,7 @@ class tb_l2_lsu;
                         tb_l2_board::choose(snoop.kind == GRF_L2_USNP_RECALL, "recall", "plain"), snoop.resp));
 
     flit        = new_flit(TB_L2_UP_RSP, ready_at);
-    flit.marked = snoop.mark;
+    flit.marked = released;
     flit.opcode = GRF_RSP_SNPRESP;
     flit.resp   = snoop.resp;
     flit.id     = snoop.id;
@@ -621,7 +623,7 @@ class tb_l2_lsu;
     if (snoop.has_data) begin
       for (int beat = 0; beat < 2; beat++) begin
         flit        = new_flit(TB_L2_UP_DAT, ready_at);
-        flit.marked = snoop.mark;
+        flit.marked = released;
         flit.opcode = GRF_DAT_SNP;
         flit.id     = snoop.id;
         flit.beat   = beat;
@@ -667,13 +669,15 @@ class tb_l2_lsu;
     end
   endfunction
 
+  // A marked snoop served at once is answered as a plain one, in a cycle
+  // after the free of the entry it names has left
   function void serve_marked_at_once();
-    while (waiting_marked.size() > 0 && release_gate()) begin
-      tb_l2_lsu_snoop snoop;
-      snoop = waiting_marked.pop_front();
-      marked_inflight++;
-      answer(snoop, board.cycle + rng.range(1, 3));
+    tb_l2_lsu_snoop kept[$];
+    foreach (waiting_marked[i]) begin
+      if (free_pending(waiting_marked[i].entry)) kept.push_back(waiting_marked[i]);
+      else answer(waiting_marked[i], board.cycle + rng.range(1, knobs.release_max));
     end
+    waiting_marked = kept;
   endfunction
 
   // --------------------------------------------------------------------------

@@ -192,6 +192,7 @@ class tb_l2_tests extends tb_l2_env;
       "backpressure":         test_random(2);
       "wb_snoop_late_credit": test_wb_snoop_late_credit();
       "marked_shared_i":      test_marked_shared_i();
+      "marked_atonce_credit": test_marked_atonce_credit();
       default:                fail($sformatf("unknown test %s", test));
     endcase
 
@@ -1196,5 +1197,6 @@ class tb_l2_tests extends tb_l2_env;
   endtask
 
   `include "tb_l2_tests_shared_i.svh"
+  `include "tb_l2_tests_atonce.svh"
 
 endclass
