@@ -660,12 +660,21 @@ marked (rule C-2). The L1 parks a marked snoop in the home slot of its entry
 for the line, whether the entry is made or only asked for (rule C-4), and
 serves it at once when it has no entry. The release is that of the message
 model. When the L2 sends a marked snoop it reads its own data if its line is
-dirty. It forwards the L1's answer with the L1's data, else with the data it
-read, else with none. An answer "data in WriteBack" is forwarded with the
-data of that WriteBack, which the L2 waits for if it has not yet arrived
-(rule C-5). A home snoop that matches no entry goes to the L1 only where the
+dirty. A home snoop that matches no entry goes to the L1 only where the
 record says the L1 holds the line (any state for SnpUnique, E or M for
 SnpShared). Otherwise the L2 answers it alone.
+
+The L1 reports the free of an entry no earlier than the answer of the snoop
+parked in it, and ahead of any answer that it sends later. The L2 records
+for each marked snoop whether the free of its entry has arrived since the
+snoop's first pass, and so tells a released answer from one served at once
+(rule C-5). A released answer is forwarded as the L2 specification lists
+(section 5.3), with the L1's data, else with the data read at park, else
+with none, and a released SnpShared goes to the home as S or S_D whatever
+the L1 answered. An answer served at once is completed as for a plain snoop.
+The completion pass answers from the L1's answer and the L2 line as they are
+then (L2 specification, section 4.4), and for an answer "data in WriteBack"
+it first waits for that WriteBack.
 
 6.3 The L2 as home of the L1
 ----------------------------
@@ -696,7 +705,8 @@ The messages of the model are listed below. As in the message model, each
 kind has one slot per core and line, and the receiver takes the slots in any
 order. The free report and the entry request of one line travel in order, as
 on one REQ channel, so a new request never overtakes the free report of the
-previous entry.
+previous entry. The free report and the snoop answer of one line are also
+taken in the order in which they were sent.
 
 ============  =============================================================
 Direction     Messages in the model
@@ -742,8 +752,10 @@ model leaves out the following:
 * Everything that the message model leaves out (section 2.5), and the L1's
   replacement slot. Evictions are voluntary and no fill parks.
 * Cycles, the 8-cycle bound, credits and the answer reservation at either
-  level. The one-cycle forward of a released answer is checked only for the
-  data it carries.
+  level.
+* An L1 answer I to a released SnpShared. A store entry keeps its line in E
+  or M at the L1, so the L1 answers S or S_D, and the forward of an answer I
+  as S is not reached. A SnpShared served at once is answered I.
 * Room in the L2 set. The grant takes it as given, and the L2 victim is
   voluntary, so the pinned-way case of design review finding DR-35 is not
   reached.
@@ -781,8 +793,10 @@ Every RRB entry is mirrored with its type, covers a line held   invariants
 by the L1 and the L2, and has an older incomplete store
 A grant finds the line held by the L1, as owner for a store     assertion
 The L2 never evicts a line with a mirror entry                  assertion
-A marked snoop forwarded without L1 data finds the L2 line as   assertion
-it was when the data was read
+The home records every L2 copy, and holds the latest value of   invariants
+a line that no L2 owns
+A released answer finds the L2 line as it was at park, and its  assertions
+forward equals the answer of the completion pass
 No stuck state with work pending (deadlock)                     search
 Every state can reach the end of both programs                  liveness
 ==============================================================  ===========
@@ -795,16 +809,16 @@ and CHECK_PROGRESS set to false leaves it out.
 
 The model passes with the rules of section 6.9 in place. The result of
 ``make model-grf_l2msg`` is listed below. It was run on 2 threads at a load
-average of 12 to 16.
+average of 3 to 5.
 
 =======  ==========  ============  ========  ========  ============================
 Model    States      Rules fired   Wall      CPU       Result
 =======  ==========  ============  ========  ========  ============================
-Cluster  1,206,716   5,084,830     145 s     195 s     no error, all covers reached
+Cluster  1,210,537   5,095,358     131 s     184 s     no error, all covers reached
 =======  ==========  ============  ========  ========  ============================
 
-In a run of the whole ``make model`` at a load average of 12 to 15 the same
-search took 160 s of wall time (187 s of CPU), and the liveness pass was part
+In a run of the whole ``make model`` at a load average of 3 to 10 the same
+search took 136 s of wall time (191 s of CPU), and the liveness pass was part
 of both runs.
 
 Rules C-1 and C-2 were found by the search. Rules C-3, C-4 and C-5 were
@@ -812,20 +826,22 @@ written into the model before its first run, from the architecture's
 description of the check, and the runs below show the failure each one
 prevents. Each rule was checked by a run with only its switch set to false,
 with CHECK_PROGRESS set to false and the flags of ``make model``. Every such
-run fails, and the trace it prints is the case of section 6.9.
+run fails, and the trace it prints is the case of section 6.9, for C-4 in
+its form with a SnpShared in test 0. The number of states varies by a few
+percent from run to run, because two threads share the search.
 
 ========================  =====  ============================================  =========
 Switch set to false       Rule   First failure                                 States
 ========================  =====  ============================================  =========
-GRANT_AFTER_COMPACK       C-1    grant for a line the L1 does not own, after   18,067
+GRANT_AFTER_COMPACK       C-1    grant for a line the L1 does not own, after   16,094
                                  a recall (test 0)
-MARK_WHERE_HELD           C-2    deadlock in test 0                            636,563
-ENTRY_REQUEST_PINS        C-3    grant for a line the L1 does not own, after   178
+MARK_WHERE_HELD           C-2    deadlock in test 0                            650,927
+ENTRY_REQUEST_PINS        C-3    grant for a line the L1 does not own, after   265
                                  an L1 eviction (test 0)
-MARKED_PARKS_ON_REQUEST   C-4    entry for a line that is not in the cache     3,042
-                                 (test 1)
-FORWARD_WAITS_WRITEBACK   C-5    L2 line made dirty after the park read, so    98,832
-                                 the forward carries no data (test 0)
+MARKED_PARKS_ON_REQUEST   C-4    grant for a line the L1 does not own, after   2,629
+                                 a marked snoop overtook the grant (test 0)
+AT_ONCE_AS_PLAIN_SNOOP    C-5    the home holds a stale value of a line that   155,525
+                                 no L2 owns (test 0)
 ========================  =====  ============================================  =========
 
 The first form of the model allowed one L1 and one L2 eviction in every run,
@@ -893,12 +909,16 @@ section 9.2) and have not run, because grf_cluster is not in the tree.
      - Core 0's store entry for y was released with nothing parked, and the
        L1 wrote y=1 back. Core 1's SnpShared of y was marked because the free
        report had not yet arrived, and the L2 read no data because its line
-       was clean. The L1 answered "data in WriteBack". The L2 took the
-       WriteBack, then forwarded the answer as one without data on a clean
-       line, so the home kept y=0.
-     - A marked snoop answered "data in WriteBack" waits for that WriteBack
-       and forwards its data. The one-cycle forward with the data read at
-       park holds only for other answers.
+       was clean. The L2 took the WriteBack, and the L1, which no longer held
+       y, answered I once its WbAck was back, or "data in WriteBack" before.
+       The L2 forwarded the answer from its line as it was at park, as S
+       without data, so the home kept y=0. Had the forward passed the L1's I
+       on, the home would also have dropped core 0 while its L2 kept y in S.
+     - The L1 reports the free of an entry no earlier than the answer of the
+       snoop parked in it. An answer that reaches the L2 after the free of
+       its entry was served at once, and the L2 completes it as a plain
+       snoop, from the L1's answer and its own line after any WriteBack of
+       the line. Only a released answer is forwarded from the state at park.
      - ``test-cl-marked-answer-in-writeback``
 
 6.10 Decisions
@@ -918,6 +938,8 @@ had to settle are listed below.
   fill.
 * The L2 takes an L1 WriteBack whatever the state of the line, and a snoop or
   recall that waits for it is finished with its data.
+* The free of an entry with a parked snoop leaves in the step of its answer,
+  and the forward of a released answer and its completion pass are one step.
 * A recall is an unmarked SnpUnique, never for a line with a mirror entry,
   and a home snoop of the line waits until it is answered.
 * A home snoop that must reach the L1 waits while the L1's fill of the line

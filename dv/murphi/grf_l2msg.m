@@ -15,7 +15,7 @@ const
   -- Rule switches (false brings back the failure each one fixes)
   ENTRY_REQUEST_PINS      : true;
   MARKED_PARKS_ON_REQUEST : true;
-  FORWARD_WAITS_WRITEBACK : true;
+  AT_ONCE_AS_PLAIN_SNOOP  : true;
   GRANT_AFTER_COMPACK     : true;
   MARK_WHERE_HELD         : true;
 
@@ -101,7 +101,7 @@ type
     snoop     : SnoopKind;
     marked    : boolean;
     park      : DataMsg;
-    forward   : DataMsg;
+    freed     : boolean;
     recall    : boolean;
     down      : boolean;
     wbDue     : boolean;
@@ -132,6 +132,7 @@ type
     wb        : DataMsg;
     ask       : EntryKind;
     free      : boolean;
+    freeLast  : boolean;
     rsp       : RspMsg;
     ack       : boolean;
     snp       : SnoopMsg;
@@ -566,6 +567,19 @@ begin
   undefine l1[c].rrb[l].owner;
 end;
 
+-- The free of an entry leaves no earlier than the answer of its parked
+-- snoop, and ahead of any answer sent later. freeLast records that an answer
+-- already in its slot goes first, and lets the L2 tell a released answer
+-- from one served at once.
+procedure ReportFree(c: Core; l: Line);
+begin
+  if inner[c][l].free then
+    error "free report slot in use";
+  end;
+  inner[c][l].free := true;
+  inner[c][l].freeLast := inner[c][l].rsp.kind != RspNone;
+end;
+
 procedure ReleaseEntries(c: Core);
 var
   parked : SnoopKind;
@@ -575,14 +589,11 @@ begin
       if StoresDoneUpTo(c, l1[c].rrb[l].pointer) then
         parked := l1[c].rrb[l].homeSlot;
         FreeEntry(c, l);
-        if inner[c][l].free then
-          error "free report slot in use";
-        end;
-        inner[c][l].free := true;
         if parked != SnpNone then
           cover "released snoop served" true;
           L1ApplySnoop(c, l, parked);
         end;
+        ReportFree(c, l);
       end;
     end;
   end;
@@ -756,65 +767,110 @@ begin
   l2[c][l].marked := false;
   l2[c][l].park.valid := false;
   undefine l2[c][l].park.data;
-  l2[c][l].forward.valid := false;
-  undefine l2[c][l].forward.data;
+  l2[c][l].freed := false;
 end;
 
--- Answer the home once the L1 part, if any, is done. A marked snoop sends
--- the data that came up from the L1, or else the L2 data read at park.
-procedure FinishSnoop(c: Core; l: Line);
-var
-  kind : SnoopKind;
-  out  : DataMsg;
+function HasData(kind: RspKind): boolean;
 begin
-  kind := l2[c][l].snoop;
-  out.valid := false;
-  undefine out.data;
+  return kind = RspInvalidData | kind = RspSharedData;
+end;
 
+function SameAnswer(a: RspMsg; b: RspMsg): boolean;
+begin
+  return a.kind = b.kind & (!HasData(a.kind) | a.data = b.data);
+end;
+
+-- Answer of the completion pass, from the L1's answer and the L2 line as it
+-- is now. A snoop that did not reach the L1, and one answered "data in
+-- WriteBack" once that WriteBack is in the line, count as answered I.
+function PassAnswer(c: Core; l: Line; answer: RspKind): RspMsg;
+var
+  out : RspMsg;
+begin
+  undefine out.data;
   switch l2[c][l].state
   case CacheM, CacheE:
-    if l2[c][l].marked then
-      if l2[c][l].forward.valid then
-        out := l2[c][l].forward;
-      elsif l2[c][l].park.valid then
-        out := l2[c][l].park;
+    if l2[c][l].snoop = SnpShared & answer != RspInvalidData then
+      out.kind := RspShared;
+    else
+      out.kind := RspInvalid;
+    end;
+    if l2[c][l].state = CacheM then
+      if out.kind = RspShared then
+        out.kind := RspSharedData;
+      else
+        out.kind := RspInvalidData;
       end;
-      assert "L2 line made dirty after the park read"
-        out.valid | l2[c][l].state = CacheE;
-    elsif l2[c][l].state = CacheM then
-      out.valid := true;
       out.data := l2[c][l].data;
     end;
-    if kind = SnpShared then
-      if out.valid then
-        L2RespondData(c, l, RspSharedData, out.data);
-      else
-        L2Respond(c, l, RspShared);
-      end;
-      l2[c][l].state := CacheS;
-    else
-      if out.valid then
-        L2RespondData(c, l, RspInvalidData, out.data);
-      else
-        L2Respond(c, l, RspInvalid);
-      end;
-      l2[c][l].state := CacheI;
-      undefine l2[c][l].data;
-    end;
   case CacheS:
-    if kind = SnpShared then
+    if l2[c][l].snoop = SnpShared then
       error "downgrade of a shared L2 line";
     end;
-    L2Respond(c, l, RspInvalid);
-    l2[c][l].state := CacheI;
-    undefine l2[c][l].data;
+    out.kind := RspInvalid;
   case CacheI:
     if l2[c][l].wb = WbTracked then
-      cover "L2 answers data in WriteBack" true;
-      L2Respond(c, l, RspInWriteBack);
+      out.kind := RspInWriteBack;
     else
-      L2Respond(c, l, RspInvalid);
+      out.kind := RspInvalid;
     end;
+  end;
+  return out;
+end;
+
+-- Forward of a marked answer, from the L1's answer and the data read at park
+function ForwardAnswer(c: Core; l: Line; answer: RspMsg): RspMsg;
+var
+  out : RspMsg;
+begin
+  undefine out.data;
+  if HasData(answer.kind) then
+    out := answer;
+  elsif l2[c][l].snoop = SnpShared then
+    if l2[c][l].park.valid then
+      out.kind := RspSharedData;
+      out.data := l2[c][l].park.data;
+    else
+      out.kind := RspShared;
+    end;
+  else
+    if answer.kind != RspInvalid then
+      error "L1 answers a SnpUnique without invalidating";
+    end;
+    if l2[c][l].park.valid then
+      out.kind := RspInvalidData;
+      out.data := l2[c][l].park.data;
+    else
+      out.kind := RspInvalid;
+    end;
+  end;
+  return out;
+end;
+
+procedure SendAnswer(c: Core; l: Line; out: RspMsg);
+begin
+  if HasData(out.kind) then
+    L2RespondData(c, l, out.kind, out.data);
+  else
+    L2Respond(c, l, out.kind);
+  end;
+end;
+
+-- Completion pass. A forwarded answer has already gone to the home.
+procedure CompleteSnoop(c: Core; l: Line; answer: RspKind; answered: boolean);
+var
+  out : RspMsg;
+begin
+  out := PassAnswer(c, l, answer);
+  if !answered then
+    cover "L2 answers data in WriteBack" out.kind = RspInWriteBack;
+    SendAnswer(c, l, out);
+  end;
+  if out.kind = RspShared | out.kind = RspSharedData then
+    l2[c][l].state := CacheS;
+  else
+    l2[c][l].state := CacheI;
+    undefine l2[c][l].data;
   end;
   ClearSnoop(c, l);
 end;
@@ -827,12 +883,12 @@ begin
   L2Evict(c, l);
 end;
 
-procedure FinishDown(c: Core; l: Line);
+procedure FinishDown(c: Core; l: Line; answer: RspKind; answered: boolean);
 begin
   if l2[c][l].recall then
     FinishRecall(c, l);
   else
-    FinishSnoop(c, l);
+    CompleteSnoop(c, l, answer, answered);
   end;
 end;
 
@@ -962,6 +1018,7 @@ ruleset t: Test do
         undefine inner[c][l].wb.data;
         inner[c][l].ask := KindNone;
         inner[c][l].free := false;
+        inner[c][l].freeLast := false;
         inner[c][l].rsp.kind := RspNone;
         undefine inner[c][l].rsp.data;
         inner[c][l].ack := false;
@@ -1353,17 +1410,13 @@ ruleset c: Core do
       l2[c][l].data := inner[c][l].wb.data;
       l2[c][l].state := CacheM;
       l2[c][l].held := HeldI;
-      if l2[c][l].down | l2[c][l].wbDue then
-        if !l2[c][l].marked | FORWARD_WAITS_WRITEBACK then
-          l2[c][l].forward := inner[c][l].wb;
-        end;
-      end;
       if l2[c][l].wbDue then
         cover "L2 takes WriteBack after its snoop answer" true;
         l2[c][l].wbDue := false;
-        FinishDown(c, l);
+        FinishDown(c, l, RspInvalid, false);
       elsif l2[c][l].down then
         cover "L2 takes WriteBack ahead of its snoop answer" true;
+        cover "L2 takes WriteBack while a marked snoop is out" l2[c][l].marked;
         l2[c][l].wbSeen := true;
       end;
       inner[c][l].wb.valid := false;
@@ -1374,27 +1427,47 @@ ruleset c: Core do
       inner[c][l].wbAck := true;
     end;
 
+    -- A free report sent ahead of the answer is taken first
     rule "L2 takes L1 snoop answer"
-      inner[c][l].rsp.kind != RspNone
+      inner[c][l].rsp.kind != RspNone &
+      (!inner[c][l].free | inner[c][l].freeLast)
     ==>
     var
-      kind : RspKind;
+      answer   : RspMsg;
+      kind     : RspKind;
+      released : boolean;
+      forward  : boolean;
+      out      : RspMsg;
     begin
       if !l2[c][l].down then
         error "unexpected L1 snoop answer";
       end;
-      kind := inner[c][l].rsp.kind;
+      answer := inner[c][l].rsp;
+      kind := answer.kind;
       l2[c][l].down := false;
+      inner[c][l].freeLast := false;
 
-      if kind = RspInvalidData | kind = RspSharedData then
+      -- Released unless the entry's free arrived since the first pass
+      released := l2[c][l].marked & !l2[c][l].freed;
+      forward := l2[c][l].marked & kind != RspInWriteBack &
+                 (released | !AT_ONCE_AS_PLAIN_SNOOP);
+      if released then
+        cover "released answer forwarded" true;
+        assert "released answer finds the L2 line changed since the park read"
+          (l2[c][l].state = CacheM) = l2[c][l].park.valid &
+          (!l2[c][l].park.valid | l2[c][l].data = l2[c][l].park.data);
+        assert "released answer in WriteBack" kind != RspInWriteBack;
+      end;
+      cover "answer served at once completed as a plain snoop"
+        l2[c][l].marked & !released & !forward;
+
+      if HasData(kind) then
         if !L2Owned(c, l) then
           error "L1 dirty answer for a line the L2 does not own";
         end;
-        assert "L1 snoop answer carries stale data" inner[c][l].rsp.data = latest[l];
-        l2[c][l].data := inner[c][l].rsp.data;
+        assert "L1 snoop answer carries stale data" answer.data = latest[l];
+        l2[c][l].data := answer.data;
         l2[c][l].state := CacheM;
-        l2[c][l].forward.valid := true;
-        l2[c][l].forward.data := inner[c][l].rsp.data;
       end;
 
       if !l2[c][l].recall & l2[c][l].snoop = SnpShared &
@@ -1407,17 +1480,26 @@ ruleset c: Core do
       if kind = RspInWriteBack then
         if l2[c][l].wbSeen then
           l2[c][l].wbSeen := false;
-        elsif !l2[c][l].marked | FORWARD_WAITS_WRITEBACK then
+        else
           l2[c][l].wbDue := true;
         end;
       else
         l2[c][l].wbSeen := false;
       end;
 
+      if forward then
+        out := ForwardAnswer(c, l, answer);
+        if released then
+          assert "forward differs from the completion pass"
+            SameAnswer(out, PassAnswer(c, l, kind));
+        end;
+        SendAnswer(c, l, out);
+      end;
+
       inner[c][l].rsp.kind := RspNone;
       undefine inner[c][l].rsp.data;
       if !l2[c][l].wbDue then
-        FinishDown(c, l);
+        FinishDown(c, l, kind, forward);
       end;
     end;
 
@@ -1452,15 +1534,22 @@ ruleset c: Core do
       inner[c][l].ask := KindNone;
     end;
 
+    -- An answer sent ahead of the free is taken first
     rule "L2 takes free report"
-      inner[c][l].free
+      inner[c][l].free &
+      (inner[c][l].rsp.kind = RspNone | !inner[c][l].freeLast)
     ==>
     begin
       if l2[c][l].mirror = KindNone then
         error "free report without a mirror entry";
       end;
       l2[c][l].mirror := KindNone;
+      if l2[c][l].marked then
+        cover "entry free arrives while its marked snoop is out" true;
+        l2[c][l].freed := true;
+      end;
       inner[c][l].free := false;
+      inner[c][l].freeLast := false;
     end;
 
 -- ============================================================================
@@ -1525,7 +1614,7 @@ ruleset c: Core do
         cover "home snoop sent on to the L1" true;
         SendDown(c, l, kind, false);
       else
-        FinishSnoop(c, l);
+        CompleteSnoop(c, l, RspInvalid, false);
       end;
     end;
 
@@ -1721,6 +1810,21 @@ invariant "L2 copies hold the latest value"
       (l2[c][l].state != CacheI & !L1MayBeNewer(c, l)) ->
       l2[c][l].data = latest[l]
     end
+  end;
+
+invariant "home records every L2 copy"
+  forall c: Core do
+    forall l: Line do
+      l2[c][l].state != CacheI -> home[l].present[c]
+    end
+  end;
+
+-- A line that no L2 owns has its latest value at the home, or on its way
+invariant "home holds the latest value of a line no L2 owns"
+  forall l: Line do
+    (forall c: Core do
+       !L2Owned(c, l) & !outer[c][l].wb.valid & !HasData(outer[c][l].rsp.kind)
+     end) -> home[l].mem = latest[l]
   end;
 
 invariant "no entry without an older incomplete store"
