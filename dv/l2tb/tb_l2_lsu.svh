@@ -48,6 +48,7 @@ class tb_l2_lsu_knobs;
   int starve_off        = 300;
   bit manual_release;           // entries wait for the test to release them
   bit release_on_park;          // an entry is released in the cycle a snoop parks in it
+  int at_once_hold      = 0;    // marked snoop served at once: arrival to its answer decision
 endclass
 
 // ----------------------------------------------------------------------------
@@ -655,7 +656,7 @@ class tb_l2_lsu;
   endfunction
 
   function void serve_marked_at_once();
-    while (waiting_marked.size() > 0 && release_gate()) begin
+    while (waiting_marked.size() > 0 && waiting_marked[0].answer_at <= board.cycle && release_gate()) begin
       tb_l2_lsu_snoop snoop;
       snoop = waiting_marked.pop_front();
       marked_inflight++;
@@ -929,6 +930,7 @@ class tb_l2_lsu;
                                                         "l2_park_unique_load") : "l2_park_shared_store");
       end else begin
         snoop.at_once = 1'b1;
+        snoop.answer_at = board.cycle + knobs.at_once_hold;
         waiting_marked.push_back(snoop);
         board.hit("l2_marked_after_release");
       end
