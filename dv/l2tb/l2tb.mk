@@ -13,6 +13,7 @@ L2TB_TESTS := l2-read l2-writeback l2-snoop l2-recall l2-ent-order l2-park \
               l2-dr32 l2-dr33 l2-dr34-credits l2-dr35 l2-fig-hit \
               l2-reset l2-fill-err l2-regs l2-random l2-random-set l2-backpressure \
               l2-wb-snoop-late-credit
+L2TB_TESTS += l2-marked-wb-race
 
 L2TB_VLT_TESTS := $(addsuffix -vlt,$(L2TB_TESTS))
 
@@ -117,6 +118,11 @@ test-l2-backpressure:
 # WriteBack waits for a credit
 test-l2-wb-snoop-late-credit:
 	$(call l2tb_run,wb_snoop_late_credit,141,+cycles=30000)
+
+# Marked snoops that reach the LSU after their entry's free and the line's
+# WriteBack, answered by the LSU before and after its WbAck
+test-l2-marked-wb-race:
+	$(call l2tb_run,marked_wb_race,142)
 
 # ----------------------------------------------------------------------------
 # Verilator build, shared by every run

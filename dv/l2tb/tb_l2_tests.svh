@@ -191,6 +191,7 @@ class tb_l2_tests extends tb_l2_env;
       "random_set":           test_random(1);
       "backpressure":         test_random(2);
       "wb_snoop_late_credit": test_wb_snoop_late_credit();
+      "marked_wb_race":       test_marked_wb_race();
       default:                fail($sformatf("unknown test %s", test));
     endcase
 
@@ -1193,5 +1194,7 @@ class tb_l2_tests extends tb_l2_env;
     print_figure("l2_wb_writebacks", home.writebacks);
     finish(test);
   endtask
+
+  `include "tb_l2_tests_wb_race.svh"
 
 endclass
