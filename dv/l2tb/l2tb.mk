@@ -12,7 +12,8 @@ L2TB_SOURCES  = $(MACRO_MODELS) +incdir+rtl/include -f $(L2TB_RTL) $(L2TB_SVA) -
 L2TB_TESTS := l2-read l2-writeback l2-snoop l2-recall l2-ent-order l2-park \
               l2-dr32 l2-dr33 l2-dr34-credits l2-dr35 l2-fig-hit \
               l2-reset l2-fill-err l2-regs l2-random l2-random-set l2-backpressure \
-              l2-wb-snoop-late-credit l2-marked-shared-i l2-marked-atonce-credit
+              l2-wb-snoop-late-credit l2-marked-wb-race l2-marked-shared-i \
+              l2-marked-atonce-credit
 
 L2TB_VLT_TESTS := $(addsuffix -vlt,$(L2TB_TESTS))
 
@@ -119,6 +120,11 @@ test-l2-backpressure:
 # WriteBack waits for a credit
 test-l2-wb-snoop-late-credit:
 	$(call l2tb_run,wb_snoop_late_credit,141,+cycles=30000)
+
+# Marked snoops that reach the LSU after their entry's free and the line's
+# WriteBack, answered by the LSU before and after its WbAck
+test-l2-marked-wb-race:
+	$(call l2tb_run,marked_wb_race,142)
 
 # Marked SnpShared answered I by the LSU: released with the L2's copy clean
 # and dirty at park, and served at once after the entry's free. Each answer is

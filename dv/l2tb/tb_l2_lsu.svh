@@ -50,6 +50,7 @@ class tb_l2_lsu_knobs;
   bit release_on_park;          // an entry is released in the cycle a snoop parks in it
   bit release_unwritten;        // a store entry is released without writing its store
   bit drop_marked_shared;       // a marked SnpShared of a clean line is answered I
+  int at_once_hold      = 0;    // marked snoop served at once: arrival to its answer decision
 endclass
 
 // ----------------------------------------------------------------------------
@@ -674,8 +675,11 @@ class tb_l2_lsu;
   function void serve_marked_at_once();
     tb_l2_lsu_snoop kept[$];
     foreach (waiting_marked[i]) begin
-      if (free_pending(waiting_marked[i].entry)) kept.push_back(waiting_marked[i]);
-      else answer(waiting_marked[i], board.cycle + rng.range(1, knobs.release_max));
+      if (waiting_marked[i].answer_at > board.cycle || free_pending(waiting_marked[i].entry)) begin
+        kept.push_back(waiting_marked[i]);
+      end else begin
+        answer(waiting_marked[i], board.cycle + rng.range(1, knobs.release_max));
+      end
     end
     waiting_marked = kept;
   endfunction
@@ -946,6 +950,7 @@ class tb_l2_lsu;
                                                         "l2_park_unique_load") : "l2_park_shared_store");
       end else begin
         snoop.at_once = 1'b1;
+        snoop.answer_at = board.cycle + knobs.at_once_hold;
         waiting_marked.push_back(snoop);
         board.hit("l2_marked_after_release");
       end

@@ -191,6 +191,7 @@ class tb_l2_tests extends tb_l2_env;
       "random_set":           test_random(1);
       "backpressure":         test_random(2);
       "wb_snoop_late_credit": test_wb_snoop_late_credit();
+      "marked_wb_race":       test_marked_wb_race();
       "marked_shared_i":      test_marked_shared_i();
       "marked_atonce_credit": test_marked_atonce_credit();
       default:                fail($sformatf("unknown test %s", test));
@@ -1196,6 +1197,7 @@ class tb_l2_tests extends tb_l2_env;
     finish(test);
   endtask
 
+  `include "tb_l2_tests_wb_race.svh"
   `include "tb_l2_tests_shared_i.svh"
   `include "tb_l2_tests_atonce.svh"
 
