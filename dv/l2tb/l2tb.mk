@@ -34,13 +34,11 @@ L2TB_VLT ?=
 l2tb_sim = $(if $(L2TB_VLT),$(call vlt_exec,tb_grf_l2_top,$(L2TB_VLT_DIR),$(1),$(L2TB_VLT)) \
              +verilator+error+limit+$(TB_VLT_ERROR_LIMIT),$(call sim_run,tb_grf_l2_top,$(L2TB_SOURCES),$(1)))
 
-# $(call l2tb_run,TEST,SEED[,PLUSARGS]), with L2TB_PLUSARGS added to every run
-# (+check_kept_copy turns on the home model's check of SnpShared answers)
-L2TB_PLUSARGS ?=
+# $(call l2tb_run,TEST,SEED[,PLUSARGS])
 define l2tb_run
 	@test -f $(L2TB_RTL) || { echo "l2tb: $(L2TB_RTL) not found, grf_l2_top cannot be built"; exit 1; }
 	@mkdir -p $(L2TB_BUILD)
-	$(call l2tb_sim,$(2)) +test=$(1) $(3) $(L2TB_PLUSARGS)
+	$(call l2tb_sim,$(2)) +test=$(1) $(3)
 endef
 
 # Compiles the testbench and its checkers against L2TB_RTL

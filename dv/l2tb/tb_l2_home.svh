@@ -44,7 +44,7 @@ class tb_l2_home_knobs;
   bit [2:0] starve         = '0;   // REQ, RSP and DAT credit returns held in windows
   int       starve_on      = 150;
   int       starve_off     = 300;
-  bit       check_kept_copy;       // answers to snoops checked against the copy the L2 keeps
+  bit       check_kept_copy = 1'b1;  // answers to snoops checked against the copy the L2 keeps
 endclass
 
 // ----------------------------------------------------------------------------
@@ -213,7 +213,6 @@ class tb_l2_home;
     this.board = board;
     knobs      = new();
     rng        = new(seed, 64'h401E);
-    knobs.check_kept_copy = $test$plusargs("check_kept_copy");
     reset_view();
   endfunction
 

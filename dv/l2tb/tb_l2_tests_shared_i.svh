@@ -122,7 +122,6 @@
     home.knobs.grant_s_alone   = 0;
     home.knobs.grant_m         = 0;
     home.knobs.probe_rate      = 0;
-    home.knobs.check_kept_copy = 1'b1;
     lsu.knobs.manual_release     = 1'b1;
     lsu.knobs.release_unwritten  = 1'b1;
     lsu.knobs.drop_marked_shared = 1'b1;
