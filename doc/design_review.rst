@@ -344,11 +344,13 @@ timing work on the landed design.
 The plan of the private L2 was reviewed in a first form, in which the RRB
 moved whole into the L2, the L2 pulled the L1's dirty data when a snoop
 parked, and a released invalidation named a recorded L1 way. The findings
-below led to the present form, in which the check is made at the L2's snoop
-port and the release stays in the LSU (Griffin-L2 specification). The
-tests named here are written (test plan, section 9.2). They have not run,
-because grf_cluster is not in the tree, and they are listed in the
-known-issues list.
+DR-32 to DR-36 led to the present form, in which the check is made at the
+L2's snoop port and the release stays in the LSU (Griffin-L2
+specification). Their tests are cluster tests (test plan, section 9.2),
+which have not run because grf_cluster is not in the tree, and they are
+listed in the known-issues list. DR-38 to DR-43 were found in the answers
+to marked snoops after ``grf_l2_top`` was written, and their tests run in
+the L2's own testbench (test plan, section 9.7).
 
 .. list-table::
    :header-rows: 1
@@ -419,15 +421,89 @@ known-issues list.
        microarchitecture, section 2.2).
      - Hit latency and streaming rate at the cluster (make
        test-cl-fig-l2hit)
+   * - DR-38
+     - A released SnpShared that the LSU answered I was forwarded to the
+       home as I, or I_D when the L2 was dirty at park, while the completion
+       pass left the L2 in S. The home let another agent write the line with
+       no snoop, and the L2 then filled the LSU from its old copy.
+     - high
+     - A released answer without data is forwarded by the snoop's type, so
+       a SnpShared answered I or S goes to the home as S, or S_D with the
+       park data. The outcomes of the completion pass are one table, which
+       the forward follows (Griffin-L2 specification, sections 4.4 and 5.3).
+     - make test-l2-marked-shared-i, and the home's kept-copy check in
+       every L2 test
+   * - DR-39
+     - A marked snoop reached the LSU after its entry was freed and the line
+       written back. The L2 absorbed the WriteBack and sent WbAck, the LSU
+       answered I, and the forward, which used the L2 copy of the park,
+       sent I without data, or I_D with data older than the WriteBack. The
+       LSU's write was lost.
+     - high
+     - An answer served at once is not forwarded. The completion pass
+       answers the home from the LSU's answer and the L2 line in that pass,
+       after any write-back pass of the line, and write-back passes are
+       never held (sections 4.1, 5.3 and 6).
+     - make test-l2-marked-wb-race
+   * - DR-40
+     - An answer served at once used the one-cycle forward, which counts on
+       the reservation. With ``l2_resv_ok`` low and no RSP-out credit it
+       waited in the park entry for a credit, and ``a_released_has_credit``
+       fired.
+     - medium
+     - Answers served at once leave after their completion pass, on credits
+       above the reservation of the other marked snoops, behind released
+       answers and ahead of CompAcks. Rule 6 of the interface specification,
+       section 9.3, bounds them as unmarked snoops (Griffin-L2
+       specification, section 5.4).
+     - make test-l2-marked-atonce-credit
+   * - DR-41
+     - The L2 tells an answer served at once from a released one by the
+       free of the entry, but rule 3 let the LSU report a free late, so an
+       at-once answer could arrive before the free and be forwarded from the
+       park copy. A free that arrives in the t1 or t2 cycle of the marking
+       pass also misses the mirror compare.
+     - high
+     - Rule 4 of the interface specification, section 9.3: an answer served
+       at once leaves in a later cycle than the free of its entry. The L2
+       counts every free from the t1 cycle of the marking pass to the cycle
+       before the answer (Griffin-L2 specification, section 5.3), and the
+       LSU model of the L2's testbench keeps the rule.
+     - make test-l2-marked-atonce-credit (snoops decided around the free)
+       and make test-l2_coh (frees in the cycle before the park, in the
+       park's cycle and in the answer's cycle)
+   * - DR-42
+     - The reservation as stated counted only the marked snoops and a flop
+       of the credits. A drain issued in the cycle in which the last
+       released answer of the previous group is at ``lsu_rsp_*`` sees the
+       flag of the counts before that answer, and its group can meet a
+       short reservation.
+     - medium
+     - The Griffin-L2 specification, section 5.4, states the count as built
+       (snoops in their first pass included, next-cycle counts), and rule 7
+       of the interface specification, section 9.3, issues a drain only
+       after every answer released by earlier drains has left.
+     - none: the rule binds configuration 1 of the LSU, which is not built
+       (known issues, section 1.5)
+   * - DR-43
+     - An unused grant that would turn a load entry into a store entry is
+       reported as a free, and the L2 clears the mirror entry of a load
+       entry that is still valid, so a later SnpUnique of the line is not
+       marked.
+     - high
+     - none yet (known issues, section 1.3)
+     - none
 
 4 Runs
 ======
 
 Every test and proof named in the tables above was run by ``bash .ci/run``
-on a clean clone of the final tree, except the following. The protocol
-models of ``make model`` were run outside CI: the pipe model with the
-release-group rule and the credit-withholding home of DR-30, the message
-model before the answer reservation. The timing rows (DR-10 and the later
+on a clean clone of the final tree, except the following. The cluster
+tests of DR-32 to DR-36 have not run (section 3). The protocol models of
+``make model`` were run outside CI, and all three passed: the pipe model
+with the release-group rule and the credit-withholding home of DR-30, the
+message model, and the L2's message model with the answer rules of DR-38
+to DR-41. The timing rows (DR-10 and the later
 timing findings) rest on ``make synth-top`` and ``make pnr`` of the RTL
 that ships, whose synthesis misses are in the known issues. top-rrb-p3 does
 not reach the case of rule P-3, which the SB proof shows unreachable, and

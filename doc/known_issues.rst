@@ -86,22 +86,15 @@ now, are listed below. A figure names the make target that measured it.
      - make test-top-fig-lock
    * - Clock at the slow corner, 400 MHz, ``grf_l2_top``, before buffering
      - no negative slack register to register, from inputs or to outputs
-     - missed: -221.5 ps register to register on the current RTL, from the
-       t2 record row of grf_l2_pipe through the t2 decision to the record
-       row of the next op. The worst path from an input has +42.6 ps
+     - missed: -183.1 ps register to register on the current RTL, from the
+       t2 pin mask of grf_l2_chk through the t2 decision to the record row
+       of the next op. The worst path from an input has +46.3 ps
        (``lsu_req_txn`` to the WriteBack tracker state of grf_l2_up), no
        path to an output is among the worst, and the forward of a released
-       answer has +66.2 ps. The layout estimate is +11.6 ps.
-       The first synthesis of the whole L2 read -865.4 ps, from the record
-       bypass through the decision to the 512-bit write source of
-       grf_l2_data. With the write source and the mirror match moved to t1
-       it read -133.0 ps (best figure). The later changes (record bypass,
-       pins and match applied before their registers, miss fields loaded
-       while the miss is free, forward counts and stray RSP reports taken
-       off the port paths) left it between -284.6 ps and -551.4 ps, with
-       the layout estimate between +7.4 ps and +53.6 ps, before the CompAck
-       hold of the reads and the port-ready flop gave the figures above. No
-       layout of the L2 has been run.
+       answer has +145.0 ps. The layout estimate is +2.5 ps, from
+       ``lsu_rsp_id`` to the answer flags of the park entries. The best
+       register-to-register figure reached was -133.0 ps. No layout of the
+       L2 has been run.
      - make synth-l2
 
 1.3 Weaknesses found by tests, proofs and reasoning
@@ -164,6 +157,15 @@ The weaknesses below are known and not fixed.
      - Nothing at the ports shows a cancelled WriteBack, so no test
        measures how often a snoop meets a WriteBack that still waits for
        its credit.
+   * - Unused grant of a type change
+     - A grant that would turn a load entry into a store entry and that the
+       LSU can no longer use is reported on ``lsu_ent_free_*`` like any
+       unused grant (interface specification, section 9.3, rule 3). The L2
+       then clears the mirror entry of a load entry that is still valid in
+       the LSU, so a later SnpUnique of its line goes to the LSU unmarked and
+       is served at once, and the load's ordering is lost (design review,
+       DR-43). The rule is stated for configuration 1 of the LSU, which is
+       not built, and no test builds the case.
    * - WriteBack flit of the L2 held by ops of its line
      - In the L2, any t1 op on the line of a WriteBack loaded in the REQ
        register holds the flit off the port for a cycle, so an op on that
@@ -262,15 +264,19 @@ The runs below were not made.
    * - Item
      - Reason
    * - Message model after the answer reservation
-     - make model ran the pipe model with the reservation and the
-       credit-withholding home. The message model models no release groups
-       and no reservation, and was not run again.
+     - The message model models no release groups and no reservation, so
+       only the pipe model, with the credit-withholding home, checks the
+       reservation. make model ran all three models and they passed.
    * - Cluster tests (test plan, section 9.2)
      - grf_cluster and the GRF_L2 parameter of grf_top are not in the
        tree, so the cluster testbench does not build (``rtl/cluster.f`` is
        missing). Its tests have not run, and none of their figures is
        measured. They are in CL_TESTS and are kept out of TESTS until they
-       run.
+       run. Its link checker still expects every marked answer but
+       GRF_SNPRESP_I_WB to be forwarded, and the response of a released
+       answer without data to follow the LSU's answer rather than the
+       snoop's type, which the Griffin-L2 specification, section 5.3, no
+       longer says.
 
 1.5 Not built
 -------------

@@ -2119,6 +2119,12 @@ Answers to the home (coh)              response and data of every snoop as the p
                                        decided them, data after the RSP flit
 Released answers (coh)                 at ``l2_rsp_*`` in the cycle after the LSU's answer, while
                                        the LSU releases one group per drain on ``l2_resv_ok``
+Answers served at once (coh)           with frees of the entry in the cycle before the park, in
+                                       the park's cycle, while parked and in the answer's cycle,
+                                       an answer after a free is not forwarded and leaves after
+                                       its completion pass, on credits above the reservation of
+                                       the other marked snoops; the run fails if any of these
+                                       free timings is not reached
 Reservation (coh)                      no CompAck or plain answer on a credit reserved for parked
                                        snoops, with the home holding back RSP credits for 600
                                        cycles
@@ -2191,7 +2197,8 @@ its own pin cap of seven per L1 set, makes each granted entry in the next
 cycle or returns the grant unused, and frees entries at a random age. A new
 request goes out no earlier than the cycle after the answer to the last. A
 marked snoop parks in its entry when the entry holds the line and is served
-at once otherwise. A release writes the store of a store entry and then
+at once otherwise, as a plain snoop, in a cycle after the free of its entry
+has left. A release writes the store of a store entry and then
 sends the parked answer within 6 cycles. Releases start only while
 ``l2_resv_ok`` is high, with at most GRF_RRB_GROUP released answers in
 flight, as the in-order drain of configuration 1 allows.
@@ -2238,9 +2245,14 @@ Grants                                 none with ENABLE.GRANT clear, while a sno
                                        type asked for (after a WbAck, a SnpUnique or recall, a
                                        SnpShared for a store entry, or a fill error) until the
                                        next read or fill of the line
-Forward                                the answer to a marked snoop is at ``l2_rsp_*`` in the cycle
-                                       after it arrives, with the response of the specification,
-                                       section 5.3
+Forward                                a released answer to a marked snoop is at ``l2_rsp_*`` in
+                                       the cycle after it arrives, with the response of the
+                                       specification, section 5.3; an answer served at once is
+                                       not forwarded and reaches the home after its completion
+                                       pass
+Kept copy                              a SnpShared that the LSU answered I or S reaches the home
+                                       as S or S_D, whether it was released, served at once or
+                                       plain
 Reservation                            ``l2_resv_ok`` high only with min(P, GRF_RRB_GROUP) RSP-out
                                        credits held; an RSP-out flit that answers no marked snoop
                                        leaves at least that many
@@ -2316,6 +2328,26 @@ l2-backpressure          As l2-random without fill errors, with every credit ret
 l2-wb-snoop-late-credit  30,000 cycles on 14 lines of one L2 set, REQ credits returned 1 to 40
                          cycles late, and a snoop every 2 to 16 cycles of a line the directory
                          gives to the L2 (seed 141)
+l2-marked-wb-race        Marked snoops served at once after their entry's free and the line's
+                         WriteBack, for SnpUnique and SnpShared with the L2 copy clean and dirty
+                         at park, the snoop just ahead of or behind the WriteBack, and the LSU
+                         answering I after its WbAck or I_WB before it. The home must get I_D or
+                         S_D with the written-back data, memory must hold it and the next read
+                         must return it (seed 142, DR-39)
+l2-marked-shared-i       Marked SnpShared answered I by the LSU, released with the L2 copy clean
+                         and dirty at park and served at once after the entry's free. The home
+                         must get S, or S_D with the L2's data, and a read after another
+                         agent's write must return the home's data (seed 151, DR-38)
+l2-marked-atonce-credit  111 rounds with RSP-out credits returned 10 to 60 cycles late, marked
+                         snoops decided from 12 cycles before to 2 after their entry's free,
+                         beside two parked snoops released in the same window and eight misses
+                         whose CompAcks wait for credits. Released answers must be forwarded in
+                         one cycle within the 8-cycle bound, and answers served at once must
+                         leave only on credits above the reservation of the other marked
+                         snoops. The run fails unless it reaches a snoop in the free's cycle, one
+                         more than 6 cycles after it, an answer served at once that meets no
+                         spare credit and one that meets no credit with ``l2_resv_ok`` low
+                         (seed 152, DR-40, DR-41)
 =======================  ===========================================================================
 
 Every test of ``L2TB_TESTS`` is in TESTS. Its Verilator twin is named in
@@ -2335,19 +2367,22 @@ l2-writeback             pass       pass       736       0
 l2-snoop                 pass       pass       1,968     0
 l2-recall                pass       pass       2,128     0
 l2-ent-order             pass       pass       8,560     30
-l2-park                  pass       pass       2,140     10
+l2-park                  pass       pass       2,170     5
 l2-dr32                  pass       pass       923       8
 l2-dr33                  pass       pass       2,595     4
 l2-dr34-credits          pass       pass       1,513     5
 l2-dr35                  pass       pass       684       0
 l2-fig-hit               pass       pass       804       0
-l2-reset                 pass       pass       9,825     39
+l2-reset                 pass       pass       9,838     33
 l2-fill-err              pass       pass       996       0
 l2-regs                  pass       pass       623       0
-l2-random                pass       pass       31,111    123
-l2-random-set            pass       pass       30,339    99
-l2-backpressure          pass       pass       32,418    89
-l2-wb-snoop-late-credit  pass       pass       30,326    128
+l2-random                pass       pass       31,174    78
+l2-random-set            pass       pass       30,363    75
+l2-backpressure          pass       pass       32,009    64
+l2-wb-snoop-late-credit  pass       pass       30,315    131
+l2-marked-wb-race        pass       pass       5,661     0
+l2-marked-shared-i       pass       pass       1,037     2
+l2-marked-atonce-credit  pass       pass       60,966    234
 =======================  =========  =========  ========  ========
 
 
@@ -2361,7 +2396,7 @@ idle L2                        cycles after the request
 Eight hits requested in        one line per 2 cycles           2.0 cycles a line, first      ``make test-l2-fig-hit``
 consecutive cycles                                             beat 6 cycles after the
                                                                first request
-Released answer at             the cycle after it is at        the next cycle for all 400    ``make test-l2-random``
+Released answer at             the cycle after it is at        the next cycle for all 669    ``make test-l2-random``
 ``l2_rsp_*``                   ``lsu_rsp_*``                   answers of the tests          and the other tests with
                                                                                              forwards
 Entry answer at an idle L2     4 cycles after the request      4 cycles                      ``make test-l2-ent-order``
