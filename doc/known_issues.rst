@@ -109,7 +109,7 @@ The weaknesses below are known and not fixed.
    * - Item
      - Reason
    * - CI time
-     - ``bash .ci/run`` took 1029 s on eight cores (README, section 5). It
+     - ``bash .ci/run`` took 779 s on eight cores (README, section 5). It
        was not measured held to two cores on the current tree.
    * - Releases after a flush
      - A flush that removes every incomplete store older than an entry's

@@ -1720,15 +1720,17 @@ listed in the known issues.
 Random initial state is run only in the Verilator build. The simulator's own
 option for it needs a hook in the tool make include.
 
-Release 1.0 was checked by ``bash .ci/run`` on a clean clone of the final
-tree, which runs ``make lint test elab mutants coverage formal``. In that run
-``make test`` passed 259 tests, with top-fig-lock, top-rrb-p3 and
+The final tree was checked by ``bash .ci/run`` on a clean clone, which runs
+``make lint test elab mutants coverage formal``. In that run
+``make test`` passed 265 tests, with top-fig-lock, top-rrb-p3 and
 top-rrb-p3-vlt failing for their listed reasons alone (known issues, section
 1.1). ``make mutants`` killed 47 rows and left the two waived survivors m23
 and m30, and every proof task passed. The protocol models (``make model``),
 synthesis (``make synth-top``) and the layout, equivalence and gate-level runs
-are outside CI. Synthesis, layout, equivalence and the gate-level runs were
-made on the RTL that ships. The protocol models were not run on it.
+are outside CI. Synthesis, layout, equivalence and the gate-level runs of
+``grf_top`` were made on the RTL that ships, and ``make synth-l2`` on the
+RTL of ``grf_l2_top`` in the tree. ``make model`` ran the three protocol
+models and they passed.
 
 The coverage measured by ``make coverage`` in that run is listed below. It
 covered every unit test in Verilator and every top-level test of sections 3
@@ -1738,8 +1740,8 @@ top-rrb-p3-vlt failed as known and left no data.
 ============================  ===========  =======================
 Figure                        Goal         Measured
 ============================  ===========  =======================
-Line points of ``rtl/``       >= 90 %      99.5 % (1156 of 1162)
-Branch points of ``rtl/``     >= 90 %      99.3 % (2022 of 2036)
+Line points of ``rtl/``       >= 90 %      99.5 % (1158 of 1164)
+Branch points of ``rtl/``     >= 90 %      99.4 % (2030 of 2042)
 Cover points of section 4     all hit      47 of 47 hit
 ============================  ===========  =======================
 
