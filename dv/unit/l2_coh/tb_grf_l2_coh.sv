@@ -206,6 +206,18 @@ module tb_grf_l2_coh;
     return dirty ? R_S_D : R_S;
   endfunction
 
+  // LSU answer to a marked snoop; the last choice is I_WB for wb_percent of
+  // the draws, and for 100 it draws nothing more
+  function automatic logic [2:0] random_answer(bit is_unique, int wb_percent);
+    case ($urandom % 5)
+      0: return R_I;
+      1: return is_unique ? R_I : R_S;
+      2: return is_unique ? R_I_D : R_S_D;
+      3: return R_I_D;
+      default: return (wb_percent >= 100 || chance(wb_percent)) ? R_I_WB : R_I;
+    endcase
+  endfunction
+
   // --------------------------------------------------------------------------
   // Knobs
   // --------------------------------------------------------------------------
@@ -1265,13 +1277,7 @@ module tb_grf_l2_coh;
       logic [2:0] resp;
       e = release_wait[0];
       k = park_id[e];
-      case ($urandom % 5)
-        0: resp = R_I;
-        1: resp = id_unique[k] ? R_I : R_S;
-        2: resp = id_unique[k] ? R_I_D : R_S_D;
-        3: resp = R_I_D;
-        default: resp = chance(30) ? R_I_WB : R_I;
-      endcase
+      resp = random_answer(id_unique[k], 30);
       if (!has_data(resp) || free_up_line() >= 0) begin
         void'(release_wait.pop_front());
         releases_left--;
@@ -1300,13 +1306,7 @@ module tb_grf_l2_coh;
       logic [2:0] resp;
       e = at_once_wait[0];
       k = park_id[e];
-      case ($urandom % 5)
-        0: resp = R_I;
-        1: resp = id_unique[k] ? R_I : R_S;
-        2: resp = id_unique[k] ? R_I_D : R_S_D;
-        3: resp = R_I_D;
-        default: resp = R_I_WB;
-      endcase
+      resp = random_answer(id_unique[k], 100);
       if (!has_data(resp) || free_up_line() >= 0) begin
         void'(at_once_wait.pop_front());
         marked_answer(e, resp);
