@@ -775,6 +775,15 @@ begin
   return kind = RspInvalidData | kind = RspSharedData;
 end;
 
+-- The same answer with the line's data: RspShared or RspInvalid
+function WithData(kind: RspKind): RspKind;
+begin
+  if kind = RspShared then
+    return RspSharedData;
+  end;
+  return RspInvalidData;
+end;
+
 function SameAnswer(a: RspMsg; b: RspMsg): boolean;
 begin
   return a.kind = b.kind & (!HasData(a.kind) | a.data = b.data);
@@ -796,11 +805,7 @@ begin
       out.kind := RspInvalid;
     end;
     if l2[c][l].state = CacheM then
-      if out.kind = RspShared then
-        out.kind := RspSharedData;
-      else
-        out.kind := RspInvalidData;
-      end;
+      out.kind := WithData(out.kind);
       out.data := l2[c][l].data;
     end;
   case CacheS:
@@ -826,22 +831,18 @@ begin
   undefine out.data;
   if HasData(answer.kind) then
     out := answer;
-  elsif l2[c][l].snoop = SnpShared then
-    if l2[c][l].park.valid then
-      out.kind := RspSharedData;
-      out.data := l2[c][l].park.data;
-    else
-      out.kind := RspShared;
-    end;
   else
-    if answer.kind != RspInvalid then
-      error "L1 answers a SnpUnique without invalidating";
+    if l2[c][l].snoop = SnpShared then
+      out.kind := RspShared;
+    else
+      if answer.kind != RspInvalid then
+        error "L1 answers a SnpUnique without invalidating";
+      end;
+      out.kind := RspInvalid;
     end;
     if l2[c][l].park.valid then
-      out.kind := RspInvalidData;
+      out.kind := WithData(out.kind);
       out.data := l2[c][l].park.data;
-    else
-      out.kind := RspInvalid;
     end;
   end;
   return out;
